@@ -1,0 +1,25 @@
+rtl/pkg/cb_pkg.sv
+rtl/if/cb_hit_if.sv
+rtl/if/cb_sample_if.sv
+rtl/if/cb_timer_if.sv
+rtl/if/cb_desc_if.sv
+rtl/if/cb_pool_rd_if.sv
+rtl/if/cb_evbus_if.sv
+rtl/if/cb_readout_if.sv
+rtl/if/cb_decision_if.sv
+rtl/if/cb_cfg_if.sv
+rtl/if/cb_tbl_if.sv
+rtl/if/cb_stat_if.sv
+rtl/if/cb_apb_if.sv
+rtl/if/cb_axis_if.sv
+rtl/mem/cb_ram_1p.sv
+rtl/mem/cb_ram_2p.sv
+rtl/mem/cb_ram_ff.sv
+rtl/hit/cb_hit_port.sv
+rtl/bin/cb_time_binner.sv
+rtl/seq/cb_step_sequencer.sv
+rtl/core/cb_core_slice.sv
+rtl/out/cb_readout.sv
+rtl/out/cb_trigger_out.sv
+rtl/regs/cb_regs.sv
+rtl/top/cb_snn.sv
