@@ -5,26 +5,26 @@ interface cb_cfg_if #(
 );
   import cb_pkg::*;
 
-  logic                         init_busy;  // first InitCycles cycles after reset
-  logic                         paused;  // model and table writes allowed
-  glob_cfg_t                    glob;
-  win_params_t [PqDepth-1:0]    pq;  // parameter queue entries
+  logic                      init_busy;  // first InitCycles cycles after reset
+  logic                      paused;  // model and table writes allowed
+  glob_cfg_t                 glob;
+  win_params_t [PqDepth-1:0] pq;  // parameter queue entries
 
   // WINDOW START
-  logic                         ws_pause;  // CTRL.PAUSE
-  logic                         ws_commit_pending;
-  logic                         ws_pq_full;  // commit pending and no free entry
-  logic [PqW-1:0]               ws_pq_idx;  // entry the next accepted window uses
-  fe_params_t                   ws_fe;  // shadow front-end values, taken when commit pending
-  logic                         ws_accept;  // binner opened a window this cycle
-  logic                         ws_refuse;  // binner ignored a window_start this cycle
+  logic                      ws_pause;  // CTRL.PAUSE
+  logic                      ws_commit_pending;
+  logic                      ws_pq_full;  // commit pending and no free entry
+  logic        [    PqW-1:0] ws_pq_idx;  // entry the next accepted window uses
+  fe_params_t                ws_fe;  // shadow front-end values, taken when commit pending
+  logic                      ws_accept;  // binner opened a window this cycle
+  logic                      ws_refuse;  // binner ignored a window_start this cycle
 
   // RECORD RETIREMENT, frees parameter entries and closes the paused condition
-  logic                         rec_done;  // record written or dropped
-  logic [PqW-1:0]               rec_pq_idx;
+  logic                      rec_done;  // record written or dropped
+  logic        [    PqW-1:0] rec_pq_idx;
 
   // CHANNEL STATUS
-  logic [NumCh-1:0]             stuck_clear;
+  logic        [  NumCh-1:0] stuck_clear;
 
   modport regs(
       output init_busy,

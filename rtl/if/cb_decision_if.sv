@@ -3,16 +3,16 @@ interface cb_decision_if;
   import cb_pkg::*;
 
   // Decision that may trigger, one per window at most
-  logic                dec_valid;
-  logic                dec_trigger;  // class in TRIG_CLASS_MASK or logit at or above TRIG_LOGIT_THR
-  logic [TimeW-1:0]    dec_t_end;  // real-time end of the decision step
+  logic dec_valid;
+  logic dec_trigger;  // class in TRIG_CLASS_MASK or logit at or above TRIG_LOGIT_THR
+  logic [TimeW-1:0] dec_t_end;  // real-time end of the decision step
   logic [TrigLatW-1:0] dec_latency;
-  logic [WseqW-1:0]    dec_win_seq;
+  logic [WseqW-1:0] dec_win_seq;
 
   // Finished window; the trigger fields are filled in by the trigger unit
-  logic                rec_valid;
-  record_t             rec;
-  logic [PqW-1:0]      rec_pq_idx;
+  logic rec_valid;
+  record_t rec;
+  logic [PqW-1:0] rec_pq_idx;
 
   modport readout(
       output dec_valid,

@@ -9,18 +9,18 @@ interface cb_evbus_if #(
   // EVENTS
   logic                                 ev_valid;
   phase_e                               ev_phase;
-  logic [7:0]                           ev_src;  // input, layer 1 or layer 2 neuron index
-  logic [ValW-1:0]                      ev_value;  // layer 1 input value
+  logic   [         7:0]                ev_src;  // input, layer 1 or layer 2 neuron index
+  logic   [    ValW-1:0]                ev_value;  // layer 1 input value
   logic                                 ev_carry;  // readout event also feeds the recurrent carry
 
   // FIRE COMPARE
   logic                                 fire_valid;
   phase_e                               fire_phase;
   logic                                 fire_last;  // last step of the window
-  logic [PqW-1:0]                       fire_pq;
+  logic   [     PqW-1:0]                fire_pq;
 
   // SPIKES, registered at the end of the compare cycle and held until the next compare
-  logic [NumCores-1:0][CoreLanes-1:0]   spk_bits;
+  logic   [NumCores-1:0][CoreLanes-1:0] spk_bits;
 
   modport seq(
       output ev_valid,

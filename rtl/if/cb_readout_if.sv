@@ -5,20 +5,20 @@ interface cb_readout_if #(
   import cb_pkg::*;
 
   // READOUT CORE, valid in the cycle after the readout compare (the step's decision cycle)
-  logic                               ro_valid;
-  logic [CoreLanes-1:0][MemW-1:0]     ro_v;  // v = sat16(m + acc) before reset
-  logic [CoreLanes-1:0]               ro_spike;
+  logic                           ro_valid;
+  logic [CoreLanes-1:0][MemW-1:0] ro_v;  // v = sat16(m + acc) before reset
+  logic [CoreLanes-1:0]           ro_spike;
 
   // SEQUENCER, the step's context, valid with ro_valid
-  logic [WseqW-1:0]                   win_seq;
-  logic [StepW-1:0]                   step;
-  logic                               last;
-  logic                               eos;
-  logic [PqW-1:0]                     pq_idx;
-  logic [TimeW-1:0]                   t_end;
-  logic                               shed_mode;
-  logic [HitsW-1:0]                   shed_hits;
-  logic [HitsW-1:0]                   masked_hits;
+  logic [    WseqW-1:0]           win_seq;
+  logic [    StepW-1:0]           step;
+  logic                           last;
+  logic                           eos;
+  logic [      PqW-1:0]           pq_idx;
+  logic [    TimeW-1:0]           t_end;
+  logic                           shed_mode;
+  logic [    HitsW-1:0]           shed_hits;
+  logic [    HitsW-1:0]           masked_hits;
 
   modport core(output ro_valid, output ro_v, output ro_spike);
   modport seq(

@@ -8,50 +8,50 @@ interface cb_stat_if #(
   import cb_pkg::*;
 
   // INGEST, one pulse per hit
-  logic [NumPorts-1:0]                 hit_accepted;
-  logic [NumPorts-1:0]                 rej_parity;
-  logic [NumPorts-1:0]                 rej_range;
-  logic [NumPorts-1:0]                 rej_timestamp;
-  logic [NumPorts-1:0]                 rej_duplicate;
+  logic [NumPorts-1:0]                hit_accepted;
+  logic [NumPorts-1:0]                rej_parity;
+  logic [NumPorts-1:0]                rej_range;
+  logic [NumPorts-1:0]                rej_timestamp;
+  logic [NumPorts-1:0]                rej_duplicate;
 
   // CONDITIONER
-  logic [NumPorts-1:0]                 rej_threshold;
-  logic [NumPorts-1:0]                 masked;
-  logic [NumPorts-1:0]                 stuck_event;  // a channel became stuck-masked
-  logic [NumPorts-1:0][ChPerPort-1:0]  mask_state;
-  logic [NumPorts-1:0][ChPerPort-1:0]  stuck_state;
+  logic [NumPorts-1:0]                rej_threshold;
+  logic [NumPorts-1:0]                masked;
+  logic [NumPorts-1:0]                stuck_event;  // a channel became stuck-masked
+  logic [NumPorts-1:0][ChPerPort-1:0] mask_state;
+  logic [NumPorts-1:0][ChPerPort-1:0] stuck_state;
 
   // BINNER
-  logic                                win_opened;
-  logic                                win_refused;
-  logic                                release_miss;
-  logic                                pool_stall;  // a lane holds its flush for a full pool
-  logic                                window_open;
-  logic [5:0]                          backlog;
+  logic                               win_opened;
+  logic                               win_refused;
+  logic                               release_miss;
+  logic                               pool_stall;  // a lane holds its flush for a full pool
+  logic                               window_open;
+  logic [         5:0]                backlog;
 
   // SEQUENCER, valid with step_done
-  logic                                step_done;
-  logic [15:0]                         step_cycles;
-  logic                                shed_step;
-  logic [HitsW-1:0]                    binned_hits;
-  logic [HitsW-1:0]                    shed_hits;
-  logic [7:0]                          spikes_dropped;
-  logic                                seq_busy;
+  logic                               step_done;
+  logic [        15:0]                step_cycles;
+  logic                               shed_step;
+  logic [   HitsW-1:0]                binned_hits;
+  logic [   HitsW-1:0]                shed_hits;
+  logic [         7:0]                spikes_dropped;
+  logic                               seq_busy;
 
   // CORES AND SYNAPSE MEMORIES, one pulse per event
-  logic [NumCores-1:0]                 sec;  // corrected in a datapath read
-  logic [NumCores-1:0]                 ded;  // uncorrectable in a datapath read
-  logic [NumCores-1:0]                 parity;  // membrane parity error
-  logic [NumCores-1:0]                 scrub_sec;  // corrected and written back by the scrubber
-  logic [NumCores-1:0]                 scrub_ded;
+  logic [NumCores-1:0]                sec;  // corrected in a datapath read
+  logic [NumCores-1:0]                ded;  // uncorrectable in a datapath read
+  logic [NumCores-1:0]                parity;  // membrane parity error
+  logic [NumCores-1:0]                scrub_sec;  // corrected and written back by the scrubber
+  logic [NumCores-1:0]                scrub_ded;
 
   // TRIGGER AND RECORD
-  logic                                rec_written;
-  logic                                rec_dropped;
-  logic                                trig_issued;
-  logic                                trig_late;
-  logic                                trig_dropped;
-  logic                                degraded;  // a record with the degraded flag was written
+  logic                               rec_written;
+  logic                               rec_dropped;
+  logic                               trig_issued;
+  logic                               trig_late;
+  logic                               trig_dropped;
+  logic                               degraded;  // a record with the degraded flag was written
 
   modport regs(
       input hit_accepted,

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper: IHP SG13G2 macro for the listed shapes, behavioral model otherwise.
 module cb_ram_1p #(
-    parameter int Depth = 512,
-    parameter int Width = 64,
+    parameter  int Depth = 512,
+    parameter  int Width = 64,
     localparam int AddrW = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -115,9 +115,6 @@ module cb_ram_1p #(
         .A_BIST_BM  ('0)
     );
   end else begin : g_behav
-`else
-  if (1) begin : g_behav
-`endif
     // BEHAVIORAL MODEL
     // A write leaves rdata unchanged, as the macro does.
     logic [Width-1:0] mem[Depth];
@@ -129,5 +126,19 @@ module cb_ram_1p #(
       end
     end
   end
+`else
+  // BEHAVIORAL MODEL
+  if (1) begin : g_behav
+    // A write leaves rdata unchanged, as the macro does.
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) mem[addr] <= wdata;
+        else rdata <= mem[addr];
+      end
+    end
+  end
+`endif
 
 endmodule

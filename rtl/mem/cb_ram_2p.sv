@@ -2,8 +2,8 @@
 // shapes, behavioral model otherwise. The macro has no conflict handling, so a read of the
 // row being written in the same cycle returns an undefined value; callers must avoid it.
 module cb_ram_2p #(
-    parameter int Depth = 1024,
-    parameter int Width = 32,
+    parameter  int Depth = 1024,
+    parameter  int Width = 32,
     localparam int AddrW = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -56,9 +56,6 @@ module cb_ram_2p #(
         .B_BIST_BM  ('0)
     );
   end else begin : g_behav
-`else
-  if (1) begin : g_behav
-`endif
     // BEHAVIORAL MODEL
     logic [Width-1:0] mem[Depth];
 
@@ -67,5 +64,16 @@ module cb_ram_2p #(
       if (rd_en) rd_data <= mem[rd_addr];
     end
   end
+`else
+  // BEHAVIORAL MODEL
+  if (1) begin : g_behav
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) mem[wr_addr] <= wr_data;
+      if (rd_en) rd_data <= mem[rd_addr];
+    end
+  end
+`endif
 
 endmodule

@@ -1,8 +1,8 @@
 // Flip-flop RAM wrapper for small tables: one synchronous write port, one combinational read
 // port. Contents are not reset.
 module cb_ram_ff #(
-    parameter int Depth = 16,
-    parameter int Width = 32,
+    parameter  int Depth = 16,
+    parameter  int Width = 32,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,

@@ -111,18 +111,18 @@ package cb_pkg;
   // STEP DESCRIPTOR
   // ==========================================================================
   typedef struct packed {
-    logic [GsnW-1:0]                    gsn;
-    logic [WseqW-1:0]                   win_seq;
-    logic [StepW-1:0]                   step;
-    logic                               last;  // last step of its window
-    logic                               eos;  // window closed by eos (with last)
-    logic [PqW-1:0]                     pq_idx;
-    logic [TimeW-1:0]                   t_end;
-    logic [TimeW-1:0]                   t_release;
-    logic [MaxLanes-1:0][PoolCntW-1:0]  lane_count;
-    logic [MaxLanes-1:0][PoolAw-1:0]    lane_base;
-    logic [HitsW-1:0]                   total_hits;
-    logic [HitsW-1:0]                   masked_hits;
+    logic [GsnW-1:0]                   gsn;
+    logic [WseqW-1:0]                  win_seq;
+    logic [StepW-1:0]                  step;
+    logic                              last;         // last step of its window
+    logic                              eos;          // window closed by eos (with last)
+    logic [PqW-1:0]                    pq_idx;
+    logic [TimeW-1:0]                  t_end;
+    logic [TimeW-1:0]                  t_release;
+    logic [MaxLanes-1:0][PoolCntW-1:0] lane_count;
+    logic [MaxLanes-1:0][PoolAw-1:0]   lane_base;
+    logic [HitsW-1:0]                  total_hits;
+    logic [HitsW-1:0]                  masked_hits;
   } desc_t;
 
   // ==========================================================================
@@ -150,7 +150,7 @@ package cb_pkg;
     layer_cfg_t          l2;
     layer_cfg_t          ro;
     logic                recur_en;
-    logic                ro_spike_mode;  // 0 membrane, 1 spike count
+    logic                ro_spike_mode;    // 0 membrane, 1 spike count
     rule_e               rule;
     logic [15:0]         class_thr;
     logic [15:0]         trig_class_mask;

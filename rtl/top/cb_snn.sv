@@ -2,45 +2,45 @@
 module cb_snn
   import cb_pkg::*;
 #(
-    parameter int NumPorts  = NumPortsFull,
+    parameter int NumPorts = NumPortsFull,
     parameter int ChPerPort = ChPerPortFull,
-    parameter int NumCores  = NumCoresFull,
+    parameter int NumCores = NumCoresFull,
     parameter int CoreLanes = CoreLanesFull,
     localparam int NumCh = NumPorts * ChPerPort,
     localparam int NumTargets = NumPorts + NumCores
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // HIT PORTS
-    input  logic [NumPorts-1:0]           hit_valid,
-    output logic [NumPorts-1:0]           hit_ready,
-    input  logic [NumPorts-1:0][31:0]     hit_data,
+    input  logic [NumPorts-1:0]       hit_valid,
+    output logic [NumPorts-1:0]       hit_ready,
+    input  logic [NumPorts-1:0][31:0] hit_data,
 
     // TIMING SYSTEM
-    input  logic                          window_start,
-    input  logic [TagW-1:0]               window_tag,
-    input  logic                          eos,
+    input logic            window_start,
+    input logic [TagW-1:0] window_tag,
+    input logic            eos,
 
     // APB4
-    input  logic                          psel,
-    input  logic                          penable,
-    input  logic                          pwrite,
-    input  logic [15:0]                   paddr,
-    input  logic [31:0]                   pwdata,
-    input  logic [3:0]                    pstrb,
-    input  logic [2:0]                    pprot,
-    output logic [31:0]                   prdata,
-    output logic                          pready,
-    output logic                          pslverr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [15:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
 
     // TRIGGER AND RECORDS
-    output logic                          trigger,
-    output logic [RecW-1:0]               m_axis_tdata,
-    output logic                          m_axis_tvalid,
-    output logic                          m_axis_tlast,
-    input  logic                          m_axis_tready,
-    output logic                          irq
+    output logic            trigger,
+    output logic [RecW-1:0] m_axis_tdata,
+    output logic            m_axis_tvalid,
+    output logic            m_axis_tlast,
+    input  logic            m_axis_tready,
+    output logic            irq
 );
 
   // ==========================================================================
@@ -76,16 +76,16 @@ module cb_snn
     assign hit_ready[p] = hit[p].ready;
   end
 
-  assign apb.psel     = psel;
-  assign apb.penable  = penable;
-  assign apb.pwrite   = pwrite;
-  assign apb.paddr    = paddr;
-  assign apb.pwdata   = pwdata;
-  assign apb.pstrb    = pstrb;
-  assign apb.pprot    = pprot;
-  assign prdata       = apb.prdata;
-  assign pready       = apb.pready;
-  assign pslverr      = apb.pslverr;
+  assign apb.psel      = psel;
+  assign apb.penable   = penable;
+  assign apb.pwrite    = pwrite;
+  assign apb.paddr     = paddr;
+  assign apb.pwdata    = pwdata;
+  assign apb.pstrb     = pstrb;
+  assign apb.pprot     = pprot;
+  assign prdata        = apb.prdata;
+  assign pready        = apb.pready;
+  assign pslverr       = apb.pslverr;
 
   assign m_axis_tdata  = axis.tdata;
   assign m_axis_tvalid = axis.tvalid;
@@ -97,10 +97,10 @@ module cb_snn
   // ==========================================================================
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     cb_hit_port #(
-        .Port     (p),
-        .NumPorts (NumPorts),
-        .ChPerPort(ChPerPort),
-        .NumCores (NumCores),
+        .Port      (p),
+        .NumPorts  (NumPorts),
+        .ChPerPort (ChPerPort),
+        .NumCores  (NumCores),
         .NumTargets(NumTargets)
     ) u_hit_port (
         .clk  (clk),
@@ -170,7 +170,9 @@ module cb_snn
     );
   end
 
-  cb_readout #(.CoreLanes(CoreLanes)) u_readout (
+  cb_readout #(
+      .CoreLanes(CoreLanes)
+  ) u_readout (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),

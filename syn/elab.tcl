@@ -1,0 +1,7 @@
+yosys read_slang --top cb_snn -f rtl/cb_snn.f
+yosys hierarchy -check -top cb_snn
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+yosys check -assert
