@@ -1,5 +1,4 @@
-// Flip-flop RAM wrapper for small tables: one synchronous write port, one combinational read
-// port. Contents are not reset.
+// Flip-flop RAM wrapper for small tables: one synchronous write port, one combinational read port.
 module cb_ram_ff #(
     parameter  int Depth = 16,
     parameter  int Width = 32,
@@ -13,7 +12,9 @@ module cb_ram_ff #(
     output logic [Width-1:0] rd_data
 );
 
-  logic [Width-1:0] mem[Depth];
+  // Packed on purpose, so synthesis builds flip-flops and never infers a memory that the flow
+  // would refuse above 4096 bits. Contents are not reset.
+  logic [Depth-1:0][Width-1:0] mem;
 
   always_ff @(posedge clk) begin
     if (wr_en) mem[wr_addr] <= wr_data;
