@@ -1,0 +1,844 @@
+Interface specification
+=======================
+
+Cobourg-SNN takes hits from four 64-channel front-end groups, bins them into timesteps of a
+window, runs a three-layer spiking network on every step and ends each window in one 64-bit
+decision record. A decision that passes the trigger criterion raises the trigger pin at a fixed,
+programmed latency. This document is what the design is verified against. Where it and the RTL
+disagree, this document decides which one is fixed.
+
+The block has one clock (``clk``) and one synchronous active-low reset (``rst_n``). Every
+real-time value below is a value of ``now``, a free-running 32-bit cycle count that is 0 in the
+first cycle after reset. A state change caused by an input or an APB write in cycle ``t`` is
+visible from cycle ``t + 1``. A decision taken in cycle ``t`` uses the state of cycle ``t``.
+
+Sizes are those of the full configuration. The small configuration used by the formal proofs has
+two ports of eight channels and two cores of four lanes, so it has 16 inputs, 8 layer 1 neurons,
+4 layer 2 neurons and 4 classes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - clock, 96 MHz on IHP SG13G2
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``hit_valid``
+     - in
+     - 4
+     - one bit per hit port
+   * - ``hit_ready``
+     - out
+     - 4
+     - one bit per hit port
+   * - ``hit_data``
+     - in
+     - 4 x 32
+     - hit words
+   * - ``window_start``
+     - in
+     - 1
+     - one-cycle strobe that opens a window
+   * - ``window_tag``
+     - in
+     - 5
+     - tag of the window, sampled with ``window_start``
+   * - ``eos``
+     - in
+     - 1
+     - end of sequence, closes the open window after its current step
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4
+   * - ``paddr``
+     - in
+     - 16
+     - byte address
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB4, ``pprot`` is ignored
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4
+   * - ``trigger``
+     - out
+     - 1
+     - one-cycle pulse
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - decision record
+   * - ``m_axis_tvalid``, ``m_axis_tlast``
+     - out
+     - 1 each
+     - AXI4-Stream, ``tlast`` is high with every record
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream
+   * - ``irq``
+     - out
+     - 1
+     - level, high while any enabled interrupt status bit is set
+
+A hit is accepted in cycle ``t`` when ``hit_valid`` and ``hit_ready`` are both high in ``t``.
+Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tready`` is seen.
+
+Reset and init
+--------------
+
+While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid`` and
+``pready`` are low. The block has a single clock domain, so a reset always resets the whole
+block. It clears every control state, the counters, the window table, the queues and the
+channel masks, and it sets the registers to the reset values of the register map. Weights,
+neuron table entries and the pedestal, threshold and input fields of the channel table are not
+reset.
+
+After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
+127) that clears the membranes, the occupancy history and the bin bookkeeping. During init
+``hit_ready`` is low, and a ``window_start`` is refused and counted. The APB port answers from
+cycle 0, but model and table commands end in PSLVERR until init is done because the engine is not
+paused.
+
+Hit word
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 31
+     - parity, even over all 32 bits (the XOR of the 32 bits must be 0)
+   * - 30:26
+     - window tag
+   * - 25:18
+     - channel, 0 to 255, and ``channel / 64`` must equal the port index
+   * - 17:8
+     - timestamp, the step index within the window
+   * - 7:0
+     - amplitude, unsigned
+
+Each port must deliver its hits in time order (window, then step). A hit may arrive from the
+start of its step until the step is sealed, which happens ``HIT_LATENCY`` cycles after the step
+ends at the latest.
+
+Windows and steps
+-----------------
+
+A ``window_start`` in cycle ``T0`` with ``window_tag = g`` opens a window with tag ``g`` unless it
+is refused. The window takes the next 8-bit window sequence number (windows opened since reset,
+modulo 256, starting at 0) and starts its step 0 in ``T0``. With ``P`` the window's step period,
+step ``s`` covers cycles ``T0 + s*P`` to ``T_end(s) - 1`` with ``T_end(s) = T0 + (s+1)*P``.
+
+A window ends after its programmed ``LENGTH`` or with the step in which ``eos`` is high, whichever
+comes first. Its last step is ``L = min(LENGTH, s_eos + 1) - 1``, where ``s_eos`` is the step that
+contains the ``eos`` cycle. The window is open during ``T0`` to ``T_end(L) - 1``. A
+``window_start`` in cycle ``T_end(L)`` can open the next window. An ``eos`` while no window is open
+is ignored. An ``eos`` in the first cycle of a step belongs to that step, so it closes the window
+after that step, not after the one before.
+
+Every step that starts in real time takes the next global step sequence number (GSN, 16 bits,
+wrapping). Steps of consecutive windows have consecutive GSNs with no gaps, and GSN 0 is the
+first step after reset.
+
+A ``window_start`` is refused (no effect, ``WIN_REFUSED`` counted, interrupt status ``WIN_REFUSED``
+set) when any of these holds in its cycle:
+
+- a window is open,
+- CTRL.PAUSE is 1 (the value before any APB write completing in the same cycle),
+- init is running,
+- ``window_tag`` equals the tag of a live window, where a window is live until the timer seals
+  its last step, which is cycle ``Tseal`` of its last GSN,
+- a commit is pending and the parameter queue holds four entries.
+
+With ``P >= 64`` and ``HIT_LATENCY <= 1023`` at most 18 windows are live at once, so 32 tags are
+enough when the timing system issues them in turn.
+
+Ingest checks
+-------------
+
+Each port checks every accepted hit in the order below. The first failing check decides the
+outcome, and each has its own counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - #
+     - Outcome
+     - Condition
+   * - 1
+     - ``REJ_PARITY``
+     - the XOR of the 32 bits is 1
+   * - 2
+     - ``REJ_RANGE``
+     - ``channel / 64`` differs from the port index
+   * - 3
+     - ``REJ_TIMESTAMP``
+     - no window with this tag exists, or the timestamp is past the window's last step, or the
+       hit's GSN is later than the step in progress, or the hit's GSN is older than the port's
+       open step
+   * - 4
+     - ``REJ_DUPLICATE``
+     - channel, timestamp and amplitude equal those of the previous hit of the same channel in
+       the same window that passed checks 1 to 3
+
+The hit's GSN is the window's base GSN plus the timestamp. The window's last step is
+``LENGTH - 1`` while it is open and ``L`` once it is closed. A hit accepted in cycle ``t`` is
+judged by the state of cycle ``t``, which gives these exact cycle rules:
+
+- A window opened in ``T0`` exists for hits from ``T0 + 1``. A hit carrying the new tag in
+  ``T0`` is judged against the previous window with that tag, or rejected when there is none.
+- Step ``s >= 1`` is in progress for hits from ``T0 + s*P``.
+- The timer seal of GSN ``g`` holds from cycle ``Tseal(g)``. A hit of step ``g`` accepted at
+  ``t >= Tseal(g)`` is late, and one accepted at ``t < Tseal(g)`` is on time.
+
+The duplicate memory holds one entry per channel of the port and is cleared when the port moves
+to a hit of a new window.
+
+Seals
+-----
+
+Every port has an open step (a GSN). The steps before it are sealed on that port, and the port
+emits exactly one seal per GSN in GSN order. A hit that passes checks 1 to 3 with GSN ``h`` above
+the open step seals the steps from the open step to ``h - 1`` and makes ``h`` the open step. The
+window timer seals GSN ``g`` on every port in cycle
+
+``Tseal(g) = max(T_end(g) + HIT_LATENCY, Tseal(g - 1))``
+
+where ``T_end(g)`` and ``HIT_LATENCY`` are those of the step's own window. One hit or one timer
+event can seal several steps.
+
+Noise conditioner
+-----------------
+
+Each port conditions the hits that pass ingest. Channel state is local to the port.
+
+- A hit on a channel that is disabled, unmapped, auto-masked or stuck-masked ends as ``MASKED``.
+- Otherwise ``eff = max(amp - pedestal, 0)``. A hit with ``eff <= threshold`` ends as
+  ``REJ_THRESHOLD``, and the others survive.
+- The survivors of one channel in one step are summed (pile-up). The sample value is
+  ``min(255, sum of eff)`` and its hit count is the number of survivors.
+
+The mask state used for every hit of step ``g`` is the state after the seal update of step
+``g - 1`` on that port. Ingest holds ``hit_ready`` low while a seal update runs so that this
+holds. At the seal of step ``g`` the conditioner sends one sample (input index from the pooling
+map, value, hit count) per channel with survivors, then one seal token with the port's count of
+masked hits in the step. It then updates the channel state:
+
+- Rate counters. The occupancy history has 64 rows indexed by ``g mod 64``, so the counters
+  slide across windows. A channel's bit for step ``g`` is set when any of its hits in the step
+  had ``eff > threshold``, whether masked, disabled or not. The counter is the number of set bits
+  in the last 64 steps and moves by ``new - old`` at each update.
+- Auto masks. After the update of step ``g`` a channel that is not masked becomes masked when its
+  count is at least MASK_ON. A masked channel is released when its count is at most MASK_OFF and
+  at least RELEASE_STEPS steps have passed since the step that masked it
+  (``g - g_mask >= RELEASE_STEPS``).
+- Stuck channels. The run of a channel grows by one when it had hits in steps ``g - 1`` and
+  ``g`` whose first hits (in arrival order) carry the same raw amplitude. Otherwise the run is 1
+  when the channel had a hit in ``g`` and 0 when it had none. A run of at least STUCK_STEPS
+  stuck-masks the channel until software clears it, counts ``STUCK_EVENTS`` and sets interrupt
+  status ``STUCK``. STUCK_STEPS = 0 turns stuck detection off.
+
+Every hit reaching the conditioner counts for occupancy and for stuck detection, including masked
+hits. A write of 1 to a STUCK_STATUS bit in cycle ``t`` takes effect with the first seal update
+of that port in a cycle after ``t``. That update clears the stuck mask and sets the run to 0 and
+forgets the previous step, so the run starts again at the next step with a hit. MASK_CFG and
+RELEASE_STEPS are read by every seal update, with the value of the update's cycle.
+
+Pooling, events and release
+---------------------------
+
+The pooling map sends each channel to one input (0 to 255) when its mapped bit is set. At most
+four channels feed one input, and any channel may feed any input. Pooling lane ``k`` owns inputs
+``64k`` to ``64k + 63`` and keeps one partial table per source port, so it takes one sample per
+port per cycle. When a lane has the seal tokens of all four ports for a step it merges the
+partial tables (value ``min(255, sum)``, hits summed) and writes the step's events to its pool in
+descending value, with equal values in ascending input index. An input with no sample produces no
+event. Every GSN gets a step descriptor, an empty step included.
+
+Step ``g`` is released at
+
+``R(g) = max(T_end(g) + RELEASE_DELAY, R(g - 1))``
+
+with the RELEASE_DELAY of the step's window. The delay must cover the hit allowance and the lane
+pipeline:
+
+``RELEASE_DELAY >= HIT_LATENCY + T_LANE``
+
+``T_LANE`` is the worst-case latency from the last seal of a step to its descriptor (conditioner
+flush of 64 samples, crossbar, lane merge, two radix passes and pool write). **The value
+T_LANE = 320 cycles is provisional and is to be confirmed by the time binner.** A step that is
+not complete at ``R(g)`` is released when it completes and counted as ``RELEASE_MISS``, and the
+later releases are measured from that actual release. Exact timing is only guaranteed with
+RELEASE_DELAY at or above its minimum.
+
+Descriptors wait in a 32-entry queue from completion to start. Software must keep
+``RELEASE_DELAY <= 22 * P`` so that the queue cannot fill while the backlog is still below its
+shed limit of eight steps. A full queue holds the lanes like a full pool.
+
+Step execution and timing
+-------------------------
+
+The sequencer starts step ``g`` at ``S(g) = max(R(g), E(g - 1))`` and the step ends at
+``E(g) = S(g) + D``, the first free cycle after it, with
+
+``D = 18 + n_in + n_s1 + n_s2``
+
+where ``n_in`` is the number of input events processed, ``n_s1`` the number of layer 1 spike
+events issued and ``n_s2`` the number of layer 2 spike events issued, all after the shed caps.
+The input events come as a 4-way merge of the lanes, highest value first and ties to the lower
+lane, so they arrive in descending value and ascending input index. Spike events are issued
+lowest index first. An event on the bus in cycle ``t`` reads its weight row in ``t`` (the data
+is registered in ``t + 1``), is corrected and multiplied in ``t + 2`` and accumulated in
+``t + 3``. A phase's fire compare is four cycles after its last event slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - layer 1 events
+     - ``S + 3`` to ``S + 2 + n_in``
+   * - layer 1 fire compare
+     - ``S + n_in + 6``
+   * - layer 2 events
+     - ``S + n_in + 8`` to ``S + n_in + 7 + n_s1``
+   * - layer 2 fire compare
+     - ``S + n_in + n_s1 + 11``
+   * - readout events
+     - ``S + n_in + n_s1 + 13`` to ``S + n_in + n_s1 + 12 + n_s2``
+   * - readout compare
+     - ``S + n_in + n_s1 + n_s2 + 16``
+   * - decision cycle
+     - ``S + D - 1``
+   * - trigger arrival
+     - ``E + 3``
+   * - record push (last step)
+     - ``E + 3``
+
+Every step's ``D`` is compared with STEP_BUDGET as it stands at ``S``. ``D > STEP_BUDGET`` counts
+``STEP_OVERRUN`` and sets interrupt status ``OVERRUN``, and STEP_MAX keeps the largest ``D``.
+
+Overload
+--------
+
+Overload is handled in three stages, all decided by window timing and event counts only.
+
+1. Up to eight released steps wait behind the step in progress.
+2. A step runs in shed mode when, at ``S(g)``, at least eight later descriptors have
+   ``R <= S(g)``. It keeps the first SHED_INPUTS input events of the merge (so the lowest values
+   are shed), the SHED_SPIKES1 lowest-index layer 1 spikes and the SHED_SPIKES2 lowest-index
+   layer 2 spikes as events. A neuron whose spike event is dropped still resets. The shed hits of
+   the step are the descriptor's total hits minus the hits of the kept input events. The window
+   is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
+   shed step always takes fewer than ``P`` cycles and the backlog shrinks.
+3. Only a full event pool makes a lane hold its flush and drop its ports' ready. The hold is
+   counted in POOL_STALL cycles and appears as release misses.
+
+Every accepted hit ends exactly once, so at rest
+
+``ACCEPTED = REJ_PARITY + REJ_RANGE + REJ_TIMESTAMP + REJ_DUPLICATE + REJ_THRESHOLD + MASKED +
+BINNED + SHED``.
+
+Arithmetic
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Quantity
+     - Format
+   * - weight
+     - signed 8 bits, Q4.4
+   * - layer 1 input value
+     - unsigned 8 bits, Q0.8
+   * - membrane
+     - signed 16 bits, Q6.10
+   * - threshold
+     - Q6.10, 1 to 32767
+   * - decay
+     - unsigned 8 bits, Q0.8, with a per-layer IF flag
+   * - accumulator
+     - signed, exact (24 bits are enough)
+   * - spike count
+     - 9 bits, saturating at 511
+
+Rounding is convergent (half to even) everywhere. Saturation clamps to -32768 and 32767 and
+happens once per compare, never during accumulation.
+
+- A layer 1 contribution is ``round_half_even(w * x / 4)`` in Q6.10 LSBs.
+- A spike contribution is ``w << 6``, which is exact.
+- Fire: ``v = sat16(m + acc)``, plus the recurrent carry in layer 2. The neuron spikes when
+  ``v >= thr``. Subtract reset stores ``sat16(v - thr)`` and zero reset stores 0.
+- Decay: ``m' = round_half_even(beta * v_reset / 256)``, or ``v_reset`` in IF mode.
+- In the window's last step every stored membrane is 0, and no carry is loaded, so all state is
+  zero before the next window's first event.
+- Recurrence: the layer 2 input of step ``s`` is ``W2 . s1(s) + Wrec . s2(s - 1)``. The carry is
+  accumulated in the readout phase of step ``s - 1`` from the kept layer 2 spike events. It is
+  zero in a window's first step and when RECUR_EN is 0.
+- Decay and threshold are scalar per layer, or per neuron from the neuron table when the layer's
+  PER_NEURON bits are set.
+
+The readout runs in one of two modes. In membrane mode the class values are
+``v = sat16(m + acc)``, with the readout decay, no threshold and no reset. In spike-count mode
+the readout lanes are LIF neurons with the readout parameters and each class counts its spikes.
+
+Neuron ``16c + l`` of layer 1 is lane ``l`` of core ``c``, layer 2 lives in cores 0 to 3 and
+class ``l`` is lane ``l`` of core 4. Synapse rows 0 to 255 hold W1 in every core. Cores 0 to 3
+add W2 in rows 256 to 383 and Wrec in rows 384 to 447, and core 4 adds W3 in rows 256 to 319.
+
+Decision and trigger
+--------------------
+
+The class value is ``v`` (signed) in membrane mode and the count in spike-count mode. Ties go to
+the lowest index in every rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - RULE
+     - Name
+     - Decision
+   * - 0
+     - argmax
+     - after the last step, the class with the largest value, always decided
+   * - 1
+     - first-to-threshold
+     - after every step, the largest class among those with value ``>= CLASS_THR``, at the first
+       step where one exists. Early when that step is not the last. The window still runs to
+       its end. Undecided when no step qualifies.
+   * - 2
+     - threshold-then-argmax
+     - after the last step, argmax, decided only when its value is ``>= CLASS_THR``
+   * - 3
+     - binary logit
+     - after the last step, ``sat16(v1 - v0)``, always decided, record bit 63 set
+
+An undecided window reports class 0 and its last step as decision step. A decided window
+triggers when its class bit is set in TRIG_CLASS_MASK, or, for binary logit, when the logit is at
+least TRIG_LOGIT_THR (signed).
+
+A trigger is due at ``T_end(decision step) + TRIG_LATENCY`` and reaches the trigger unit at
+``A = E + 3`` of the decision step. Decisions are issued in decision order:
+
+``I(i) = max(due(i), A(i), I(i - 1) + 1)``
+
+and the ``trigger`` pin is high exactly in cycle ``I``. The trigger is late when TRIG_LATENCY is
+not 0 and ``I > due``. It is then counted in TRIG_LATE and sets interrupt status ``TRIG_LATE``.
+With TRIG_LATENCY = 0 the trigger is issued at ``max(A, I(i - 1) + 1)`` and is never late, so a
+first-to-threshold decision reaches the pin three cycles after its step ends. Up to 32 triggers
+can be pending, counting each from its arrival to its issue cycle. A decision that arrives while
+32 are pending is dropped (TRIG_DROPPED, interrupt status ``TRIG_DROP``) and its record shows no
+trigger.
+
+Record
+------
+
+The record is assembled after the window's last step and pushed into the eight-deep record FIFO
+at ``E + 3`` of that step. A record pushed in cycle ``c`` can be transferred from ``c + 1``. A
+push that finds the FIFO full at the start of its cycle is dropped, even when the head is
+transferred in that cycle, and is counted in RECORDS_DROPPED with interrupt status ``REC_DROP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 15:0
+     - class (zero-extended) or signed binary logit
+   * - 23:16
+     - decision step
+   * - 35:24
+     - shed hits of the window, saturating at 4095
+   * - 47:36
+     - masked hits of the window, saturating at 4095
+   * - 55:48
+     - window sequence number
+   * - 56
+     - decided
+   * - 57
+     - early (first-to-threshold before the last step)
+   * - 58
+     - trigger issued (queued for issue, even if the pin pulses after the record is sent)
+   * - 59
+     - trigger late
+   * - 60
+     - degraded (a step of the window ran in shed mode)
+   * - 61
+     - poisoned (uncorrectable weight error or membrane parity error in the window)
+   * - 62
+     - closed by end-of-sequence (``eos`` seen while the window was open)
+   * - 63
+     - result is a binary logit
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. Bits outside the fields below are ignored on write
+and read as 0. These accesses end in PSLVERR with no effect:
+
+- an unmapped or unaligned address,
+- a write with ``pstrb`` other than ``4'hF``,
+- a write to a read-only register (reads of write-only registers return 0),
+- a shadow write whose field value is outside its range,
+- a refused COMMIT or table command (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0xCB5E_0100
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] PAUSE (1), [1] SCRUB_EN (0)
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] PAUSED, [1] WINDOW_OPEN, [2] SEQ_BUSY, [3] INIT_BUSY, [4] COMMIT_PENDING,
+       [13:8] BACKLOG, [18:16] PQ_USED
+   * - 0x00C
+     - COMMIT
+     - WO
+     - [0] 1 sets commit pending
+   * - 0x010
+     - WIN_LENGTH
+     - shadow
+     - [8:0] 1 to 256 (256)
+   * - 0x014
+     - STEP_PERIOD
+     - shadow
+     - [9:0] 64 to 1023 (96)
+   * - 0x018
+     - HIT_LATENCY
+     - shadow
+     - [9:0] (96)
+   * - 0x01C
+     - RELEASE_DELAY
+     - shadow
+     - [11:0] (768)
+   * - 0x020
+     - L1_CFG
+     - shadow
+     - [7:0] DECAY (0xC0), [8] IF (0), [9] RESET_ZERO (0), [10] PER_NEURON_DECAY (0),
+       [11] PER_NEURON_THR (0)
+   * - 0x024
+     - L1_THR
+     - shadow
+     - [14:0] 1 to 32767 (1024)
+   * - 0x028
+     - L2_CFG
+     - shadow
+     - as L1_CFG, and [12] RECUR_EN (0)
+   * - 0x02C
+     - L2_THR
+     - shadow
+     - [14:0] 1 to 32767 (1024)
+   * - 0x030
+     - RO_CFG
+     - shadow
+     - as L1_CFG (DECAY 0xC0), and [12] SPIKE_MODE (0), [14:13] RULE (0)
+   * - 0x034
+     - RO_THR
+     - shadow
+     - [14:0] 1 to 32767 (1024)
+   * - 0x038
+     - CLASS_THR
+     - shadow
+     - [15:0] signed (0x1000)
+   * - 0x03C
+     - TRIG_CLASS_MASK
+     - shadow
+     - [15:0] (0xFFFF)
+   * - 0x040
+     - TRIG_LOGIT_THR
+     - shadow
+     - [15:0] signed (0)
+   * - 0x044
+     - TRIG_LATENCY
+     - shadow
+     - [9:0] (0)
+   * - 0x048
+     - SHED_INPUTS
+     - shadow
+     - [8:0] (40)
+   * - 0x04C
+     - SHED_SPIKES1
+     - shadow
+     - [7:0] (16)
+   * - 0x050
+     - SHED_SPIKES2
+     - shadow
+     - [6:0] (8)
+   * - 0x060
+     - MASK_CFG
+     - RW
+     - [6:0] MASK_ON (48), [14:8] MASK_OFF (8), [23:16] STUCK_STEPS (32)
+   * - 0x064
+     - RELEASE_STEPS
+     - RW
+     - [15:0] (128)
+   * - 0x068
+     - STEP_BUDGET
+     - RW
+     - [15:0] (96)
+   * - 0x080
+     - IRQ_STATUS
+     - W1C
+     - [0] DED, [1] PARITY, [2] REC_DROP, [3] TRIG_LATE, [4] TRIG_DROP, [5] WIN_REFUSED,
+       [6] RELEASE_MISS, [7] OVERRUN, [8] DEGRADED, [9] STUCK, [10] RECORD, [11] SEC (0)
+   * - 0x084
+     - IRQ_ENABLE
+     - RW
+     - [11:0] (0), ``irq = |(IRQ_STATUS & IRQ_ENABLE)``
+   * - 0x100 to 0x170
+     - counters
+     - RO
+     - 32 bits, saturating, cleared only by reset (0)
+   * - 0x200 + 4k
+     - MASK_STATUS k
+     - RO
+     - auto-mask state of channels ``32k`` to ``32k + 31``
+   * - 0x220 + 4k
+     - STUCK_STATUS k
+     - W1C
+     - stuck-mask state of channels ``32k`` to ``32k + 31``
+   * - 0x300
+     - TBL_INDEX
+     - RW
+     - [11:0] index, [17:16] table (0 channel, 1 weight, 2 neuron) (0)
+   * - 0x304 to 0x310
+     - TBL_DATA0 to 3
+     - RW
+     - 128-bit row staging, DATA0 holds bits 31:0 (0)
+   * - 0x314
+     - TBL_CMD
+     - WO
+     - 1 writes the row, 2 reads it into TBL_DATA0 to 3
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 12 28 12 48
+
+   * - Address
+     - Name
+     - Address
+     - Name
+   * - 0x100
+     - ACCEPTED
+     - 0x13C
+     - STEP_OVERRUN
+   * - 0x104
+     - REJ_PARITY
+     - 0x140
+     - STEP_MAX (largest ``D``)
+   * - 0x108
+     - REJ_RANGE
+     - 0x144
+     - RECORDS (pushed)
+   * - 0x10C
+     - REJ_TIMESTAMP
+     - 0x148
+     - RECORDS_DROPPED
+   * - 0x110
+     - REJ_DUPLICATE
+     - 0x14C
+     - TRIGGERS (pin pulses)
+   * - 0x114
+     - REJ_THRESHOLD
+     - 0x150
+     - TRIG_LATE
+   * - 0x118
+     - MASKED
+     - 0x154
+     - TRIG_DROPPED
+   * - 0x11C
+     - BINNED (hits of processed events)
+     - 0x158
+     - SEC_CORRECTED
+   * - 0x120
+     - SHED (hits)
+     - 0x15C
+     - DED
+   * - 0x124
+     - WIN_OPENED
+     - 0x160
+     - PARITY_ERRORS
+   * - 0x128
+     - WIN_REFUSED
+     - 0x164
+     - SCRUB_CORRECTED
+   * - 0x12C
+     - RELEASE_MISS
+     - 0x168
+     - SCRUB_DED
+   * - 0x130
+     - STEPS
+     - 0x16C
+     - POOL_STALL (cycles)
+   * - 0x134
+     - SHED_STEPS
+     - 0x170
+     - STUCK_EVENTS
+   * - 0x138
+     - SPIKES_DROPPED
+     -
+     -
+
+Interrupt status bits are set by the event of the same name. DEGRADED and RECORD are set when a
+record with the degraded flag, or any record, is pushed.
+
+Parameters, commit and pause
+----------------------------
+
+Per-window parameters (0x010 to 0x050) are written to shadow registers, which software can
+change at any time. A write of 1 to COMMIT sets commit pending. It ends in PSLVERR when
+``18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2 >= STEP_PERIOD`` in the shadows of that cycle, so
+COMMIT must be written after the shadows. At an accepted ``window_start`` with commit pending a
+new parameter queue entry is allocated from the shadows, the front end takes LENGTH, STEP_PERIOD,
+HIT_LATENCY and RELEASE_DELAY, and pending clears. Without commit pending the window shares the
+newest entry and the front end keeps its previous values. After reset the shadows hold their
+reset values, commit is pending and the queue is empty.
+
+An entry counts as allocated from the cycle after its ``window_start``. It is freed in the cycle
+after both of these have happened: the record of the last window using it has been pushed or
+dropped, and a newer entry has been allocated. The newest entry therefore always stays
+allocated.
+
+The engine is paused (STATUS.PAUSED) when CTRL.PAUSE is 1, no window is open, the record of every
+opened window has been pushed or dropped in an earlier cycle and init is done. Table commands are
+accepted only while paused. CTRL.PAUSE resets to 1, and no window opens while it is set.
+
+Tables
+------
+
+TBL_CMD acts on the table and index in TBL_INDEX. It ends in PSLVERR with no effect when the
+engine is not paused, when the command is not 1 or 2, when the index is out of range for the
+table, or when a channel write would give an input a fifth mapped channel or map a channel to an
+input that does not exist. The access completes when the target acknowledges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Table
+     - Index
+     - Row in TBL_DATA
+   * - 0 channel
+     - channel
+     - DATA0 [7:0] pedestal, [15:8] threshold, [23:16] input, [24] mapped, [25] enable. Mapped
+       and enable reset to 0.
+   * - 1 weight
+     - ``core*512 + row``
+     - lane ``l`` in bits ``8l+7:8l`` of the 128-bit row. The check bits are computed on write,
+       and a read returns the corrected data.
+   * - 2 neuron
+     - ``layer*256 + neuron``
+     - DATA0 [14:0] threshold, [23:16] decay. Layer 0 is L1, 1 is L2 and 2 is the readout.
+
+Errors
+------
+
+Each synapse row holds two (72,64) SECDED codewords. Half row ``h`` holds lanes ``8h`` to
+``8h + 7``, data in bits 63:0 and check bits in 71:64. The datapath reads both halves of a row on
+every access and only the rows its events need (Wrec rows only when the carry is loaded).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Condition
+     - Result
+   * - one flipped bit in a half row read
+     - corrected, SEC_CORRECTED, interrupt status ``SEC``
+   * - two flipped bits in a half row read
+     - that half row contributes zero, the window in progress is poisoned, DED, interrupt status
+       ``DED``
+   * - scrubber finds one flipped bit
+     - written back, SCRUB_CORRECTED
+   * - scrubber finds two flipped bits
+     - SCRUB_DED, interrupt status ``DED``, no write-back
+   * - membrane parity error
+     - the window is poisoned, PARITY_ERRORS, interrupt status ``PARITY``
+
+A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. The datapath read has
+absolute priority over the scrubber, which walks the rows only in free cycles while CTRL.SCRUB_EN
+is 1.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests in one cycle
+     - Outcome
+   * - APB write and ``window_start``
+     - The window start sees every register as it was before the write. The write takes effect
+       from the next cycle.
+   * - CTRL write clearing PAUSE and ``window_start``
+     - Refused, because PAUSE was still 1. A write setting PAUSE does not refuse a start in the
+       same cycle.
+   * - COMMIT write and ``window_start``
+     - The start sees commit pending as it was before the write. The new commit applies to the
+       next accepted start.
+   * - ``eos`` and a step boundary
+     - ``eos`` in cycle ``T_end(s)`` belongs to step ``s + 1``. If ``s`` was the window's last
+       step the window is already closed and ``eos`` is ignored.
+   * - ``eos`` and ``window_start``
+     - The start is decided first. ``eos`` then applies to the window open in that cycle, which
+       is the new one if it was accepted (a one-step window).
+   * - load write and scrub write-back on one row
+     - The load write wins and the pending write-back is cancelled.
+   * - pop and push at a full record FIFO
+     - The pop completes and the pushed record is dropped.
+   * - hit and timer seal of its step
+     - The seal holds from ``Tseal(g)``, so the hit is late.
+   * - STUCK_STATUS clear and a seal update
+     - The clear applies at the first seal update in a later cycle.
+
+Changes against the architecture
+--------------------------------
+
+- Window tag. The tag grew to five bits (hit bits 30:26) and comes from the new ``window_tag``
+  input. A one-bit tag cannot tell three live windows apart, which happens with one-step windows
+  and HIT_LATENCY above P. The engine keeps no toggle of its own, so a reset of the engine alone
+  cannot leave its tag inverted against the front end.
+- Per-port partial tables. Each pooling lane keeps one partial table per source port, so it takes
+  one sample per port per cycle and its worst-case load stays within ``T_LANE``.
+- Commit bit. Shadows are taken into a parameter entry only after COMMIT, so a window that starts
+  in the middle of a multi-register update never runs on a mixed set.
+- Paused condition. Paused also requires every opened window's record and the end of init, so a
+  load cannot change weights under a step that is still waiting in the backlog.
+- Parameter entry freeing. An entry is freed only once a newer one exists, so the entry that the
+  next uncommitted window would share is never released under it.

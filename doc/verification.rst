@@ -1,0 +1,188 @@
+Verification plan
+=================
+
+The engine is checked against one transaction-level reference model written from
+``doc/interface.rst``. The model and the tests never read the RTL. When the model and the design
+disagree, the specification decides which one is fixed.
+
+Reference model
+---------------
+
+``dv/model/cb_model.py`` is a bit-exact, per-step NumPy model of the whole engine. It reads what
+the DUT actually accepted (``stim.log``) and writes the vectors the scoreboard compares
+(``expect.log``):
+
+``python3 dv/model/cb_model.py STIM EXPECT [--small]``
+
+``--small`` selects two ports of eight channels and two cores of four lanes. The model replays,
+in cycle order, the register writes (shadows, commit, tables and weights), the window starts and
+``eos``, and every accepted hit through the ingest checks, the seals and the conditioner. It then
+pools and sorts each step, computes release, start and shed mode, runs the three phases in exact
+arithmetic, applies the readout rule and schedules triggers, records and the record FIFO against
+the logged TREADY history. The arithmetic, the decision rules and the trigger formula live in
+``cb_arith.py`` so that unit tests and the quantization check share them.
+
+A few points of the model need care when reading its results:
+
+- The model decides PSLVERR for every logged write. A write logged with PSLVERR has no effect in
+  the model, because ``stim.log`` does not carry PSTRB. A write logged without PSLVERR that the
+  model would refuse is printed and makes the model exit with status 3, which fails the test.
+- A TREADY value is taken as 1 before the first TREADY line.
+- With CTRL.SCRUB_EN set, the model does not predict SEC_CORRECTED, SCRUB_CORRECTED and
+  SCRUB_DED and leaves their CNT lines out, because the scrubber's progress depends on free
+  datapath cycles. Single flipped bits do not change any value, so everything else is still
+  compared.
+- Release is exact only with RELEASE_DELAY at or above its minimum. Below it the model releases a
+  step ``T_LANE`` cycles after its last seal and warns on standard error.
+- Counters are compared after the engine has drained, and the test must end late enough for
+  every record and trigger it expects.
+
+Flow
+----
+
+Every top-level test runs twice around the model (``dv/run_top.py``):
+
+1. Pass 1 runs the DUT on a directed case from ``dv/tests/cases/`` or on the behavioral
+   digitizers with a fixed seed and writes ``stim.log``.
+2. The model turns ``stim.log`` into ``expect.log``.
+3. Pass 2 reruns the same test, and the scoreboard compares every STEP, MEM, SPK and RO line from
+   the bound monitor, every record in order, every trigger by exact cycle and the counters read
+   over APB at the end. Hit conservation is checked at the end of every test, and a cycle
+   watchdog ends a hung test as a failure.
+
+Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
+Lines starting with ``#`` are comments, and a generated file names its generator in its first
+line.
+
+Model tests
+-----------
+
+``python3 -m pytest -p no:cacheprovider dv/model/test_model.py``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - test_convergent_rounding_ties, test_layer1_contribution, test_decay_rounding
+     - half-to-even ties of the layer 1 product and the decay, positive and negative
+   * - test_saturation_never_wraps, test_subtract_reset_saturated, test_zero_reset
+     - saturation at both ends, subtract reset of a saturated membrane at thresholds 1 and
+       32767, zero reset, zero store in the last step
+   * - test_argmax_ties_lowest, test_first_to_threshold, test_threshold_then_argmax,
+       test_binary_logit_saturates, test_trigger_criterion
+     - every decision rule with ties, undecided windows and the trigger criterion
+   * - test_trigger_issue_formula
+     - ``I = max(due, A, I_prev + 1)``, late flag, TRIG_LATENCY = 0
+   * - test_seal_and_late_rules
+     - every ingest reject and its order, the window visible from ``T0 + 1``, step start, timer
+       seal, seal by a later hit, last step, unknown tag, duplicate
+   * - test_pileup_threshold_and_pooling
+     - pedestal and threshold, pile-up saturation, two channels pooled into one input
+   * - test_layer1_membrane_value
+     - one stored membrane through the whole engine
+   * - test_stuck_channel_masked, test_auto_mask_onset
+     - stuck run, auto-mask onset and the step at which the mask applies
+   * - test_pause_write_and_window_start_same_cycle, test_commit_and_window_start_same_cycle,
+       test_eos_rules, test_eos_at_step_boundary
+     - requests that meet in one cycle, ``eos`` in a step, at a step boundary and with
+       ``window_start``
+   * - test_shed_accounting
+     - shed mode onset, kept events by value and input index, shed hits, degraded record
+   * - test_step_start_and_cycles, test_record_fifo_full_with_pop_same_cycle,
+       test_parameter_queue_refusal
+     - release and start cycles, ``D``, trigger cycle, FIFO drop with a pop in the same cycle,
+       refusal at four parameter entries
+   * - test_double_and_single_bit_errors
+     - a double-bit half row contributes zero and poisons the record, a single bit is corrected
+   * - test_first_to_threshold_early_trigger, test_spike_count_readout
+     - early decision, trigger on time and late, spike counts across steps
+   * - test_random_traffic_conserves_hits
+     - hit conservation under random traffic with stragglers, bad tags and parity errors
+
+Top-level tests
+---------------
+
+The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Tests
+     - Checks
+   * - reg_reset_values, reg_access, reg_pslverr
+     - reset values, access types, every PSLVERR case, an access in the first cycle after reset
+   * - load_paused_vs_running, ws_during_weight_load
+     - table commands only while paused, a start in the middle of a weight load is refused
+   * - rule_* (membrane and spike-count)
+     - the four decision rules in both readout modes, ties
+   * - reset_subtract, reset_zero, if_mode, per_neuron_params, scalar_params, recurrence_*
+     - neuron update options and recurrence
+   * - eos_early, eos_backlogged, back_to_back_stragglers, one_step_*
+     - window closing, stragglers inside HIT_LATENCY, tags, parameter queue sharing and refusal
+   * - reject_reasons, pileup, pool_cross_group, pool_one_lane
+     - ingest, conditioner and pooling maps that cross groups or load one lane
+   * - arrival_jitter_early, arrival_jitter_late
+     - identical steps, records and triggers for different arrival times within the allowance
+   * - step_budget_nominal, dense_step_no_shed, burst_shed_boundary
+     - the 96-cycle nominal and 512-cycle dense targets, shedding across a window boundary
+   * - stuck_eight_masked, mask_release_burst, saturated_subtract
+     - eight stuck channels masked within 64 steps, a release during a burst
+   * - weight_flip_ded
+     - single and double flipped bits mid-window, poisoned record
+   * - trig_latency_align, trig_late, trig_latency_zero
+     - trigger cycles, late triggers, the 12-cycle first-to-threshold target
+   * - axi_backpressure, record_fifo_full
+     - TREADY stalls, FIFO drops
+   * - reset_mid_traffic, tag_survives_reset
+     - reset under traffic and the first access after it
+   * - random_showers
+     - the team's showers and noise on fixed seeds, with the trained model loaded
+
+Cover points
+------------
+
+- every reject reason, and a hit on each side of every cycle rule (``T0``, ``T0 + s*P``,
+  ``Tseal``)
+- seal by hit, by timer, and of several steps at once
+- auto mask set and released, stuck mask set and cleared
+- shed mode entered, left, and across a window boundary
+- each cap reached (inputs, layer 1 spikes, layer 2 spikes)
+- each decision rule decided and undecided, early first-to-threshold, ties
+- trigger on time, late, dropped, and two triggers in consecutive cycles
+- record FIFO full, drop with a pop in the same cycle
+- each row of the "requests that meet" table of the specification
+- window start refused for each of its five reasons
+
+Quantization check
+------------------
+
+``cb_showers.py`` generates the team's synthetic showers on a segmented scintillator of 256
+channels in four groups of 64 strips (one group per depth layer). It has four classes with
+distinct shapes in space and time: noise only, electromagnetic (narrow, early layers, two steps),
+hadronic (wide, late layers, several steps, heavy pile-up) and muon (a thin track through all
+layers in one step). Every window adds pedestal noise, hot channels and pile-up.
+
+``cb_train.py`` trains the 256-128-64-16 network on these showers with surrogate gradients and
+fake-quantized Q4.4 weights, with a fixed seed, in well under two minutes on one core. It writes
+``dv/tests/cases/shower_model.txt``, which loads the channel table, the weights and the window
+settings over APB.
+
+``cb_quant_check.py`` runs held-out showers through the fixed-point model as a hit stream and
+through ``cb_float.py``, the same network in float64 on the same binned inputs. It prints the
+agreement of the decisions and the list of misses. The target is at least 97% of windows, the
+level reported at 8-bit precision in "Spiking Neural Network inference on FPGAs with hls4ml",
+section "Software-to-HLS fidelity".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Result
+   * - model tests
+     - 31 passed
+   * - quantization check, 300 held-out windows
+     - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)

@@ -1,0 +1,1063 @@
+#!/usr/bin/env python3
+import argparse
+import bisect
+import sys
+
+import numpy as np
+
+from cb_arith import (FULL, SMALL, COUNT_MAX, LayerParams, decide, fire, l1_contribution,
+                      readout_membrane, shed_cut, spike_contribution, step_cycles, to_signed16,
+                      trigger_issue, trigger_wanted)
+
+INIT_CYCLES = 128
+HIST_STEPS = 64
+SHED_BACKLOG = 8
+TRIG_PATH = 3
+RECORD_FIFO_DEPTH = 8
+TRIG_QUEUE_DEPTH = 32
+PQ_DEPTH = 4
+
+# Lane latency from the last seal of a step to its descriptor. RELEASE_DELAY below
+# HIT_LATENCY + LANE_LATENCY is outside the exact range of this model.
+LANE_LATENCY = 320
+
+# Longest RELEASE_DELAY, in step periods, that keeps the descriptor queue from filling
+DESC_SPAN = 22
+
+# ==========================================================================
+# REGISTER MAP
+# ==========================================================================
+ID_VALUE = 0xCB5E0100
+ADDR_ID = 0x000
+ADDR_CTRL = 0x004
+ADDR_STATUS = 0x008
+ADDR_COMMIT = 0x00C
+ADDR_WIN_LENGTH = 0x010
+ADDR_STEP_PERIOD = 0x014
+ADDR_HIT_LATENCY = 0x018
+ADDR_RELEASE_DELAY = 0x01C
+ADDR_L1_CFG = 0x020
+ADDR_L1_THR = 0x024
+ADDR_L2_CFG = 0x028
+ADDR_L2_THR = 0x02C
+ADDR_RO_CFG = 0x030
+ADDR_RO_THR = 0x034
+ADDR_CLASS_THR = 0x038
+ADDR_TRIG_CLASS_MASK = 0x03C
+ADDR_TRIG_LOGIT_THR = 0x040
+ADDR_TRIG_LATENCY = 0x044
+ADDR_SHED_INPUTS = 0x048
+ADDR_SHED_SPIKES1 = 0x04C
+ADDR_SHED_SPIKES2 = 0x050
+ADDR_MASK_CFG = 0x060
+ADDR_RELEASE_STEPS = 0x064
+ADDR_STEP_BUDGET = 0x068
+ADDR_IRQ_STATUS = 0x080
+ADDR_IRQ_ENABLE = 0x084
+ADDR_MASK_STATUS = 0x200
+ADDR_STUCK_STATUS = 0x220
+ADDR_TBL_INDEX = 0x300
+ADDR_TBL_DATA = 0x304
+ADDR_TBL_CMD = 0x314
+
+# Shadow registers: field mask, reset value, legal range of the field
+SHADOWS = {
+    ADDR_WIN_LENGTH: (0x1FF, 256, (1, 256)),
+    ADDR_STEP_PERIOD: (0x3FF, 96, (64, 1023)),
+    ADDR_HIT_LATENCY: (0x3FF, 96, None),
+    ADDR_RELEASE_DELAY: (0xFFF, 768, None),
+    ADDR_L1_CFG: (0xFFF, 0xC0, None),
+    ADDR_L1_THR: (0x7FFF, 1024, (1, 32767)),
+    ADDR_L2_CFG: (0x1FFF, 0xC0, None),
+    ADDR_L2_THR: (0x7FFF, 1024, (1, 32767)),
+    ADDR_RO_CFG: (0x7FFF, 0xC0, None),
+    ADDR_RO_THR: (0x7FFF, 1024, (1, 32767)),
+    ADDR_CLASS_THR: (0xFFFF, 0x1000, None),
+    ADDR_TRIG_CLASS_MASK: (0xFFFF, 0xFFFF, None),
+    ADDR_TRIG_LOGIT_THR: (0xFFFF, 0, None),
+    ADDR_TRIG_LATENCY: (0x3FF, 0, None),
+    ADDR_SHED_INPUTS: (0x1FF, 40, None),
+    ADDR_SHED_SPIKES1: (0xFF, 16, None),
+    ADDR_SHED_SPIKES2: (0x7F, 8, None),
+}
+GLOBALS = {
+    ADDR_CTRL: (0x3, 0x1),
+    ADDR_MASK_CFG: (0xFF7F7F, 48 | (8 << 8) | (32 << 16)),
+    ADDR_RELEASE_STEPS: (0xFFFF, 128),
+    ADDR_STEP_BUDGET: (0xFFFF, 96),
+    ADDR_IRQ_ENABLE: (0xFFF, 0),
+    ADDR_TBL_INDEX: (0x30FFF, 0),
+    ADDR_TBL_DATA + 0: (0xFFFFFFFF, 0),
+    ADDR_TBL_DATA + 4: (0xFFFFFFFF, 0),
+    ADDR_TBL_DATA + 8: (0xFFFFFFFF, 0),
+    ADDR_TBL_DATA + 12: (0xFFFFFFFF, 0),
+}
+COUNTERS = ["ACCEPTED", "REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP", "REJ_DUPLICATE",
+            "REJ_THRESHOLD", "MASKED", "BINNED", "SHED", "WIN_OPENED", "WIN_REFUSED",
+            "RELEASE_MISS", "STEPS", "SHED_STEPS", "SPIKES_DROPPED", "STEP_OVERRUN", "STEP_MAX",
+            "RECORDS", "RECORDS_DROPPED", "TRIGGERS", "TRIG_LATE", "TRIG_DROPPED",
+            "SEC_CORRECTED", "DED", "PARITY_ERRORS", "SCRUB_CORRECTED", "SCRUB_DED",
+            "POOL_STALL", "STUCK_EVENTS"]
+COUNTER_BASE = 0x100
+SCRUB_DEPENDENT = ("SEC_CORRECTED", "SCRUB_CORRECTED", "SCRUB_DED")
+
+
+def read_only(addr):
+    if addr in (ADDR_ID, ADDR_STATUS):
+        return True
+    if COUNTER_BASE <= addr < COUNTER_BASE + 4 * len(COUNTERS):
+        return True
+    return ADDR_MASK_STATUS <= addr < ADDR_MASK_STATUS + 32
+
+
+def mapped(addr):
+    if addr & 3:
+        return False
+    if addr in SHADOWS or addr in GLOBALS or read_only(addr):
+        return True
+    if ADDR_STUCK_STATUS <= addr < ADDR_STUCK_STATUS + 32:
+        return True
+    return addr in (ADDR_COMMIT, ADDR_IRQ_STATUS, ADDR_TBL_CMD)
+
+
+# ==========================================================================
+# STIMULUS
+# ==========================================================================
+class Stimulus:
+    def __init__(self, path=None, text=None):
+        self.lines = []
+        self.flips = []
+        self.tready = []
+        self.end = None
+        order = {"HIT": 0, "WS": 1, "EOS": 2, "APB": 3}
+        if text is None:
+            with open(path) as handle:
+                text = handle.read()
+        for number, line in enumerate(text.splitlines()):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            kind = fields[0]
+            cycle = int(fields[1])
+            if kind == "END":
+                self.end = cycle
+            elif kind == "TREADY":
+                self.tready.append((cycle, int(fields[2])))
+            elif kind == "FLIP":
+                self.flips.append((cycle, int(fields[2]), int(fields[3]), int(fields[4])))
+            elif kind in order:
+                self.lines.append((cycle, order[kind], number, fields))
+            else:
+                raise ValueError("unknown stimulus line %d: %s" % (number + 1, kind))
+        self.lines.sort(key=lambda item: (item[0], item[1], item[2]))
+        if self.end is None:
+            self.end = self.lines[-1][0] if self.lines else 0
+
+
+class FlipHistory:
+    """Stored bit flips of the weight rows, with row rewrites that clear them."""
+
+    def __init__(self, flips):
+        self.events = {}
+        for cycle, core, bit, row in flips:
+            self.events.setdefault((core, row), []).append((cycle, bit))
+
+    def rewrite(self, core, row, cycle):
+        if (core, row) in self.events:
+            self.events[(core, row)].append((cycle, None))
+            self.events[(core, row)].sort(key=lambda item: (item[0], item[1] is not None))
+
+    def errors(self, core, row, cycle):
+        """Flipped bits in each half row as seen by a read issued in cycle."""
+        history = self.events.get((core, row))
+        if not history:
+            return 0, 0
+        flipped = set()
+        for when, bit in history:
+            if when >= cycle:
+                break
+            if bit is None:
+                flipped.clear()
+            else:
+                flipped ^= {bit}
+        return sum(1 for bit in flipped if bit < 72), sum(1 for bit in flipped if bit >= 72)
+
+    def flipped_data(self, core, row, cycle):
+        history = self.events.get((core, row), [])
+        flipped = set()
+        for when, bit in history:
+            if when > cycle:
+                break
+            if bit is None:
+                flipped.clear()
+            else:
+                flipped ^= {bit}
+        return flipped
+
+
+# ==========================================================================
+# WINDOWS, STEPS AND PARAMETERS
+# ==========================================================================
+class ParamEntry:
+    def __init__(self, shadows, alloc_cycle):
+        self.values = dict(shadows)
+        self.alloc_cycle = alloc_cycle
+        self.users = []
+        self.next_alloc = None
+
+    def field(self, addr, lsb=0, width=32):
+        return (self.values[addr] >> lsb) & ((1 << width) - 1)
+
+    def free_from(self):
+        """First cycle in which the entry no longer counts as allocated, or None."""
+        if self.next_alloc is None:
+            return None
+        pushes = [window.record_cycle for window in self.users]
+        if any(push is None for push in pushes):
+            return None
+        return max([self.next_alloc] + pushes) + 1
+
+
+class Window:
+    def __init__(self, seq, tag, t0, fe, entry, base_gsn):
+        self.seq = seq
+        self.tag = tag
+        self.t0 = t0
+        self.length, self.period, self.hit_latency, self.release_delay = fe
+        self.entry = entry
+        self.base_gsn = base_gsn
+        self.last = None  # final last step once known
+        self.eos = False
+        self.closed_at = None
+        self.record_cycle = None
+        self.live_until = None
+        self.steps = []
+        self.shed_hits = 0
+        self.masked_hits = 0
+        self.degraded = False
+        self.poisoned = False
+        self.decision = None
+
+    def t_end(self, step):
+        return self.t0 + (step + 1) * self.period
+
+    def last_step_seen(self):
+        return self.last if self.last is not None else self.length - 1
+
+
+class Step:
+    def __init__(self, gsn, window, index, start, tseal, ports):
+        self.gsn = gsn
+        self.window = window
+        self.index = index
+        self.start = start
+        self.t_end = window.t_end(index)
+        self.tseal = tseal
+        self.seal_cycle = [None] * ports
+        self.samples = [None] * ports
+        self.masked = [0] * ports
+        self.release = None
+        self.events = None
+
+
+# ==========================================================================
+# NOISE CONDITIONER
+# ==========================================================================
+class Port:
+    def __init__(self, index, geometry):
+        size = geometry.ch_per_port
+        self.index = index
+        self.size = size
+        self.open_step = 0
+        self.pending = {}
+        self.dup_window = None
+        self.dup = {}
+        self.history = np.zeros((HIST_STEPS, size), dtype=bool)
+        self.count = np.zeros(size, dtype=np.int64)
+        self.auto_mask = np.zeros(size, dtype=bool)
+        self.mask_gsn = np.zeros(size, dtype=np.int64)
+        self.stuck = np.zeros(size, dtype=bool)
+        self.run = np.zeros(size, dtype=np.int64)
+        self.prev_had = np.zeros(size, dtype=bool)
+        self.prev_amp = np.zeros(size, dtype=np.int64)
+        self.stuck_clear = np.zeros(size, dtype=bool)
+
+
+class Engine:
+    def __init__(self, geometry, stimulus):
+        self.geo = geometry
+        self.stim = stimulus
+        self.flips = FlipHistory(stimulus.flips)
+        self.counters = {name: [] for name in COUNTERS}
+        self.step_max = []
+        self.warnings = []
+        self.apb_mismatch = []
+
+        # Registers
+        self.shadows = {addr: reset for addr, (_, reset, _) in SHADOWS.items()}
+        self.globals = {addr: reset for addr, (_, reset) in GLOBALS.items()}
+        self.global_history = {addr: [(-1, reset)] for addr, (_, reset) in GLOBALS.items()}
+        self.commit_pending = True
+        self.fe = None
+        self.entries = []
+        self.scrub_seen = False
+
+        # Tables
+        geo = geometry
+        self.ch_ped = np.zeros(geo.num_ch, dtype=np.int64)
+        self.ch_thr = np.zeros(geo.num_ch, dtype=np.int64)
+        self.ch_input = np.zeros(geo.num_ch, dtype=np.int64)
+        self.ch_mapped = np.zeros(geo.num_ch, dtype=bool)
+        self.ch_enable = np.zeros(geo.num_ch, dtype=bool)
+        self.weights = np.zeros((geo.cores, 512, geo.lanes), dtype=np.int64)
+        self.nrn_thr = np.zeros((3, 256), dtype=np.int64)
+        self.nrn_decay = np.zeros((3, 256), dtype=np.int64)
+
+        # Windows and steps
+        self.windows = []
+        self.open_window = None
+        self.tags = {}
+        self.steps = []
+        self.timer_seal = 0
+        self.ports = [Port(p, geo) for p in range(geo.ports)]
+
+        # Sequencer and outputs
+        self.next_run = 0
+        self.last_end = 0
+        self.last_release = -1
+        self.out_steps = []
+        self.records = []
+        self.triggers = []
+        self.trig_last = -1
+        self.trig_pending = []
+        self.state = None
+
+    # ----------------------------------------------------------------------
+    def count(self, name, cycle, amount=1):
+        if amount:
+            self.counters[name].append((cycle, amount))
+
+    def global_at(self, addr, cycle):
+        """Value of a live register as seen in cycle (writes of that cycle not yet visible)."""
+        value = None
+        for when, data in self.global_history[addr]:
+            if when >= cycle:
+                break
+            value = data
+        return value
+
+    # ======================================================================
+    # REAL TIME
+    # ======================================================================
+    def advance(self, cycle):
+        window = self.open_window
+        while window is not None:
+            current = len(window.steps) - 1
+            if window.last is not None and window.last == current or current == window.length - 1:
+                window.last = current
+                if window.t_end(current) <= cycle:
+                    self.close_window(window)
+                    window = None
+                break
+            start = window.t_end(current)
+            if start > cycle:
+                break
+            self.new_step(window, current + 1)
+
+        while self.timer_seal < len(self.steps) and self.steps[self.timer_seal].tseal <= cycle:
+            step = self.steps[self.timer_seal]
+            for port in self.ports:
+                if port.open_step <= step.gsn:
+                    self.seal_port(port, step.gsn, step.tseal)
+                    port.open_step = step.gsn + 1
+            self.timer_seal += 1
+
+        self.run_backend(cycle)
+
+    def new_step(self, window, index):
+        gsn = len(self.steps)
+        t_end = window.t_end(index)
+        tseal = t_end + window.hit_latency
+        if self.steps:
+            tseal = max(tseal, self.steps[-1].tseal)
+        step = Step(gsn, window, index, window.t0 + index * window.period, tseal, self.geo.ports)
+        self.steps.append(step)
+        window.steps.append(step)
+
+    def close_window(self, window):
+        window.closed_at = window.t_end(window.last)
+        window.live_until = window.steps[-1].tseal
+        self.open_window = None
+
+    def rt_gsn(self, cycle):
+        gsn = len(self.steps) - 1
+        while gsn >= 0 and self.steps[gsn].start > cycle:
+            gsn -= 1
+        return gsn
+
+    # ======================================================================
+    # WINDOW START AND EOS
+    # ======================================================================
+    def pq_used(self, cycle):
+        used = 0
+        for entry in self.entries:
+            if entry.alloc_cycle >= cycle:
+                continue
+            free = entry.free_from()
+            if free is None or free > cycle:
+                used += 1
+        return used
+
+    def window_start(self, cycle, tag):
+        live = self.tags.get(tag)
+        refuse = (self.open_window is not None
+                  or self.global_at(ADDR_CTRL, cycle) & 1
+                  or cycle < INIT_CYCLES
+                  or (live is not None and (live.live_until is None or cycle < live.live_until))
+                  or (self.commit_pending and self.pq_used(cycle) >= PQ_DEPTH))
+        if refuse:
+            self.count("WIN_REFUSED", cycle)
+            return
+        if self.commit_pending:
+            entry = ParamEntry(self.shadows, cycle)
+            if self.entries:
+                self.entries[-1].next_alloc = cycle
+            self.entries.append(entry)
+            self.fe = (self.shadows[ADDR_WIN_LENGTH], self.shadows[ADDR_STEP_PERIOD],
+                       self.shadows[ADDR_HIT_LATENCY], self.shadows[ADDR_RELEASE_DELAY])
+            self.commit_pending = False
+        entry = self.entries[-1]
+        window = Window(len(self.windows), tag, cycle, self.fe, entry, len(self.steps))
+        entry.users.append(window)
+        self.windows.append(window)
+        self.tags[tag] = window
+        self.open_window = window
+        self.count("WIN_OPENED", cycle)
+        if window.release_delay > DESC_SPAN * window.period:
+            self.warnings.append("window %d: RELEASE_DELAY %d exceeds %d step periods" % (
+                window.seq, window.release_delay, DESC_SPAN))
+        if window.release_delay < window.hit_latency + LANE_LATENCY:
+            self.warnings.append("window %d: RELEASE_DELAY %d is below its minimum %d" % (
+                window.seq, window.release_delay, window.hit_latency + LANE_LATENCY))
+        self.new_step(window, 0)
+
+    def end_of_sequence(self, cycle):
+        window = self.open_window
+        if window is None:
+            return
+        window.eos = True
+        if window.last is None:
+            window.last = (cycle - window.t0) // window.period
+
+    # ======================================================================
+    # INGEST
+    # ======================================================================
+    def hit(self, cycle, port_index, word):
+        geo = self.geo
+        port = self.ports[port_index]
+        self.count("ACCEPTED", cycle)
+        if bin(word).count("1") & 1:
+            self.count("REJ_PARITY", cycle)
+            return
+        tag = (word >> 26) & 0x1F
+        channel = (word >> 18) & 0xFF
+        stamp = (word >> 8) & 0x3FF
+        amp = word & 0xFF
+        if channel >= geo.num_ch or channel // geo.ch_per_port != port_index:
+            self.count("REJ_RANGE", cycle)
+            return
+        window = self.tags.get(tag)
+        if window is not None and window.t0 >= cycle:
+            window = self.previous_with_tag(tag, cycle)
+        if window is None or stamp > window.last_step_seen():
+            self.count("REJ_TIMESTAMP", cycle)
+            return
+        gsn = window.base_gsn + stamp
+        if gsn > self.rt_gsn(cycle) or gsn < port.open_step:
+            self.count("REJ_TIMESTAMP", cycle)
+            return
+        if port.dup_window is not window:
+            port.dup_window = window
+            port.dup = {}
+        local = channel - port_index * geo.ch_per_port
+        if port.dup.get(local) == (stamp, amp):
+            self.count("REJ_DUPLICATE", cycle)
+            return
+        port.dup[local] = (stamp, amp)
+        if gsn > port.open_step:
+            for sealed in range(port.open_step, gsn):
+                self.seal_port(port, sealed, cycle)
+            port.open_step = gsn
+        port.pending.setdefault(gsn, []).append((cycle, local, amp))
+
+    def previous_with_tag(self, tag, cycle):
+        for window in reversed(self.windows):
+            if window.tag == tag and window.t0 < cycle:
+                return window
+        return None
+
+    # ======================================================================
+    # CONDITIONER
+    # ======================================================================
+    def seal_port(self, port, gsn, cycle):
+        geo = self.geo
+        step = self.steps[gsn]
+        first = port.index * geo.ch_per_port
+        channels = slice(first, first + geo.ch_per_port)
+        ped = self.ch_ped[channels]
+        thr = self.ch_thr[channels]
+        usable = self.ch_enable[channels] & self.ch_mapped[channels]
+
+        mask_cfg = self.globals[ADDR_MASK_CFG]
+        mask_on = mask_cfg & 0x7F
+        mask_off = (mask_cfg >> 8) & 0x7F
+        stuck_steps = (mask_cfg >> 16) & 0xFF
+        release_steps = self.globals[ADDR_RELEASE_STEPS]
+
+        blocked = ~usable | port.auto_mask | port.stuck
+
+        # Stuck clears written before the seal take effect with this update
+        cleared = port.stuck_clear
+        port.stuck[cleared] = False
+        port.stuck_clear = np.zeros(port.size, dtype=bool)
+        total = np.zeros(port.size, dtype=np.int64)
+        hits = np.zeros(port.size, dtype=np.int64)
+        occupied = np.zeros(port.size, dtype=bool)
+        had = np.zeros(port.size, dtype=bool)
+        first_amp = np.zeros(port.size, dtype=np.int64)
+        masked = 0
+        for when, local, amp in port.pending.pop(gsn, []):
+            effective = max(amp - int(ped[local]), 0)
+            over = effective > thr[local]
+            occupied[local] |= over
+            if not had[local]:
+                had[local] = True
+                first_amp[local] = amp
+            if blocked[local]:
+                masked += 1
+                self.count("MASKED", when)
+            elif not over:
+                self.count("REJ_THRESHOLD", when)
+            else:
+                total[local] += effective
+                hits[local] += 1
+
+        touched = np.nonzero(hits)[0]
+        step.samples[port.index] = (self.ch_input[channels][touched], np.minimum(total[touched], 255),
+                                    hits[touched])
+        step.masked[port.index] = masked
+        step.seal_cycle[port.index] = cycle
+
+        # Rate counters
+        row = gsn % HIST_STEPS
+        port.count += occupied.astype(np.int64) - port.history[row].astype(np.int64)
+        port.history[row] = occupied
+
+        # Auto masks
+        release = port.auto_mask & (port.count <= mask_off) & (gsn - port.mask_gsn >= release_steps)
+        engage = ~port.auto_mask & (port.count >= mask_on)
+        port.auto_mask = (port.auto_mask & ~release) | engage
+        port.mask_gsn[engage] = gsn
+
+        # Stuck runs
+        same = had & port.prev_had & (first_amp == port.prev_amp) & ~cleared
+        port.run = np.where(same, port.run + 1, had.astype(np.int64))
+        port.run[cleared] = 0
+        port.prev_had = had & ~cleared
+        port.prev_amp = first_amp
+        if stuck_steps:
+            newly = ~port.stuck & (port.run >= stuck_steps)
+            port.stuck |= newly
+            self.count("STUCK_EVENTS", cycle, int(newly.sum()))
+
+    # ======================================================================
+    # POOLING AND RELEASE
+    # ======================================================================
+    def complete(self, step):
+        if step.events is not None:
+            return True
+        if any(cycle is None for cycle in step.seal_cycle):
+            return False
+        geo = self.geo
+        value = np.zeros(geo.num_inputs, dtype=np.int64)
+        hits = np.zeros(geo.num_inputs, dtype=np.int64)
+        for inputs, values, counts in step.samples:
+            np.add.at(value, inputs, values)
+            np.add.at(hits, inputs, counts)
+        value = np.minimum(value, 255)
+        present = np.nonzero(hits)[0]
+        order = np.lexsort((present, -value[present]))
+        present = present[order]
+        step.events = (present, value[present], hits[present])
+        return True
+
+    def release(self, gsn):
+        """Release cycle of a step, or None while it cannot be known yet."""
+        step = self.steps[gsn]
+        if step.release is not None:
+            return step.release
+        if not self.complete(step):
+            return None
+        previous = self.last_release if gsn == 0 else self.release(gsn - 1)
+        if previous is None:
+            return None
+        scheduled = max(step.t_end + step.window.release_delay, previous)
+        ready = max(step.seal_cycle) + LANE_LATENCY
+        step.release = scheduled
+        if ready > scheduled:
+            step.release = ready
+            self.count("RELEASE_MISS", scheduled)
+        return step.release
+
+    # ======================================================================
+    # SEQUENCER
+    # ======================================================================
+    def run_backend(self, cycle):
+        while self.next_run < len(self.steps):
+            step = self.steps[self.next_run]
+            release = self.release(step.gsn)
+            if release is None:
+                return
+            start = max(release, self.last_end)
+            if start > cycle:
+                return
+            waiting = 0
+            ahead = step.gsn + 1
+            while waiting < SHED_BACKLOG and ahead < len(self.steps):
+                later = self.release(ahead)
+                if later is None or later > start:
+                    break
+                waiting += 1
+                ahead += 1
+            self.execute(step, start, waiting >= SHED_BACKLOG)
+            self.next_run += 1
+
+    def layer_params(self, entry, cfg_addr, thr_addr, layer, size):
+        cfg = entry.values[cfg_addr]
+        per_decay = self.nrn_decay[layer, :size] if cfg >> 10 & 1 else None
+        per_thr = self.nrn_thr[layer, :size] if cfg >> 11 & 1 else None
+        return LayerParams(size, cfg & 0xFF, cfg >> 8 & 1, cfg >> 9 & 1, entry.values[thr_addr],
+                           per_decay, per_thr)
+
+    def read_rows(self, cores, row, cycle, window):
+        """Weight row of several cores as read by the datapath, with SECDED effects."""
+        geo = self.geo
+        lanes = geo.lanes
+        data = self.weights[cores, row, :].copy()
+        for position, core in enumerate(cores):
+            errors = self.flips.errors(core, row, cycle)
+            for half, flipped in enumerate(errors):
+                if flipped == 1:
+                    self.count("SEC_CORRECTED", cycle)
+                elif flipped >= 2:
+                    self.count("DED", cycle)
+                    window.poisoned = True
+                    data[position, half * 8:min(lanes, half * 8 + 8)] = 0
+        return data.reshape(-1)
+
+    def execute(self, step, start, shed):
+        geo = self.geo
+        window = step.window
+        entry = window.entry
+        last = step.index == window.last
+        if step.index == 0:
+            self.state = {
+                "m1": np.zeros(geo.n1, dtype=np.int64),
+                "m2": np.zeros(geo.n2, dtype=np.int64),
+                "mro": np.zeros(geo.classes, dtype=np.int64),
+                "carry": np.zeros(geo.n2, dtype=np.int64),
+                "counts": np.zeros(geo.classes, dtype=np.int64),
+            }
+        state = self.state
+        caps = None
+        if shed:
+            caps = (entry.values[ADDR_SHED_INPUTS], entry.values[ADDR_SHED_SPIKES1],
+                    entry.values[ADDR_SHED_SPIKES2])
+        inputs, values, hits = step.events
+        l1 = self.layer_params(entry, ADDR_L1_CFG, ADDR_L1_THR, 0, geo.n1)
+        l2 = self.layer_params(entry, ADDR_L2_CFG, ADDR_L2_THR, 1, geo.n2)
+        ro = self.layer_params(entry, ADDR_RO_CFG, ADDR_RO_THR, 2, geo.classes)
+        l2_cfg = entry.values[ADDR_L2_CFG]
+        ro_cfg = entry.values[ADDR_RO_CFG]
+        recurrent = bool(l2_cfg >> 12 & 1) and not last
+        spike_mode = bool(ro_cfg >> 12 & 1)
+        rule = ro_cfg >> 13 & 3
+
+        # Layer 1
+        n_in = len(inputs) if caps is None else min(len(inputs), caps[0])
+        all_cores = list(range(geo.cores))
+        acc1 = np.zeros(geo.n1, dtype=np.int64)
+        for position in range(n_in):
+            row = self.read_rows(all_cores, int(inputs[position]), start + 3 + position, window)
+            acc1 += l1_contribution(row, int(values[position]))
+        _, spikes1, state["m1"] = fire(state["m1"], acc1, l1, last)
+
+        # Layer 2
+        sources1 = np.nonzero(spikes1)[0]
+        _, n_s1, _ = shed_cut([], len(sources1), 0, caps)
+        l2_cores = list(range(geo.l2_cores))
+        acc2 = state["carry"].copy()
+        for position in range(n_s1):
+            row = self.read_rows(l2_cores, geo.w2_row(int(sources1[position])),
+                                 start + n_in + 8 + position, window)
+            acc2 += spike_contribution(row)
+        _, spikes2, state["m2"] = fire(state["m2"], acc2, l2, last)
+
+        # Readout and recurrent carry
+        sources2 = np.nonzero(spikes2)[0]
+        _, _, n_s2 = shed_cut([], 0, len(sources2), caps)
+        acc_ro = np.zeros(geo.classes, dtype=np.int64)
+        carry = np.zeros(geo.n2, dtype=np.int64)
+        for position in range(n_s2):
+            cycle = start + n_in + n_s1 + 13 + position
+            source = int(sources2[position])
+            acc_ro += spike_contribution(self.read_rows([geo.ro_core], geo.w3_row(source), cycle,
+                                                        window))
+            if recurrent:
+                carry += spike_contribution(self.read_rows(l2_cores, geo.wrec_row(source), cycle,
+                                                           window))
+        state["carry"] = carry
+        if spike_mode:
+            _, spikes_ro, state["mro"] = fire(state["mro"], acc_ro, ro, last)
+            state["counts"] = np.minimum(state["counts"] + spikes_ro, COUNT_MAX)
+            class_values = state["counts"].copy()
+        else:
+            class_values, state["mro"] = readout_membrane(state["mro"], acc_ro, ro, last)
+            spikes_ro = np.zeros(geo.classes, dtype=bool)
+
+        # Step accounting
+        cycles = step_cycles(n_in, n_s1, n_s2)
+        end = start + cycles
+        decision_cycle = end - 1
+        self.last_end = end
+        binned = int(hits[:n_in].sum())
+        shed_hits = int(hits.sum()) - binned
+        self.count("STEPS", decision_cycle)
+        self.count("BINNED", decision_cycle, binned)
+        self.count("SHED", decision_cycle, shed_hits)
+        if shed:
+            self.count("SHED_STEPS", decision_cycle)
+            window.degraded = True
+            self.count("SPIKES_DROPPED", decision_cycle,
+                       len(sources1) - n_s1 + len(sources2) - n_s2)
+        if cycles > self.global_at(ADDR_STEP_BUDGET, start):
+            self.count("STEP_OVERRUN", decision_cycle)
+        self.step_max.append((decision_cycle, cycles))
+        window.shed_hits += shed_hits
+        window.masked_hits += sum(step.masked)
+        self.out_steps.append((decision_cycle, step, start, cycles, shed, n_in, n_s1, n_s2,
+                               state["m1"].copy(), state["m2"].copy(), state["mro"].copy(),
+                               spikes1, spikes2, spikes_ro, class_values))
+
+        # Decision and trigger
+        if window.decision is None:
+            verdict = decide(rule, class_values, to_signed16(entry.values[ADDR_CLASS_THR]), last,
+                             step.index)
+            if verdict is not None:
+                decided, result, is_logit = verdict
+                window.decision = {"decided": decided, "result": result, "logit": is_logit,
+                                   "step": step.index if decided else window.last,
+                                   "early": decided and not last, "issued": False, "late": False}
+                self.schedule_trigger(window, step, end + TRIG_PATH)
+
+        if last:
+            self.write_record(window, end + TRIG_PATH)
+
+    def schedule_trigger(self, window, step, arrival):
+        entry = window.entry
+        decision = window.decision
+        wanted = trigger_wanted(decision["decided"], decision["result"], decision["logit"],
+                                entry.values[ADDR_TRIG_CLASS_MASK],
+                                to_signed16(entry.values[ADDR_TRIG_LOGIT_THR]))
+        if not wanted:
+            return
+        self.trig_pending = [issue for issue in self.trig_pending if issue >= arrival]
+        if len(self.trig_pending) >= TRIG_QUEUE_DEPTH:
+            self.count("TRIG_DROPPED", arrival)
+            return
+        latency = entry.values[ADDR_TRIG_LATENCY]
+        due = window.t_end(decision["step"]) + latency
+        issue, late = trigger_issue(due, arrival, self.trig_last, latency)
+        self.trig_last = issue
+        self.trig_pending.append(issue)
+        self.triggers.append(issue)
+        self.count("TRIGGERS", issue)
+        if late:
+            self.count("TRIG_LATE", issue)
+        decision["issued"] = True
+        decision["late"] = late
+
+    def write_record(self, window, cycle):
+        decision = window.decision
+        result = decision["result"] & 0xFFFF
+        word = result
+        word |= (decision["step"] & 0xFF) << 16
+        word |= min(window.shed_hits, 4095) << 24
+        word |= min(window.masked_hits, 4095) << 36
+        word |= (window.seq & 0xFF) << 48
+        flags = (decision["decided"], decision["early"], decision["issued"], decision["late"],
+                 window.degraded, window.poisoned, window.eos, decision["logit"])
+        for position, flag in enumerate(flags):
+            word |= int(bool(flag)) << (56 + position)
+        window.record_cycle = cycle
+        self.records.append((cycle, word))
+
+    # ======================================================================
+    # APB
+    # ======================================================================
+    def paused(self, cycle):
+        if cycle < INIT_CYCLES or not self.global_at(ADDR_CTRL, cycle) & 1:
+            return False
+        if self.open_window is not None:
+            return False
+        return all(window.record_cycle is not None and window.record_cycle < cycle
+                   for window in self.windows)
+
+    def apb_write(self, cycle, addr, data):
+        """Apply a write and return the model's PSLVERR."""
+        if not mapped(addr) or read_only(addr):
+            return 1
+        if addr in SHADOWS:
+            mask, _, legal = SHADOWS[addr]
+            value = data & mask
+            if legal is not None and not legal[0] <= value <= legal[1]:
+                return 1
+            self.shadows[addr] = value
+            return 0
+        if addr in GLOBALS:
+            value = data & GLOBALS[addr][0]
+            self.globals[addr] = value
+            self.global_history[addr].append((cycle, value))
+            if addr == ADDR_CTRL and value & 2:
+                self.scrub_seen = True
+            return 0
+        if addr == ADDR_COMMIT:
+            if data & 1:
+                caps = (self.shadows[ADDR_SHED_INPUTS] + self.shadows[ADDR_SHED_SPIKES1]
+                        + self.shadows[ADDR_SHED_SPIKES2])
+                if 18 + caps >= self.shadows[ADDR_STEP_PERIOD]:
+                    return 1
+                self.commit_pending = True
+            return 0
+        if ADDR_STUCK_STATUS <= addr < ADDR_STUCK_STATUS + 32:
+            first = (addr - ADDR_STUCK_STATUS) * 8
+            for bit in range(32):
+                channel = first + bit
+                if data >> bit & 1 and channel < self.geo.num_ch:
+                    port = self.ports[channel // self.geo.ch_per_port]
+                    port.stuck_clear[channel % self.geo.ch_per_port] = True
+            return 0
+        if addr == ADDR_IRQ_STATUS:
+            return 0
+        if addr == ADDR_TBL_CMD:
+            return self.table_command(cycle, data)
+        return 1
+
+    def table_command(self, cycle, command):
+        geo = self.geo
+        if command not in (1, 2) or not self.paused(cycle):
+            return 1
+        selector = self.globals[ADDR_TBL_INDEX]
+        index = selector & 0xFFF
+        table = selector >> 16 & 3
+        data = [self.globals[ADDR_TBL_DATA + 4 * k] for k in range(4)]
+        if table == 0:
+            if index >= geo.num_ch:
+                return 1
+            if command == 2:
+                word = (self.ch_ped[index] | self.ch_thr[index] << 8 | self.ch_input[index] << 16
+                        | int(self.ch_mapped[index]) << 24 | int(self.ch_enable[index]) << 25)
+                self.load_data([int(word), 0, 0, 0], cycle)
+                return 0
+            word = data[0]
+            target = word >> 16 & 0xFF
+            is_mapped = bool(word >> 24 & 1)
+            if is_mapped:
+                if target >= geo.num_inputs:
+                    return 1
+                others = self.ch_mapped & (self.ch_input == target)
+                others[index] = False
+                if others.sum() >= 4:
+                    return 1
+            self.ch_ped[index] = word & 0xFF
+            self.ch_thr[index] = word >> 8 & 0xFF
+            self.ch_input[index] = target
+            self.ch_mapped[index] = is_mapped
+            self.ch_enable[index] = bool(word >> 25 & 1)
+            return 0
+        if table == 1:
+            core, row = index >> 9, index & 0x1FF
+            if core >= geo.cores or row >= geo.rows(core):
+                return 1
+            if command == 2:
+                lanes = self.weights[core, row].copy()
+                flipped = self.flips.flipped_data(core, row, cycle)
+                for half in range(2):
+                    bits = [bit - 72 * half for bit in flipped if 72 * half <= bit < 72 * half + 72]
+                    if len(bits) >= 2:
+                        for bit in bits:
+                            lane = 8 * half + bit // 8
+                            if bit < 64 and lane < geo.lanes:
+                                lanes[lane] ^= 1 << (bit % 8)
+                lanes = [int(lane) & 0xFF for lane in lanes]
+                row_bits = sum(value << (8 * lane) for lane, value in enumerate(lanes))
+                self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle)
+                return 0
+            row_bits = sum(data[k] << (32 * k) for k in range(4))
+            for lane in range(geo.lanes):
+                byte = row_bits >> (8 * lane) & 0xFF
+                self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
+            self.flips.rewrite(core, row, cycle)
+            return 0
+        if table == 2:
+            layer, neuron = index >> 8, index & 0xFF
+            sizes = (geo.n1, geo.n2, geo.classes)
+            if layer > 2 or neuron >= sizes[layer]:
+                return 1
+            if command == 2:
+                word = self.nrn_thr[layer, neuron] | self.nrn_decay[layer, neuron] << 16
+                self.load_data([int(word), 0, 0, 0], cycle)
+                return 0
+            self.nrn_thr[layer, neuron] = data[0] & 0x7FFF
+            self.nrn_decay[layer, neuron] = data[0] >> 16 & 0xFF
+            return 0
+        return 1
+
+    def load_data(self, words, cycle):
+        for k, word in enumerate(words):
+            self.globals[ADDR_TBL_DATA + 4 * k] = word
+            self.global_history[ADDR_TBL_DATA + 4 * k].append((cycle, word))
+
+    # ======================================================================
+    # MAIN LOOP
+    # ======================================================================
+    def run(self):
+        for cycle, _, _, text in self.stim.lines:
+            if cycle > self.stim.end:
+                break
+            self.advance(cycle)
+            kind = text[0]
+            if kind == "HIT":
+                self.hit(cycle, int(text[2]), int(text[3], 16))
+            elif kind == "WS":
+                self.window_start(cycle, int(text[2]) & 0x1F)
+            elif kind == "EOS":
+                self.end_of_sequence(cycle)
+            elif kind == "APB" and text[2] == "W":
+                self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
+        self.advance(self.stim.end)
+        for port in self.ports:
+            for gsn in sorted(port.pending):
+                self.seal_port(port, gsn, self.stim.end + 1)
+
+    def logged_write(self, cycle, addr, data, logged_error):
+        # A logged PSLVERR may come from a partial PSTRB, which the log does not carry, so such a
+        # write only has no effect. A write the DUT took that the model refuses is an error.
+        if logged_error:
+            if mapped(addr) and not read_only(addr) and self.apb_would_pass(addr, data):
+                self.warnings.append("APB write %04x at %d ended in PSLVERR" % (addr, cycle))
+        elif self.apb_write(cycle, addr, data):
+            self.apb_mismatch.append((cycle, addr, data))
+
+    def apb_would_pass(self, addr, data):
+        if addr in SHADOWS:
+            mask, _, legal = SHADOWS[addr]
+            return legal is None or legal[0] <= (data & mask) <= legal[1]
+        return addr not in (ADDR_TBL_CMD, ADDR_COMMIT)
+
+    # ======================================================================
+    # RECORD STREAM
+    # ======================================================================
+    def deliver(self):
+        """Records transferred on the stream, with drops at a full FIFO."""
+        changes = sorted(self.stim.tready)
+        change_cycles = [cycle for cycle, _ in changes]
+        end = self.stim.end
+        pushes = sorted(self.records)
+
+        def ready_at(cycle):
+            position = bisect.bisect_right(change_cycles, cycle)
+            return 1 if position == 0 else changes[position - 1][1]
+
+        fifo = []
+        delivered = []
+        index = 0
+        cycle = pushes[0][0] if pushes else end + 1
+        while cycle <= end and (fifo or index < len(pushes)):
+            if not fifo and pushes[index][0] > cycle:
+                cycle = pushes[index][0]
+                continue
+            full = len(fifo) >= RECORD_FIFO_DEPTH
+            if fifo and fifo[0][0] < cycle and ready_at(cycle):
+                delivered.append(fifo.pop(0)[1])
+            while index < len(pushes) and pushes[index][0] == cycle:
+                if full:
+                    self.count("RECORDS_DROPPED", cycle)
+                else:
+                    fifo.append(pushes[index])
+                    self.count("RECORDS", cycle)
+                index += 1
+            cycle += 1
+        return delivered
+
+    # ======================================================================
+    # OUTPUT
+    # ======================================================================
+    def expect_lines(self):
+        end = self.stim.end
+        geo = self.geo
+        lines = []
+        for decision_cycle, step, start, cycles, shed, n_in, n_s1, n_s2, m1, m2, mro, s1, s2, sro, \
+                values in self.out_steps:
+            if decision_cycle > end:
+                continue
+            gsn = step.gsn & 0xFFFF
+            lines.append("STEP %d %d %d %d %d %d %d %d %d" % (
+                gsn, step.window.seq & 0xFF, step.index, start, cycles, int(shed), n_in, n_s1, n_s2))
+            for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):
+                lines.append("MEM %d %s %s" % (gsn, name, " ".join(
+                    "%04x" % (int(value) & 0xFFFF) for value in membranes)))
+                bits = sum(1 << index for index in np.nonzero(spikes)[0])
+                lines.append("SPK %d %s %0*x" % (gsn, name, (len(spikes) + 3) // 4, bits))
+            lines.append("RO %d %s" % (gsn, " ".join("%04x" % (int(value) & 0xFFFF)
+                                                    for value in values)))
+        for number, word in enumerate(self.deliver()):
+            lines.append("REC %d %016x" % (number, word))
+        for issue in self.triggers:
+            if issue <= end:
+                lines.append("TRIG %d" % issue)
+        for name in COUNTERS:
+            if self.scrub_seen and name in SCRUB_DEPENDENT:
+                continue
+            if name == "STEP_MAX":
+                value = max([cycles for cycle, cycles in self.step_max if cycle <= end], default=0)
+            else:
+                value = sum(amount for cycle, amount in self.counters[name] if cycle <= end)
+            lines.append("CNT %s %d" % (name, min(value, 0xFFFFFFFF)))
+        return lines
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.expect_lines()) + "\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Cobourg-SNN reference model")
+    parser.add_argument("stim")
+    parser.add_argument("expect")
+    parser.add_argument("--small", action="store_true",
+                        help="2 ports, 8 channels per port, 2 cores of 4 lanes")
+    args = parser.parse_args(argv)
+    engine = Engine(SMALL if args.small else FULL, Stimulus(args.stim))
+    engine.run()
+    engine.write(args.expect)
+    for text in engine.warnings:
+        print("cb_model: warning: " + text, file=sys.stderr)
+    for cycle, addr, data in engine.apb_mismatch:
+        print("cb_model: error: APB write %04x data %08x at %d should end in PSLVERR" % (
+            addr, data, cycle), file=sys.stderr)
+    return 3 if engine.apb_mismatch else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

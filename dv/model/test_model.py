@@ -1,0 +1,479 @@
+import numpy as np
+import pytest
+
+import cb_arith as arith
+from cb_arith import LayerParams
+from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_MASK_CFG,
+                      ADDR_RELEASE_DELAY, ADDR_RO_CFG, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1,
+                      ADDR_SHED_SPIKES2, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_TBL_DATA,
+                      ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, Engine, Stimulus)
+from cb_stim import StimWriter, hit_word
+
+START = 130  # first cycle after the init window, with margin
+
+
+# ==========================================================================
+# HELPERS
+# ==========================================================================
+def channel_word(input_index, pedestal=0, threshold=0, enable=True):
+    return pedestal | threshold << 8 | input_index << 16 | 1 << 24 | int(enable) << 25
+
+
+def configure(stim, frame=(4, 64, 10, 400), channels=16, extra=(), cycle=START):
+    """Identity pooling map, open channels and a committed window frame."""
+    for channel in range(channels):
+        cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, channel),
+                                    (ADDR_TBL_DATA, channel_word(channel)), (ADDR_TBL_CMD, 1)])
+    length, period, latency, delay = frame
+    # The default shed caps need a step period above 82 cycles
+    caps = [(ADDR_SHED_INPUTS, 8), (ADDR_SHED_SPIKES1, 4), (ADDR_SHED_SPIKES2, 2)]
+    cycle = stim.writes(cycle, caps + list(extra) + [
+        (ADDR_WIN_LENGTH, length), (ADDR_STEP_PERIOD, period), (ADDR_HIT_LATENCY, latency),
+        (ADDR_RELEASE_DELAY, delay), (ADDR_COMMIT, 1), (ADDR_CTRL, 0)])
+    return cycle + 10
+
+
+def run(stim, end, small=True):
+    engine = Engine(arith.SMALL if small else arith.FULL, Stimulus(text=stim.text(end)))
+    engine.run()
+    lines = engine.expect_lines()
+    result = {"steps": [], "records": [], "triggers": [], "counters": {}}
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "STEP":
+            result["steps"].append([int(value) for value in fields[1:]])
+        elif fields[0] == "REC":
+            result["records"].append(int(fields[2], 16))
+        elif fields[0] == "TRIG":
+            result["triggers"].append(int(fields[1]))
+        elif fields[0] == "CNT":
+            result["counters"][fields[1]] = int(fields[2])
+    result["lines"] = lines
+    assert not engine.apb_mismatch
+    return engine, result
+
+
+def conserved(counters):
+    ended = sum(counters[name] for name in ("REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP",
+                                            "REJ_DUPLICATE", "REJ_THRESHOLD", "MASKED", "BINNED",
+                                            "SHED"))
+    return counters["ACCEPTED"] == ended
+
+
+def record_field(word, lsb, width):
+    return word >> lsb & ((1 << width) - 1)
+
+
+# ==========================================================================
+# ARITHMETIC
+# ==========================================================================
+def test_convergent_rounding_ties():
+    values = [2, 6, 10, -2, -6, -10, 3, 5, -3, -5]
+    expected = [0, 2, 2, 0, -2, -2, 1, 1, -1, -1]
+    assert list(arith.round_shift(values, 2)) == expected
+
+
+def test_layer1_contribution():
+    assert int(arith.l1_contribution(-128, 255)) == -8160
+    assert int(arith.l1_contribution(1, 2)) == 0
+    assert int(arith.l1_contribution(3, 2)) == 2
+    assert int(arith.l1_contribution(127, 255)) == 8096  # 32385 / 4 = 8096.25
+    assert int(arith.l1_contribution(-1, 2)) == 0
+    assert int(arith.l1_contribution(-3, 2)) == -2
+
+
+def test_decay_rounding():
+    assert list(arith.decay([3, 1, -1, -3], 128)) == [2, 0, 0, -2]
+    assert int(arith.decay(32767, 255)) == 32639
+    assert int(arith.decay(-32768, 255)) == -32640
+
+
+def test_saturation_never_wraps():
+    params = LayerParams(2, thr=32767, if_mode=True)
+    v, spikes, stored = arith.fire(np.array([32000, -32000]), np.array([10000, -10000]), params,
+                                   False)
+    assert list(v) == [32767, -32768]
+    assert list(spikes) == [True, False]
+    assert list(stored) == [0, -32768]
+
+
+@pytest.mark.parametrize("threshold,after", [(1, 32766), (32767, 0)])
+def test_subtract_reset_saturated(threshold, after):
+    params = LayerParams(1, thr=threshold, if_mode=True)
+    v, spikes, stored = arith.fire(np.array([32767]), np.array([5000]), params, False)
+    assert int(v[0]) == 32767 and bool(spikes[0])
+    assert int(stored[0]) == after
+    decayed = LayerParams(1, thr=threshold, decay_value=0xC0)
+    _, _, stored = arith.fire(np.array([32767]), np.array([5000]), decayed, False)
+    assert int(stored[0]) == int(arith.round_shift(after * 0xC0, 8))
+    _, _, stored = arith.fire(np.array([32767]), np.array([5000]), decayed, True)
+    assert int(stored[0]) == 0
+
+
+def test_zero_reset():
+    params = LayerParams(2, thr=100, reset_zero=True, if_mode=True)
+    _, spikes, stored = arith.fire(np.array([0, 0]), np.array([100, 99]), params, False)
+    assert list(spikes) == [True, False]
+    assert list(stored) == [0, 99]
+
+
+# ==========================================================================
+# DECISION RULES AND TRIGGER
+# ==========================================================================
+def test_argmax_ties_lowest():
+    assert arith.decide(arith.RULE_ARGMAX, [5, 7, 7, 1], 0, True, 3) == (True, 1, False)
+    assert arith.decide(arith.RULE_ARGMAX, [5, 7, 7, 1], 0, False, 2) is None
+
+
+def test_first_to_threshold():
+    assert arith.decide(arith.RULE_FIRST, [9, 8, 9], 8, False, 0) == (True, 0, False)
+    assert arith.decide(arith.RULE_FIRST, [1, 8, 2], 8, False, 0) == (True, 1, False)
+    assert arith.decide(arith.RULE_FIRST, [1, 7, 2], 8, False, 0) is None
+    assert arith.decide(arith.RULE_FIRST, [1, 7, 2], 8, True, 0) == (False, 0, False)
+
+
+def test_threshold_then_argmax():
+    assert arith.decide(arith.RULE_THR_ARGMAX, [3, 3, 1], 4, True, 0) == (False, 0, False)
+    assert arith.decide(arith.RULE_THR_ARGMAX, [3, 3, 1], 3, True, 0) == (True, 0, False)
+    assert arith.decide(arith.RULE_THR_ARGMAX, [3, 3, 1], 3, False, 0) is None
+
+
+def test_binary_logit_saturates():
+    assert arith.decide(arith.RULE_LOGIT, [-32768, 32767], 0, True, 0) == (True, 32767, True)
+    assert arith.decide(arith.RULE_LOGIT, [100, -50, 900], 0, True, 0) == (True, -150, True)
+
+
+def test_trigger_criterion():
+    assert arith.trigger_wanted(True, 3, False, 0x0008, 0)
+    assert not arith.trigger_wanted(True, 3, False, 0xFFF7, 0)
+    assert not arith.trigger_wanted(False, 0, False, 0xFFFF, 0)
+    assert arith.trigger_wanted(True, -5, True, 0, -5)
+    assert not arith.trigger_wanted(True, -6, True, 0xFFFF, -5)
+
+
+def test_trigger_issue_formula():
+    assert arith.trigger_issue(100, 90, 0, 10) == (100, False)
+    assert arith.trigger_issue(100, 105, 0, 10) == (105, True)
+    assert arith.trigger_issue(100, 90, 110, 10) == (111, True)
+    assert arith.trigger_issue(100, 90, 99, 10) == (100, False)
+    assert arith.trigger_issue(80, 90, 0, 0) == (90, False)
+    assert arith.trigger_issue(80, 90, 95, 0) == (96, False)
+
+
+# ==========================================================================
+# INGEST, SEALS AND CONDITIONER
+# ==========================================================================
+def test_seal_and_late_rules():
+    stim = StimWriter()
+    t0 = configure(stim)
+    stim.window_start(t0, 1)
+    end_0 = t0 + 64
+    expected_timestamp = 0
+    hits = [
+        (t0, 0, hit_word(1, 0, 0, 40), "ts"),  # window not visible in its start cycle
+        (t0 + 1, 0, hit_word(1, 0, 0, 40), "ok"),
+        (end_0 - 1, 0, hit_word(1, 1, 1, 40), "ts"),  # step 1 not started
+        (end_0, 0, hit_word(1, 1, 1, 40), "ok"),  # seals step 0 on port 0
+        (end_0 + 1, 0, hit_word(1, 2, 0, 40), "ts"),  # older than the open step
+        (end_0 + 9, 1, hit_word(1, 8, 0, 40), "ok"),  # one cycle before the timer seal
+        (end_0 + 10, 1, hit_word(1, 9, 0, 40), "ts"),  # timer seal of step 0
+        (end_0 + 11, 1, hit_word(5, 9, 1, 40), "ts"),  # tag never opened
+        (end_0 + 12, 0, hit_word(1, 8, 1, 40), "range"),
+        (end_0 + 13, 0, hit_word(1, 3, 1, 40, bad_parity=True), "parity"),
+        (end_0 + 14, 0, hit_word(1, 4, 1, 50), "ok"),
+        (end_0 + 15, 0, hit_word(1, 4, 1, 50), "dup"),
+        (end_0 + 16, 0, hit_word(1, 4, 1, 51), "ok"),
+        (t0 + 3 * 64, 1, hit_word(1, 10, 3, 40), "ok"),
+        (t0 + 3 * 64 + 1, 1, hit_word(1, 11, 4, 40), "ts"),  # past the last step
+    ]
+    for cycle, port, word, _ in hits:
+        stim.hit(cycle, port, word)
+    _, result = run(stim, t0 + 2000)
+    counters = result["counters"]
+    outcomes = [outcome for *_, outcome in hits]
+    assert counters["ACCEPTED"] == len(hits)
+    assert counters["REJ_TIMESTAMP"] == outcomes.count("ts")
+    assert counters["REJ_RANGE"] == 1
+    assert counters["REJ_PARITY"] == 1
+    assert counters["REJ_DUPLICATE"] == 1
+    assert counters["BINNED"] == outcomes.count("ok")
+    assert conserved(counters)
+
+
+def test_pileup_threshold_and_pooling():
+    stim = StimWriter()
+    cycle = START
+    entries = {0: channel_word(3, pedestal=20, threshold=10), 8: channel_word(3),
+               1: channel_word(4)}
+    for channel, word in entries.items():
+        cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, channel), (ADDR_TBL_DATA, word),
+                                    (ADDR_TBL_CMD, 1)])
+    cycle = stim.writes(cycle, [(ADDR_SHED_INPUTS, 8), (ADDR_SHED_SPIKES1, 4),
+                                (ADDR_SHED_SPIKES2, 2), (ADDR_WIN_LENGTH, 1), (ADDR_STEP_PERIOD, 64),
+                                (ADDR_HIT_LATENCY, 10), (ADDR_RELEASE_DELAY, 400),
+                                (ADDR_COMMIT, 1), (ADDR_CTRL, 0)])
+    t0 = cycle + 5
+    stim.window_start(t0, 2)
+    amps = [(0, 15), (0, 30), (0, 31), (8, 200), (8, 100), (1, 220), (1, 210)]
+    for k, (channel, amp) in enumerate(amps):
+        stim.hit(t0 + 2 + k, channel // 8, hit_word(2, channel, 0, amp))
+    engine, result = run(stim, t0 + 2000)
+    inputs, values, counts = engine.steps[0].events
+    # input 4: 220 + 210 saturates; input 3: 11 + min(255, 300)
+    assert list(inputs) == [3, 4] and list(values) == [255, 255] and list(counts) == [3, 2]
+    assert result["counters"]["REJ_THRESHOLD"] == 2
+    assert conserved(result["counters"])
+
+
+def test_layer1_membrane_value():
+    stim = StimWriter()
+    # weight 1.0 (0x10) on core 0 lane 0 from input 3
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
+                                (ADDR_TBL_CMD, 1)])
+    cycle = configure(stim, frame=(2, 64, 10, 400), cycle=cycle)
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    _, result = run(stim, cycle + 3000)
+    mem_line = next(line for line in result["lines"] if line.startswith("MEM 0 L1"))
+    assert mem_line.split()[3] == "%04x" % 765  # round(16 * 255 / 4) = 1020, decayed by 0.75
+    last_line = next(line for line in result["lines"] if line.startswith("MEM 1 L1"))
+    assert set(last_line.split()[3:]) == {"0000"}
+
+
+def test_stuck_channel_masked():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(8, 64, 10, 400),
+                   extra=[(ADDR_MASK_CFG, 100 | 8 << 8 | 3 << 16)])
+    stim.window_start(t0, 0)
+    for step in range(8):
+        stim.hit(t0 + step * 64 + 5, 0, hit_word(0, 2, step, 77))
+    _, result = run(stim, t0 + 4000)
+    counters = result["counters"]
+    assert counters["STUCK_EVENTS"] == 1
+    assert counters["MASKED"] == 5  # steps 3 to 7 see the mask set at the seal of step 2
+    assert conserved(counters)
+
+
+def test_auto_mask_onset():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(10, 64, 10, 400),
+                   extra=[(ADDR_MASK_CFG, 4 | 1 << 8 | 32 << 16)])
+    stim.window_start(t0, 0)
+    for step in range(10):
+        stim.hit(t0 + step * 64 + 5, 0, hit_word(0, 5, step, 60 + step))
+    _, result = run(stim, t0 + 5000)
+    assert result["counters"]["MASKED"] == 6  # count reaches 4 at the seal of step 3
+    record = result["records"][0]
+    assert record_field(record, 36, 12) == 6
+
+
+# ==========================================================================
+# WINDOWS, SHEDDING AND OUTPUT
+# ==========================================================================
+def test_pause_write_and_window_start_same_cycle():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, 64, 0, 400))
+    # configure() ends with PAUSE cleared; set it again, then clear it with a start in the same cycle
+    stim.write(t0, ADDR_CTRL, 1)
+    stim.write(t0 + 10, ADDR_CTRL, 0)
+    stim.window_start(t0 + 10, 0)
+    stim.window_start(t0 + 11, 0)
+    _, result = run(stim, t0 + 2000)
+    assert result["counters"]["WIN_REFUSED"] == 1
+    assert result["counters"]["WIN_OPENED"] == 1
+
+
+def test_commit_and_window_start_same_cycle():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, 64, 0, 400))
+    stim.window_start(t0, 0)
+    stim.write(t0 + 140, ADDR_WIN_LENGTH, 3)
+    stim.write(t0 + 150, ADDR_COMMIT, 1)
+    stim.window_start(t0 + 150, 1)  # still two steps, commit counts from the next start
+    stim.window_start(t0 + 300, 2)  # three steps
+    _, result = run(stim, t0 + 4000)
+    per_window = {}
+    for step in result["steps"]:
+        per_window[step[1]] = per_window.get(step[1], 0) + 1
+    assert per_window == {0: 2, 1: 2, 2: 3}
+
+
+def test_eos_rules():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(8, 64, 0, 400))
+    stim.window_start(t0, 0)
+    stim.eos(t0 + 64 + 20)  # during step 1
+    stim.window_start(t0 + 128, 1)
+    stim.eos(t0 + 128)  # same cycle as the start: one-step window
+    _, result = run(stim, t0 + 4000)
+    assert [step[2] for step in result["steps"]] == [0, 1, 0]
+    first, second = result["records"]
+    assert record_field(first, 62, 1) == 1 and record_field(first, 16, 8) == 1
+    assert record_field(second, 62, 1) == 1 and record_field(second, 16, 8) == 0
+
+
+def test_shed_accounting():
+    stim = StimWriter()
+    caps = [(ADDR_SHED_INPUTS, 2), (ADDR_SHED_SPIKES1, 1), (ADDR_SHED_SPIKES2, 1)]
+    t0 = configure(stim, frame=(1, 64, 0, 22 * 64), extra=caps)
+    stim.window_start(t0, 0)
+    stim.writes(t0 + 2, [(ADDR_WIN_LENGTH, 32), (ADDR_RELEASE_DELAY, 320),
+                                 (ADDR_COMMIT, 1)])
+    start_b = t0 + 64
+    stim.window_start(start_b, 1)
+    for step in range(32):
+        base = start_b + step * 64 + 5
+        # input 1: 200, input 2: 60 + 40 (two hits), input 5: 100, input 9: 50
+        for k, (channel, amp) in enumerate([(5, 100), (1, 200), (2, 60), (2, 40), (9, 50)]):
+            stim.hit(base + k, channel // 8, hit_word(1, channel, step, amp))
+    _, result = run(stim, start_b + 20000)
+    counters = result["counters"]
+    shed_steps = [step for step in result["steps"] if step[5] == 1 and step[1] == 1]
+    assert shed_steps and counters["SHED_STEPS"] == len(shed_steps) + 1
+    assert all(step[6] == 2 for step in shed_steps)
+    # kept events are inputs 1 and 2 (three hits), shed are inputs 5 and 9
+    assert counters["SHED"] == 2 * len(shed_steps)
+    assert counters["BINNED"] == 5 * 32 - counters["SHED"]
+    record = result["records"][1]
+    assert record_field(record, 60, 1) == 1
+    assert record_field(record, 24, 12) == counters["SHED"]
+    assert conserved(counters)
+
+
+def test_step_start_and_cycles():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(3, 64, 0, 400))
+    stim.window_start(t0, 0)
+    for k in range(3):
+        stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
+    _, result = run(stim, t0 + 4000)
+    steps = result["steps"]
+    assert [step[3] for step in steps] == [t0 + 64 * (k + 1) + 400 for k in range(3)]
+    assert steps[0][4] == 18 + 3 and steps[0][6] == 3
+    assert result["triggers"] == [steps[2][3] + steps[2][4] + 3]
+
+
+def test_record_fifo_full_with_pop_same_cycle():
+    stim = StimWriter()
+    period, delay = 64, 400
+    t0 = configure(stim, frame=(1, period, 0, delay))
+    stim.tready(0, 0)
+    for k in range(10):
+        stim.window_start(t0 + k * period, k)
+    ninth_push = t0 + 8 * period + period + delay + 21
+    stim.tready(ninth_push, 1)
+    _, result = run(stim, t0 + 20000)
+    counters = result["counters"]
+    assert counters["RECORDS"] == 9 and counters["RECORDS_DROPPED"] == 1
+    assert [record_field(word, 48, 8) for word in result["records"]] == [0, 1, 2, 3, 4, 5, 6, 7, 9]
+
+
+def test_parameter_queue_refusal():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, 64, 0, 22 * 64))
+    for k in range(5):
+        stim.window_start(t0 + k * 64, k)
+        stim.write(t0 + k * 64 + 4, ADDR_COMMIT, 1)
+    _, result = run(stim, t0 + 20000)
+    # four entries are in flight when the fifth start arrives
+    assert result["counters"]["WIN_REFUSED"] == 1
+    assert result["counters"]["WIN_OPENED"] == 4
+
+
+# ==========================================================================
+# WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
+# ==========================================================================
+def chain_weights(stim, cycle):
+    """Input 3 drives layer 1 neuron 0, then layer 2 neuron 0, then class 2."""
+    rows = [(0, 3, 0x40), (0, 16, 0x20), (1, 16, 0x20 << 16)]
+    for core, row, data in rows:
+        cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, 1 << 16 | core * 512 + row),
+                                    (ADDR_TBL_DATA, data), (ADDR_TBL_CMD, 1)])
+    return cycle
+
+
+def test_double_and_single_bit_errors():
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
+                                (ADDR_TBL_CMD, 1)])
+    cycle = configure(stim, frame=(2, 64, 10, 400), cycle=cycle)
+    stim.flip(cycle - 5, 0, 3, 3)
+    stim.flip(cycle - 4, 0, 60, 3)
+    stim.flip(cycle - 3, 1, 100, 3)
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    _, result = run(stim, cycle + 3000)
+    counters = result["counters"]
+    assert counters["DED"] == 1 and counters["SEC_CORRECTED"] == 1
+    mem_line = next(line for line in result["lines"] if line.startswith("MEM 0 L1"))
+    assert mem_line.split()[3] == "0000"
+    assert record_field(result["records"][0], 61, 1) == 1
+
+
+@pytest.mark.parametrize("latency,late", [(10, True), (1000, False)])
+def test_first_to_threshold_early_trigger(latency, late):
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(4, 64, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, latency)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    _, result = run(stim, cycle + 5000)
+    first = result["steps"][0]
+    assert first[6:9] == [1, 1, 1] and first[4] == 21
+    arrival = first[3] + first[4] + 3
+    due = cycle + 64 + latency
+    assert result["triggers"] == [max(arrival, due)]
+    record = result["records"][0]
+    assert record_field(record, 0, 16) == 2 and record_field(record, 16, 8) == 0
+    assert record_field(record, 56, 4) == (0b0111 | int(late) << 3)
+    assert result["counters"]["TRIG_LATE"] == int(late)
+
+
+def test_spike_count_readout():
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(3, 64, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 12 | 2 << 13), (ADDR_CLASS_THR, 2)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim.hit(cycle + 64 + 3, 0, hit_word(0, 3, 1, 255))
+    _, result = run(stim, cycle + 5000)
+    readout = [line.split()[2:] for line in result["lines"] if line.startswith("RO ")]
+    # Layer 1 keeps 4011 after step 1, so the chain fires again in step 2 without input
+    assert [values[2] for values in readout] == ["0001", "0002", "0003"]
+    record = result["records"][0]
+    assert record_field(record, 0, 16) == 2 and record_field(record, 56, 1) == 1
+
+
+def test_random_traffic_conserves_hits():
+    rng = np.random.default_rng(5)
+    stim = StimWriter()
+    t0 = configure(stim, frame=(6, 64, 40, 400), extra=[(ADDR_MASK_CFG, 6 | 2 << 8 | 4 << 16)])
+    for number in range(4):
+        start = t0 + number * 6 * 64
+        stim.window_start(start, number)
+        for port in range(2):
+            for cycle in range(start + 1, start + 6 * 64 + 40):
+                if rng.random() < 0.3:
+                    step = min((cycle - start) // 64 + int(rng.integers(-1, 2)), 7)
+                    channel = port * 8 + int(rng.integers(8))
+                    stim.hit(cycle, port, hit_word(number - int(rng.random() < 0.05), channel,
+                                                   max(step, 0), int(rng.integers(256)),
+                                                   bad_parity=rng.random() < 0.02))
+    _, result = run(stim, t0 + 20000)
+    counters = result["counters"]
+    assert counters["ACCEPTED"] > 500 and counters["REJ_TIMESTAMP"] > 0
+    assert conserved(counters)
+    assert len(result["records"]) == 4
+
+
+def test_eos_at_step_boundary():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, 64, 0, 400))
+    stim.window_start(t0, 0)
+    stim.eos(t0 + 64)  # first cycle of step 1
+    stim.eos(t0 + 128)  # window already closed
+    _, result = run(stim, t0 + 4000)
+    assert [step[2] for step in result["steps"]] == [0, 1]
+    assert record_field(result["records"][0], 62, 1) == 1
