@@ -16,6 +16,12 @@ rtl/mem/cb_ram_1p.sv
 rtl/mem/cb_ram_2p.sv
 rtl/mem/cb_ram_ff.sv
 rtl/hit/cb_hit_port.sv
+rtl/bin/cb_bin_pkg.sv
+rtl/bin/cb_window_timer.sv
+rtl/bin/cb_xbar.sv
+rtl/bin/cb_radix_pass.sv
+rtl/bin/cb_pool_lane.sv
+rtl/bin/cb_desc_queue.sv
 rtl/bin/cb_time_binner.sv
 rtl/seq/cb_step_sequencer.sv
 rtl/core/cb_core_slice.sv

@@ -1,0 +1,3 @@
+rtl/sva/cb_binner_chk.sv
+rtl/sva/cb_bin_lane_chk.sv
+rtl/sva/cb_bin_desc_chk.sv

@@ -1,4 +1,6 @@
 // Window timer, crossbar, pooling lanes, event pools and release schedule.
+// NumCores is part of the shared unit header and has no use in the binner.
+// verilator lint_off UNUSEDPARAM
 module cb_time_binner
   import cb_pkg::*;
 #(
@@ -18,27 +20,113 @@ module cb_time_binner
     cb_pool_rd_if.pool      pool [NumPorts],
     cb_stat_if.binner       stat
 );
-  // STUB
-  assign timer.now = '0;
-  assign timer.rt_valid = 1'b0;
-  assign timer.rt_gsn = '0;
-  assign timer.seal_ptr = '0;
-  assign timer.win_valid = '0;
-  assign timer.win_base_gsn = '0;
-  assign timer.win_last_step = '0;
-  assign cfg.ws_accept = 1'b0;
-  assign cfg.ws_refuse = 1'b0;
-  for (genvar p = 0; p < NumPorts; p++) begin : g_p
-    assign smp[p].ready = 1'b0;
-    assign pool[p].rd_data = '0;
+  // verilator lint_on UNUSEDPARAM
+  localparam int NumLanes = NumPorts;
+
+  if (NumLanes > MaxLanes) begin : g_size_check
+    $error("descriptor fields hold at most MaxLanes pooling lanes");
   end
-  assign desc.valid = 1'b0;
-  assign desc.head = '0;
-  assign desc.backlog = '0;
-  assign stat.win_opened = 1'b0;
-  assign stat.win_refused = 1'b0;
-  assign stat.release_miss = 1'b0;
-  assign stat.pool_stall = 1'b0;
-  assign stat.window_open = 1'b0;
-  assign stat.backlog = '0;
+
+  // ==========================================================================
+  // WINDOW TIMER
+  // ==========================================================================
+  logic                   info_valid;
+  cb_bin_pkg::step_info_t info;
+
+  cb_window_timer u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_start(window_start),
+      .window_tag  (window_tag),
+      .eos         (eos),
+      .timer       (timer),
+      .cfg         (cfg),
+      .info_valid  (info_valid),
+      .info        (info),
+      .window_open (stat.window_open),
+      .win_opened  (stat.win_opened),
+      .win_refused (stat.win_refused)
+  );
+
+  // ==========================================================================
+  // CROSSBAR
+  // ==========================================================================
+  logic    [NumPorts-1:0]               smp_valid;
+  logic    [NumPorts-1:0]               smp_ready;
+  sample_t [NumPorts-1:0]               smp_data;
+  logic    [NumLanes-1:0][NumPorts-1:0] lane_valid;
+  logic    [NumLanes-1:0][NumPorts-1:0] lane_ready;
+  sample_t [NumPorts-1:0]               lane_data;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_smp
+    assign smp_valid[p] = smp[p].valid;
+    assign smp_data[p]  = smp[p].data;
+    assign smp[p].ready = smp_ready[p];
+  end
+
+  cb_xbar #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort)
+  ) u_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (smp_valid),
+      .in_ready (smp_ready),
+      .in_data  (smp_data),
+      .out_valid(lane_valid),
+      .out_ready(lane_ready),
+      .out_data (lane_data)
+  );
+
+  // ==========================================================================
+  // POOLING LANES
+  // ==========================================================================
+  logic                   [NumLanes-1:0] done_valid;
+  logic                   [NumLanes-1:0] done_ready;
+  cb_bin_pkg::lane_done_t [NumLanes-1:0] done_data;
+  logic                   [NumLanes-1:0] lane_stall;
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_lane
+    cb_pool_lane #(
+        .NumPorts (NumPorts),
+        .ChPerPort(ChPerPort),
+        .Lane     (k)
+    ) u_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (lane_valid[k]),
+        .in_ready  (lane_ready[k]),
+        .in_data   (lane_data),
+        .pool      (pool[k]),
+        .free_valid(desc.free_valid),
+        .free_count(desc.free_count[k]),
+        .pool_stall(lane_stall[k]),
+        .done_valid(done_valid[k]),
+        .done_ready(done_ready[k]),
+        .done_data (done_data[k])
+    );
+  end
+
+  assign stat.pool_stall = |lane_stall;
+
+  // ==========================================================================
+  // DESCRIPTORS AND RELEASE
+  // ==========================================================================
+  cb_desc_queue #(
+      .NumLanes(NumLanes)
+  ) u_desc_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (timer.now),
+      .info_valid  (info_valid),
+      .info        (info),
+      .done_valid  (done_valid),
+      .done_ready  (done_ready),
+      .done_data   (done_data),
+      .desc        (desc),
+      .release_miss(stat.release_miss)
+  );
+
+  assign stat.backlog = desc.backlog;
+
 endmodule

@@ -1,0 +1,973 @@
+// Unit testbench of the time binner with a cycle model of windows, steps, pooling and release.
+module tb_binner;
+  import cb_pkg::*;
+
+  parameter int NumPorts = NumPortsFull;
+  parameter int ChPerPort = ChPerPortFull;
+  parameter int Seed = 1;
+
+  localparam int NumCh = NumPorts * ChPerPort;
+  localparam int NumLanes = NumPorts;
+  localparam int NumTags = 1 << TagW;
+  localparam int Watchdog = 400_000;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  logic window_start;
+  logic [TagW-1:0] window_tag;
+  logic eos;
+
+  always #5 clk = ~clk;
+
+  cb_timer_if timer ();
+  cb_cfg_if #(.NumCh(NumCh)) cfg ();
+  cb_sample_if smp[NumPorts] ();
+  cb_desc_if desc ();
+  cb_pool_rd_if pool[NumPorts] ();
+  cb_stat_if #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort),
+      .NumCores (2)
+  ) stat ();
+
+  cb_time_binner #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort),
+      .NumCores (2)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_start(window_start),
+      .window_tag  (window_tag),
+      .eos         (eos),
+      .timer       (timer),
+      .cfg         (cfg),
+      .smp         (smp),
+      .desc        (desc),
+      .pool        (pool),
+      .stat        (stat)
+  );
+
+  // ==========================================================================
+  // FLAT VIEWS
+  // ==========================================================================
+  logic [NumPorts-1:0] smp_valid;
+  logic [NumPorts-1:0] smp_ready;
+  sample_t smp_data[NumPorts];
+  logic [NumLanes-1:0] rd_en;
+  logic [NumLanes-1:0][PoolAw-1:0] rd_addr;
+  pool_entry_t rd_data[NumLanes];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign smp[p].valid = smp_valid[p];
+    assign smp[p].data = smp_data[p];
+    assign smp_ready[p] = smp[p].ready;
+    assign pool[p].rd_en = rd_en[p];
+    assign pool[p].rd_addr = rd_addr[p];
+    assign rd_data[p] = pool[p].rd_data;
+  end
+
+  // REGISTER SIDE
+  logic init_busy;
+  logic ws_pause;
+  logic commit_pending;
+  logic pq_full;
+  logic [PqW-1:0] pq_newest;
+  fe_params_t shadow;
+  logic free_valid;
+  logic [MaxLanes-1:0][PoolCntW-1:0] free_count;
+  logic desc_ready;
+
+  assign cfg.init_busy = init_busy;
+  assign cfg.paused = 1'b0;
+  assign cfg.glob = '0;
+  assign cfg.pq = '0;
+  assign cfg.ws_pause = ws_pause;
+  assign cfg.ws_commit_pending = commit_pending;
+  assign cfg.ws_pq_full = pq_full;
+  assign cfg.ws_pq_idx = commit_pending ? pq_newest + 1'b1 : pq_newest;
+  assign cfg.ws_fe = shadow;
+  assign cfg.rec_done = 1'b0;
+  assign cfg.rec_pq_idx = '0;
+  assign cfg.stuck_clear = '0;
+  assign desc.ready = desc_ready;
+  assign desc.free_valid = free_valid;
+  assign desc.free_count = free_count;
+
+  // ==========================================================================
+  // MODEL STATE
+  // ==========================================================================
+  typedef struct {
+    longint t0;
+    int length;
+    int period;
+    int hit_latency;
+    int release_delay;
+    int tag;
+    int seq;
+    int pq;
+    int last;  // -1 until known
+    bit eos;
+    int base_gsn;
+    int nsteps;
+  } win_t;
+
+  typedef struct {
+    int win;
+    int step;
+    longint t_start;
+    longint t_end;
+    longint t_seal;
+    longint t_release;
+    bit strict;
+    int lane_count[NumLanes];
+    int lane_base[NumLanes];
+    int total_hits;
+    int masked;
+  } step_t;
+
+  win_t wins[$];
+  step_t steps[$];
+  int open_win = -1;
+  longint cyc;
+  int errors = 0;
+  int err_prints = 0;
+
+  // Scenario settings, changed only while the binner is drained
+  int map[NumCh];
+  int density_pct = 30;
+  int value_max = 255;
+  int hits_max = 3;
+  int seq_delay = 4;
+  bit strict = 1'b1;
+  bit jitter = 1'b1;
+
+  // Ports
+  sample_t port_q[NumPorts][$];
+  int seal_next = 0;
+
+  // Pools, in pool order per lane
+  pool_entry_t expect_pool[NumLanes][$];
+  int ring_ptr[NumLanes];
+
+  // Sequencer
+  typedef enum int {
+    SeqIdle,
+    SeqRead,
+    SeqWait
+  } seq_state_e;
+  seq_state_e seq_state = SeqIdle;
+  int seq_gsn = 0;  // step being read
+  int pop_next = 0;  // next step to pop
+  int seq_count[NumLanes];
+  int seq_base[NumLanes];
+  int seq_index;
+  int seq_wait;
+  bit cmp1_valid[NumLanes];
+  bit cmp2_valid[NumLanes];
+  pool_entry_t cmp1[NumLanes];
+  pool_entry_t cmp2[NumLanes];
+  longint pop_cycle[int];
+  longint last_seal[int];  // cycle of the last seal token of a step taken by the binner
+  longint first_seen[int];
+
+  // Statistics
+  int miss_count = 0;
+  int stall_count = 0;
+  int max_backlog = 0;
+  int accepted_count = 0;
+  int refused_count = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (err_prints < 40) begin
+      $display("ERROR cycle %0d: %s", cyc, msg);
+      err_prints++;
+    end
+  endtask
+
+  function automatic longint max_time(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // ==========================================================================
+  // MODEL: WINDOWS AND STEPS
+  // ==========================================================================
+  task automatic create_step(input int w, input longint c);
+    step_t  s;
+    longint prev_seal;
+    longint prev_release;
+    s.win = w;
+    s.step = wins[w].nsteps;
+    s.t_start = c;
+    s.t_end = c + wins[w].period;
+    prev_seal = (steps.size() > 0) ? steps[$].t_seal : 0;
+    prev_release = (steps.size() > 0) ? steps[$].t_release : 0;
+    s.t_seal = max_time(s.t_end + wins[w].hit_latency, prev_seal);
+    s.t_release = max_time(s.t_end + wins[w].release_delay, prev_release);
+    s.strict = strict;
+    s.total_hits = 0;
+    s.masked = 0;
+    for (int k = 0; k < NumLanes; k++) begin
+      s.lane_count[k] = 0;
+      s.lane_base[k]  = 0;
+    end
+    steps.push_back(s);
+    wins[w].nsteps++;
+  endtask
+
+  function automatic bit tag_live(input int tag, input longint c);
+    for (int w = 0; w < wins.size(); w++) begin
+      if (wins[w].tag != tag) continue;
+      if (w == open_win) return 1'b1;
+      if (c < steps[wins[w].base_gsn+wins[w].last].t_seal) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic model_boundary(input longint c);
+    int w;
+    w = open_win;
+    if (w < 0) return;
+    if (c != wins[w].t0 + longint'(wins[w].nsteps) * wins[w].period) return;
+    if (wins[w].last >= 0 && wins[w].nsteps - 1 == wins[w].last) begin
+      open_win = -1;
+    end else if (wins[w].nsteps == wins[w].length) begin
+      wins[w].last = wins[w].nsteps - 1;
+      open_win = -1;
+    end else begin
+      create_step(w, c);
+    end
+  endtask
+
+  task automatic model_window_start(input longint c);
+    bit   accept;
+    win_t nw;
+    if (!window_start) begin
+      if (cfg.ws_accept || cfg.ws_refuse) fail("window start pulse without window_start");
+      return;
+    end
+    accept = (open_win < 0) && !ws_pause && !init_busy && !tag_live(window_tag, c) && !pq_full;
+    if (cfg.ws_accept !== accept || cfg.ws_refuse !== !accept)
+      fail($sformatf(
+           "window_start tag %0d: accept %0b expected %0b", window_tag, cfg.ws_accept, accept));
+    if (stat.win_opened !== accept || stat.win_refused !== !accept) fail("win_opened/win_refused");
+    if (!accept) begin
+      refused_count++;
+      return;
+    end
+    accepted_count++;
+    if (commit_pending) begin
+      nw.length = shadow.length;
+      nw.period = shadow.period;
+      nw.hit_latency = shadow.hit_latency;
+      nw.release_delay = shadow.release_delay;
+      commit_pending <= 1'b0;
+      pq_newest <= pq_newest + 1'b1;
+    end else begin
+      nw.length = wins[$].length;
+      nw.period = wins[$].period;
+      nw.hit_latency = wins[$].hit_latency;
+      nw.release_delay = wins[$].release_delay;
+    end
+    nw.t0 = c;
+    nw.tag = window_tag;
+    nw.seq = wins.size() % 256;
+    nw.pq = cfg.ws_pq_idx;
+    nw.last = -1;
+    nw.eos = 1'b0;
+    nw.base_gsn = steps.size();
+    nw.nsteps = 0;
+    wins.push_back(nw);
+    open_win = wins.size() - 1;
+    create_step(open_win, c);
+  endtask
+
+  task automatic model_eos(input longint c);
+    if (!eos || open_win < 0) return;
+    if (wins[open_win].last >= 0) return;
+    wins[open_win].last = wins[open_win].nsteps - 1;
+    wins[open_win].eos  = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // MODEL: TIMER OUTPUTS
+  // ==========================================================================
+  task automatic check_timer(input longint c);
+    int seal_exp;
+    int rt_exp;
+    if (timer.now !== TimeW'(c)) fail($sformatf("now %0d", timer.now));
+
+    rt_exp = steps.size() - 1;
+    if (timer.rt_valid !== (rt_exp >= 0)) fail("rt_valid");
+    if (rt_exp >= 0 && timer.rt_gsn !== GsnW'(rt_exp))
+      fail($sformatf("rt_gsn %0d expected %0d", timer.rt_gsn, rt_exp));
+
+    seal_exp = 0;
+    while (seal_exp < steps.size() && steps[seal_exp].t_seal <= c) seal_exp++;
+    if (timer.seal_ptr !== GsnW'(seal_exp))
+      fail($sformatf("seal_ptr %0d expected %0d", timer.seal_ptr, seal_exp));
+
+    for (int t = 0; t < NumTags; t++) begin
+      int w;
+      int last_exp;
+      w = -1;
+      for (int i = wins.size() - 1; i >= 0; i--) begin
+        if (wins[i].tag == t) begin
+          w = i;
+          break;
+        end
+      end
+      if (w < 0) begin
+        if (timer.win_valid[t] !== 1'b0) fail($sformatf("win_valid[%0d] set", t));
+        continue;
+      end
+      last_exp = (w == open_win) ? wins[w].length - 1 : wins[w].last;
+      if (timer.win_valid[t] !== 1'b1 || timer.win_base_gsn[t] !== GsnW'(wins[w].base_gsn)
+          || timer.win_last_step[t] !== StepW'(last_exp))
+        fail($sformatf(
+             "tag %0d entry %0b %0d %0d expected base %0d last %0d",
+             t,
+             timer.win_valid[t],
+             timer.win_base_gsn[t],
+             timer.win_last_step[t],
+             wins[w].base_gsn,
+             last_exp
+             ));
+    end
+
+    if (stat.window_open !== (open_win >= 0)) fail("window_open");
+  endtask
+
+  // ==========================================================================
+  // MODEL: STEP CONTENT AT THE SEAL
+  // ==========================================================================
+  task automatic emit_step(input int g);
+    int value_sum[int];
+    int hits_sum[int];
+    pool_entry_t lane_ev[NumLanes][$];
+    sample_t list[$];
+    for (int p = 0; p < NumPorts; p++) begin
+      sample_t seal;
+      list.delete();
+      for (int ch = p * ChPerPort; ch < (p + 1) * ChPerPort; ch++) begin
+        sample_t s;
+        if (map[ch] < 0 || int'($urandom_range(99)) >= density_pct) continue;
+        s.kind = SmpData;
+        s.gsn = GsnW'(g);
+        s.input_idx = InW'(map[ch]);
+        s.value = ValW'($urandom_range(value_max, 1));
+        s.hits = HitsW'($urandom_range(hits_max, 1));
+        list.push_back(s);
+        if (!value_sum.exists(map[ch])) begin
+          value_sum[map[ch]] = 0;
+          hits_sum[map[ch]]  = 0;
+        end
+        value_sum[map[ch]] += s.value;
+        hits_sum[map[ch]] += s.hits;
+        steps[g].total_hits += s.hits;
+      end
+      list.shuffle();
+      foreach (list[i]) port_q[p].push_back(list[i]);
+      seal = '0;
+      seal.kind = SmpSeal;
+      seal.gsn = GsnW'(g);
+      seal.hits = HitsW'($urandom_range(3));
+      steps[g].masked += seal.hits;
+      port_q[p].push_back(seal);
+    end
+
+    // Expected events: ascending input first, then a stable descending sort by value
+    foreach (value_sum[input_idx]) begin
+      pool_entry_t e;
+      int k;
+      k = input_idx / ChPerPort;
+      e.input_idx = InW'(input_idx);
+      e.value = ValW'((value_sum[input_idx] > 255) ? 255 : value_sum[input_idx]);
+      e.hits = HitsW'(hits_sum[input_idx]);
+      lane_ev[k].push_back(e);
+    end
+    for (int k = 0; k < NumLanes; k++) begin
+      for (int i = 1; i < lane_ev[k].size(); i++) begin
+        for (int j = i; j > 0 && lane_ev[k][j].value > lane_ev[k][j-1].value; j--) begin
+          pool_entry_t tmp;
+          tmp = lane_ev[k][j];
+          lane_ev[k][j] = lane_ev[k][j-1];
+          lane_ev[k][j-1] = tmp;
+        end
+      end
+      steps[g].lane_count[k] = lane_ev[k].size();
+      steps[g].lane_base[k] = ring_ptr[k];
+      ring_ptr[k] = (ring_ptr[k] + lane_ev[k].size()) % PoolDepth;
+      foreach (lane_ev[k][i]) expect_pool[k].push_back(lane_ev[k][i]);
+    end
+  endtask
+
+  task automatic drive_ports();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (smp_valid[p] && !smp_ready[p]) continue;
+      if (smp_valid[p]) begin
+        if (smp_data[p].kind == SmpSeal) last_seal[int'(smp_data[p].gsn)] = cyc;
+        void'(port_q[p].pop_front());
+      end
+      if (port_q[p].size() > 0 && !(jitter && $urandom_range(9) == 0)) begin
+        smp_valid[p] <= 1'b1;
+        smp_data[p]  <= port_q[p][0];
+      end else begin
+        smp_valid[p] <= 1'b0;
+        smp_data[p]  <= '0;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // MODEL: SEQUENCER SIDE
+  // ==========================================================================
+  function automatic bit strict_now(input longint c);
+    for (int g = pop_next; g < steps.size(); g++) begin
+      if (!steps[g].strict) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_desc_head(input int g);
+    step_t s;
+    win_t w;
+    desc_t d;
+    int total;
+    s = steps[g];
+    w = wins[s.win];
+    d = desc.head;
+    total = 0;
+    if (d.gsn !== GsnW'(g) || d.win_seq !== WseqW'(w.seq) || d.step !== StepW'(s.step)
+        || d.last !== (s.step == w.last) || d.eos !== (s.step == w.last && w.eos)
+        || d.pq_idx !== PqW'(w.pq) || d.t_end !== TimeW'(s.t_end)
+        || d.t_release !== TimeW'(s.t_release))
+      fail($sformatf(
+           "descriptor %0d header: gsn %0d seq %0d step %0d last %0b eos %0b t_end %0d rel %0d",
+           g,
+           d.gsn,
+           d.win_seq,
+           d.step,
+           d.last,
+           d.eos,
+           d.t_end,
+           d.t_release
+           ));
+    for (int k = 0; k < MaxLanes; k++) begin
+      int count_exp;
+      int base_exp;
+      count_exp = (k < NumLanes) ? s.lane_count[k] : 0;
+      base_exp  = (k < NumLanes) ? s.lane_base[k] : 0;
+      if (d.lane_count[k] !== PoolCntW'(count_exp) || d.lane_base[k] !== PoolAw'(base_exp))
+        fail($sformatf(
+             "descriptor %0d lane %0d count %0d base %0d expected %0d %0d",
+             g,
+             k,
+             d.lane_count[k],
+             d.lane_base[k],
+             count_exp,
+             base_exp
+             ));
+    end
+    if (d.total_hits !== HitsW'(s.total_hits) || d.masked_hits !== HitsW'(s.masked))
+      fail($sformatf(
+           "descriptor %0d hits %0d masked %0d expected %0d %0d",
+           g,
+           d.total_hits,
+           d.masked_hits,
+           s.total_hits,
+           s.masked
+           ));
+  endtask
+
+  task automatic run_sequencer(input longint c);
+    int released;
+    bit reading;
+
+    // Pool data of the reads issued two edges ago
+    for (int k = 0; k < NumLanes; k++) begin
+      if (cmp2_valid[k] && rd_data[k] !== cmp2[k])
+        fail($sformatf("lane %0d pool entry %h expected %h", k, rd_data[k], cmp2[k]));
+      cmp2_valid[k] = cmp1_valid[k];
+      cmp2[k] = cmp1[k];
+      cmp1_valid[k] = 1'b0;
+    end
+
+    // Release and backlog
+    if (desc.valid) begin
+      if (desc.head.gsn !== GsnW'(pop_next)) fail($sformatf("head gsn %0d", desc.head.gsn));
+      else if (!first_seen.exists(pop_next)) first_seen[pop_next] = c;
+      if (pop_next < steps.size() && c < steps[pop_next].t_release)
+        fail($sformatf("descriptor %0d valid before its release", pop_next));
+    end
+    released = 0;
+    for (int g = pop_next; g < steps.size() && steps[g].t_release <= c; g++) released++;
+    if (strict_now(c)) begin
+      if (desc.valid !== (released > 0))
+        fail($sformatf("desc.valid %0b with %0d released", desc.valid, released));
+      if (desc.backlog !== 6'((released > 0) ? released - 1 : 0))
+        fail($sformatf("backlog %0d expected %0d", desc.backlog, (released > 0) ? released - 1 : 0
+             ));
+    end
+    if (stat.backlog !== desc.backlog) fail("stat.backlog");
+    if (int'(desc.backlog) > max_backlog) max_backlog = desc.backlog;
+
+    free_valid <= 1'b0;
+    rd_en <= '0;
+    unique case (seq_state)
+      SeqIdle: begin
+        if (desc.valid && desc_ready) begin
+          seq_gsn = pop_next;
+          pop_next++;
+          check_desc_head(seq_gsn);
+          pop_cycle[seq_gsn] = c;
+          if (steps[seq_gsn].strict) begin
+            longint expect_first;
+            expect_first = steps[seq_gsn].t_release;
+            if (pop_cycle.exists(seq_gsn - 1))
+              expect_first = max_time(expect_first, pop_cycle[seq_gsn-1] + 1);
+            if (first_seen[seq_gsn] != expect_first)
+              fail($sformatf(
+                   "descriptor %0d released at %0d expected %0d",
+                   seq_gsn,
+                   first_seen[seq_gsn],
+                   expect_first
+                   ));
+          end
+          for (int k = 0; k < NumLanes; k++) begin
+            seq_count[k] = steps[seq_gsn].lane_count[k];
+            seq_base[k]  = steps[seq_gsn].lane_base[k];
+          end
+          seq_index = 0;
+          seq_state = SeqRead;
+          desc_ready <= 1'b0;
+        end
+      end
+      SeqRead: begin
+        reading = 1'b0;
+        for (int k = 0; k < NumLanes; k++) begin
+          if (seq_index < seq_count[k]) begin
+            reading = 1'b1;
+            rd_en[k]   <= 1'b1;
+            rd_addr[k] <= PoolAw'(seq_base[k] + seq_index);
+            cmp1_valid[k] = 1'b1;
+            cmp1[k] = expect_pool[k].pop_front();
+          end
+        end
+        seq_index++;
+        if (!reading) begin
+          seq_wait  = seq_delay;
+          seq_state = SeqWait;
+        end
+      end
+      SeqWait: begin
+        if (seq_wait > 0) begin
+          seq_wait--;
+        end else begin
+          free_valid <= 1'b1;
+          for (int k = 0; k < MaxLanes; k++) begin
+            free_count[k] <= PoolCntW'((k < NumLanes) ? seq_count[k] : 0);
+          end
+          seq_state = SeqIdle;
+          desc_ready <= 1'b1;
+        end
+      end
+      default: seq_state = SeqIdle;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // MODEL CLOCK
+  // ==========================================================================
+  task automatic model_reset();
+    wins.delete();
+    steps.delete();
+    open_win  = -1;
+    seal_next = 0;
+    pop_next  = 0;
+    seq_gsn   = 0;
+    seq_state = SeqIdle;
+    pop_cycle.delete();
+    first_seen.delete();
+    last_seal.delete();
+    for (int p = 0; p < NumPorts; p++) port_q[p].delete();
+    for (int k = 0; k < NumLanes; k++) begin
+      expect_pool[k].delete();
+      ring_ptr[k]   = 0;
+      cmp1_valid[k] = 1'b0;
+      cmp2_valid[k] = 1'b0;
+    end
+    smp_valid <= '0;
+    rd_en <= '0;
+    free_valid <= 1'b0;
+    desc_ready <= 1'b1;
+    init_busy <= 1'b1;
+    commit_pending <= 1'b1;
+    pq_newest <= '1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      model_reset();
+    end else begin
+      cyc <= cyc + 1;
+      init_busy <= (cyc + 1 < InitCycles);
+      model_boundary(cyc);
+      check_timer(cyc);
+      model_window_start(cyc);
+      model_eos(cyc);
+      while (seal_next < steps.size() && steps[seal_next].t_seal <= cyc + 1) begin
+        emit_step(seal_next);
+        seal_next++;
+      end
+      drive_ports();
+      run_sequencer(cyc);
+      if (stat.release_miss) miss_count++;
+      if (stat.pool_stall) stall_count++;
+      if (cyc > Watchdog) begin
+        fail("watchdog");
+        $display("0 passed, 1 failed");
+        $finish;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  int tests_passed = 0;
+  int tests_failed = 0;
+  int phase_errors;
+  string phase_name;
+
+  int accepted_before;
+  int refused_before;
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic begin_test(input string name);
+    phase_name = name;
+    phase_errors = errors;
+    accepted_before = accepted_count;
+    refused_before = refused_count;
+  endtask
+
+  // Passes when no check failed and the window counts match (-1 skips a count)
+  task automatic end_test(input int accepted_exp = -1, input int refused_exp = -1,
+                          input bit ok = 1'b1);
+    if (accepted_exp >= 0 && accepted_count - accepted_before != accepted_exp) begin
+      ok = 1'b0;
+      $display("%s: %0d windows accepted, expected %0d", phase_name,
+               accepted_count - accepted_before, accepted_exp);
+    end
+    if (refused_exp >= 0 && refused_count - refused_before != refused_exp) begin
+      ok = 1'b0;
+      $display("%s: %0d windows refused, expected %0d", phase_name, refused_count - refused_before,
+               refused_exp);
+    end
+    if (errors == phase_errors && ok) begin
+      tests_passed++;
+      $display("PASS %s", phase_name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s", phase_name);
+    end
+  endtask
+
+  // Between edges cyc is the cycle whose inputs are being set
+  task automatic wait_cycle(input longint c);
+    if (cyc > c) fail($sformatf("%s: cycle %0d already passed", phase_name, c));
+    while (cyc < c) tick();
+  endtask
+
+  task automatic start_window_at(input longint c, input int tag, input bit with_eos = 1'b0);
+    wait_cycle(c);
+    window_start = 1'b1;
+    window_tag   = TagW'(tag);
+    if (with_eos) eos = 1'b1;
+    tick();
+    window_start = 1'b0;
+    eos = 1'b0;
+  endtask
+
+  task automatic eos_at(input longint c);
+    wait_cycle(c);
+    eos = 1'b1;
+    tick();
+    eos = 1'b0;
+  endtask
+
+  task automatic commit(input int length, input int period, input int latency, input int delay);
+    shadow.length = LenW'(length);
+    shadow.period = PeriodW'(period);
+    shadow.hit_latency = HitLatW'(latency);
+    shadow.release_delay = RelDelayW'(delay);
+    commit_pending = 1'b1;
+    tick();
+  endtask
+
+  // Lane pipeline: a step can be released 3n + 13 cycles after its last seal token
+  localparam int LanePipe = 13;
+
+  function automatic bit latency_exact(input int w);
+    bit ok;
+    ok = 1'b1;
+    for (int g = wins[w].base_gsn; g < wins[w].base_gsn + wins[w].nsteps; g++) begin
+      int n;
+      n = 0;
+      for (int k = 0; k < NumLanes; k++) if (steps[g].lane_count[k] > n) n = steps[g].lane_count[k];
+      if (first_seen[g] != last_seal[g] + 3 * n + LanePipe) begin
+        $display("step %0d: %0d events, released %0d cycles after its last seal", g, n,
+                 first_seen[g] - last_seal[g]);
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // End of the window assuming no further eos
+  function automatic longint planned_end(input int w);
+    if (wins[w].last >= 0) return wins[w].t0 + longint'(wins[w].last + 1) * wins[w].period;
+    return wins[w].t0 + longint'(wins[w].length) * wins[w].period;
+  endfunction
+
+  task automatic wait_closed();
+    while (open_win >= 0) tick();
+  endtask
+
+  task automatic drain();
+    wait_closed();
+    while (pop_next < steps.size() || seq_state != SeqIdle) tick();
+    repeat (4) tick();
+  endtask
+
+  task automatic identity_map();
+    for (int ch = 0; ch < NumCh; ch++) map[ch] = ch;
+  endtask
+
+  int free_tag = 0;
+  function automatic int next_tag();
+    free_tag = (free_tag + 1) % NumTags;
+    return free_tag;
+  endfunction
+
+  initial begin
+    int miss_before;
+    int w;
+    bit ok;
+    void'($urandom(Seed));
+    rst_n = 1'b0;
+    window_start = 1'b0;
+    window_tag = '0;
+    eos = 1'b0;
+    init_busy = 1'b1;
+    ws_pause = 1'b0;
+    commit_pending = 1'b1;
+    pq_full = 1'b0;
+    pq_newest = '1;
+    shadow.length = 9'd256;
+    shadow.period = 10'd96;
+    shadow.hit_latency = 10'd96;
+    shadow.release_delay = 12'd768;
+    free_valid = 1'b0;
+    free_count = '0;
+    desc_ready = 1'b1;
+    rd_en = '0;
+    rd_addr = '0;
+    smp_valid = '0;
+    for (int p = 0; p < NumPorts; p++) smp_data[p] = '0;
+    for (int k = 0; k < NumLanes; k++) ring_ptr[k] = 0;
+    identity_map();
+    repeat (4) tick();
+    rst_n = 1'b1;
+
+    // Refused during init, then the first window with the reset parameters
+    begin_test("init_refusal");
+    start_window_at(20, 0);
+    start_window_at(InitCycles - 1, 0);
+    commit(4, 96, 96, 768);
+    start_window_at(InitCycles + 2, 0);
+    drain();
+    end_test(1, 2);
+
+    // Back-to-back windows, one started exactly at the end of the previous one
+    begin_test("basic_back_to_back");
+    start_window_at(cyc + 50, next_tag());
+    start_window_at(planned_end(wins.size() - 1), 0);
+    w = wins.size() - 1;
+    start_window_at(wins[w].t0 + 100, next_tag());
+    start_window_at(planned_end(w), next_tag());
+    drain();
+    end_test(3, 1);
+
+    // Channels ChPerPort-2 .. ChPerPort+1 pooled into one input across two ports
+    begin_test("cross_group_map");
+    identity_map();
+    for (int ch = ChPerPort - 2; ch < ChPerPort + 2; ch++) map[ch] = ChPerPort - 2;
+    density_pct = 80;
+    value_max   = 90;
+    commit(3, 96, 96, 768);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    end_test(1, 0);
+
+    // Every channel into the inputs of one lane, every channel hit
+    begin_test("one_lane_dense");
+    for (int ch = 0; ch < NumCh; ch++) map[ch] = (NumLanes / 2) * ChPerPort + ch % ChPerPort;
+    density_pct = 100;
+    value_max   = 255;
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    end_test(1, 0);
+
+    // Dense step with the identity map, small values for many ties
+    begin_test("dense_identity_ties");
+    identity_map();
+    density_pct = 100;
+    value_max = 40;
+    hits_max = 1;
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    hits_max  = 3;
+    value_max = 255;
+    end_test(1, 0);
+
+    // One-step windows back to back while earlier tags are still live
+    begin_test("one_step_windows");
+    density_pct = 20;
+    commit(1, 64, 200, 768);
+    start_window_at(cyc + 5, next_tag());
+    for (int i = 0; i < 8; i++) begin
+      w = wins.size() - 1;
+      if (i == 3) begin
+        start_window_at(planned_end(w), wins[w-1].tag);
+        start_window_at(planned_end(w) + 1, next_tag());
+      end else begin
+        start_window_at(planned_end(w), next_tag());
+      end
+    end
+    drain();
+    end_test(9, 1);
+
+    // End of sequence with the strobe, in step 0, at a step's last cycle, while closed and in
+    // the last programmed step
+    begin_test("eos_cases");
+    commit(6, 96, 96, 768);
+    start_window_at(cyc + 5, next_tag(), 1'b1);
+    start_window_at(planned_end(wins.size() - 1) + 3, next_tag());
+    eos_at(wins[$].t0 + 10);
+    eos_at(planned_end(wins.size() - 1) + 5);
+    start_window_at(cyc + 5, next_tag());
+    eos_at(wins[$].t0 + 2 * 96 - 1);
+    start_window_at(planned_end(wins.size() - 1) + 5, next_tag());
+    eos_at(wins[$].t0 + 5 * 96 + 7);
+    drain();
+    ok = (wins[$-3].last == 0 && wins[$-2].last == 0 && wins[$-1].last == 1 && wins[$].last == 5
+          && wins[$].eos && wins[$-1].eos);
+    end_test(4, 0, ok);
+
+    // Pause and a full parameter queue refuse the strobe
+    begin_test("refusals");
+    ws_pause = 1'b1;
+    start_window_at(cyc + 3, next_tag());
+    ws_pause = 1'b0;
+    commit(2, 96, 96, 768);
+    pq_full = 1'b1;
+    start_window_at(cyc + 3, next_tag());
+    pq_full = 1'b0;
+    start_window_at(cyc + 3, next_tag());
+    w = wins.size() - 1;
+    start_window_at(cyc + 20, next_tag());
+    drain();
+    end_test(1, 3, wins[w].pq != wins[w-1].pq);
+
+    // A slow sequencer builds a backlog past the shed level
+    begin_test("shed_backlog");
+    density_pct = 5;
+    seq_delay   = 3 * 64;
+    commit(40, 64, 0, 320);
+    start_window_at(cyc + 5, next_tag());
+    while (wins[$].nsteps < 24) tick();
+    seq_delay = 2;
+    drain();
+    end_test(1, 0, max_backlog >= ShedBacklog);
+
+    // A release delay below the minimum counts every step as a miss
+    begin_test("release_miss");
+    strict = 1'b0;
+    density_pct = 50;
+    miss_before = miss_count;
+    repeat (1200) tick();
+    commit(3, 96, 0, 0);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    end_test(1, 0, miss_count - miss_before == 3 && latency_exact(wins.size() - 1));
+
+    // Dense one-lane steps at exactly the minimum release delay, then one cycle below it
+    begin_test("min_release_delay");
+    for (int ch = 0; ch < NumCh; ch++) map[ch] = (NumLanes / 2) * ChPerPort + ch % ChPerPort;
+    density_pct = 100;
+    jitter = 1'b0;
+    strict = 1'b1;
+    miss_before = miss_count;
+    commit(3, 96, 40, 40 + ChPerPort + 3 * ChPerPort + LanePipe);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    ok = (miss_count == miss_before);
+    strict = 1'b0;
+    commit(3, 96, 40, 40 + ChPerPort + 3 * ChPerPort + LanePipe - 1);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    jitter = 1'b1;
+    identity_map();
+    if (!ok || miss_count - miss_before != 3)
+      $display(
+          "release misses %0d at the minimum, %0d one below", ok ? 0 : 1, miss_count - miss_before
+      );
+    void'(latency_exact(wins.size() - 1));
+    end_test(2, 0, ok && miss_count - miss_before == 3);
+
+    // A sequencer too slow for dense steps fills the pools
+    begin_test("pool_stall");
+    density_pct = 100;
+    seq_delay   = 1500;
+    commit(24, 96, 0, 0);
+    start_window_at(cyc + 5, next_tag());
+    while (wins[$].nsteps < 24) tick();
+    seq_delay = 2;
+    drain();
+    strict = 1'b1;
+    // Only the full-size pool holds fewer dense steps than the descriptor queue
+    end_test(1, 0, stall_count > 0 || PoolDepth / ChPerPort > DescDepth);
+
+    // Reset in the middle of a window with samples and descriptors in flight, a strobe in the
+    // first cycle after reset, then a normal window
+    begin_test("reset_mid_traffic");
+    density_pct = 50;
+    commit(8, 96, 96, 768);
+    start_window_at(cyc + 5, next_tag());
+    while (!(wins[$].nsteps == 6 && port_q[0].size() > 0)) tick();
+    rst_n = 1'b0;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    start_window_at(0, 7);
+    shadow.length = 9'd2;
+    start_window_at(InitCycles + 4, 9);
+    drain();
+    end_test(2, 1, wins.size() == 1 && wins[0].length == 2);
+
+    $display("max backlog %0d, release misses %0d, pool stall cycles %0d", max_backlog, miss_count,
+             stall_count);
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule

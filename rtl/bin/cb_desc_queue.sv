@@ -1,0 +1,201 @@
+// Step descriptor assembly, the descriptor queue and the release schedule.
+module cb_desc_queue
+  import cb_pkg::*;
+  import cb_bin_pkg::*;
+#(
+    parameter int NumLanes = NumPortsFull
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [TimeW-1:0] now,
+
+    // STEP INFO FROM THE TIMER, in GSN order
+    input logic       info_valid,
+    input step_info_t info,
+
+    // LANES
+    input  logic       [NumLanes-1:0] done_valid,
+    output logic       [NumLanes-1:0] done_ready,
+    input  lane_done_t [NumLanes-1:0] done_data,
+
+    // SEQUENCER
+           cb_desc_if.binner desc,
+    output logic             release_miss
+);
+
+  localparam int InfoAw = $clog2(InfoDepth);
+  localparam int DescAw = $clog2(DescDepth);
+
+  typedef struct packed {
+    logic [GsnW-1:0]                   gsn;
+    logic [WseqW-1:0]                  win_seq;
+    logic [StepW-1:0]                  step;
+    logic                              last;
+    logic                              eos;
+    logic [PqW-1:0]                    pq_idx;
+    logic [TimeW-1:0]                  t_end;
+    logic [MaxLanes-1:0][PoolCntW-1:0] lane_count;
+    logic [MaxLanes-1:0][PoolAw-1:0]   lane_base;
+    logic [HitsW-1:0]                  total_hits;
+    logic [HitsW-1:0]                  masked_hits;
+  } entry_t;
+
+  function automatic logic time_reached(input logic [TimeW-1:0] t_now, input logic [TimeW-1:0] t);
+    logic [TimeW-1:0] diff;
+    diff = t_now - t;
+    return ~diff[TimeW-1];
+  endfunction
+
+  // ==========================================================================
+  // STEP INFO FIFO
+  // ==========================================================================
+  logic       [InfoAw:0] info_wr_q;
+  logic       [InfoAw:0] info_rd_q;
+  logic                  info_empty;
+  step_info_t            info_head;
+
+  assign info_empty = (info_wr_q == info_rd_q);
+
+  cb_ram_ff #(
+      .Depth(InfoDepth),
+      .Width($bits(step_info_t))
+  ) u_info_fifo (
+      .clk    (clk),
+      .wr_en  (info_valid),
+      .wr_addr(info_wr_q[InfoAw-1:0]),
+      .wr_data(info),
+      .rd_addr(info_rd_q[InfoAw-1:0]),
+      .rd_data(info_head)
+  );
+
+  // ==========================================================================
+  // ASSEMBLY
+  // ==========================================================================
+  logic   [ DescAw:0] wr_q;
+  logic   [ DescAw:0] rd_q;
+  logic               full;
+  logic               push;
+  logic               pop;
+  entry_t             push_entry;
+  logic   [HitsW-1:0] hits_sum;
+
+  assign full = (wr_q[DescAw] != rd_q[DescAw]) && (wr_q[DescAw-1:0] == rd_q[DescAw-1:0]);
+  assign push = (&done_valid) & ~info_empty & ~full;
+  assign done_ready = {NumLanes{push}};
+
+  always_comb begin
+    hits_sum = '0;
+    for (int k = 0; k < NumLanes; k++) hits_sum = hits_sum + done_data[k].hits;
+  end
+
+  always_comb begin
+    push_entry = '0;
+    push_entry.gsn = info_head.gsn;
+    push_entry.win_seq = info_head.win_seq;
+    push_entry.step = info_head.step;
+    push_entry.last = info_head.last;
+    push_entry.eos = info_head.eos;
+    push_entry.pq_idx = info_head.pq_idx;
+    push_entry.t_end = info_head.t_end;
+    for (int k = 0; k < NumLanes; k++) begin
+      push_entry.lane_count[k] = done_data[k].count;
+      push_entry.lane_base[k]  = done_data[k].base;
+    end
+    push_entry.total_hits  = hits_sum;
+    push_entry.masked_hits = done_data[0].masked;
+  end
+
+  // A step that lands in the queue at or after its release cycle is late.
+  assign release_miss = push & time_reached(now, info_head.t_release);
+
+  // ==========================================================================
+  // QUEUE
+  // ==========================================================================
+  entry_t                            head_entry;
+  logic   [DescDepth-1:0]            valid_q;
+  logic   [DescDepth-1:0]            released_q;  // entry valid and its release cycle reached
+  logic   [DescDepth-1:0][TimeW-1:0] release_q;
+  logic   [DescDepth-1:0]            valid_next;
+  logic   [DescDepth-1:0][TimeW-1:0] release_next;
+  logic   [    TimeW-1:0]            now_next;
+
+  cb_ram_ff #(
+      .Depth(DescDepth),
+      .Width($bits(entry_t))
+  ) u_desc_fifo (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(wr_q[DescAw-1:0]),
+      .wr_data(push_entry),
+      .rd_addr(rd_q[DescAw-1:0]),
+      .rd_data(head_entry)
+  );
+
+  assign pop = desc.valid & desc.ready;
+  assign now_next = now + 1'b1;
+
+  always_comb begin
+    valid_next   = valid_q;
+    release_next = release_q;
+    if (pop) valid_next[rd_q[DescAw-1:0]] = 1'b0;
+    if (push) begin
+      valid_next[wr_q[DescAw-1:0]]   = 1'b1;
+      release_next[wr_q[DescAw-1:0]] = info_head.t_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_wr_q  <= '0;
+      info_rd_q  <= '0;
+      wr_q       <= '0;
+      rd_q       <= '0;
+      valid_q    <= '0;
+      released_q <= '0;
+      release_q  <= '0;
+    end else begin
+      if (info_valid) info_wr_q <= info_wr_q + 1'b1;
+      if (push) begin
+        info_rd_q <= info_rd_q + 1'b1;
+        wr_q      <= wr_q + 1'b1;
+      end
+      if (pop) rd_q <= rd_q + 1'b1;
+      valid_q   <= valid_next;
+      release_q <= release_next;
+      for (int i = 0; i < DescDepth; i++) begin
+        released_q[i] <= valid_next[i] & time_reached(now_next, release_next[i]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SEQUENCER SIDE
+  // ==========================================================================
+  // Released entries form a prefix of the queue because R never decreases with GSN.
+  logic [5:0] released_count;
+
+  always_comb begin
+    released_count = '0;
+    for (int i = 0; i < DescDepth; i++) released_count = released_count + 6'(released_q[i]);
+  end
+
+  assign desc.valid   = released_q[rd_q[DescAw-1:0]];
+  assign desc.backlog = released_count - 6'(desc.valid);
+
+  always_comb begin
+    desc.head = '0;
+    desc.head.gsn = head_entry.gsn;
+    desc.head.win_seq = head_entry.win_seq;
+    desc.head.step = head_entry.step;
+    desc.head.last = head_entry.last;
+    desc.head.eos = head_entry.eos;
+    desc.head.pq_idx = head_entry.pq_idx;
+    desc.head.t_end = head_entry.t_end;
+    desc.head.t_release = release_q[rd_q[DescAw-1:0]];
+    desc.head.lane_count = head_entry.lane_count;
+    desc.head.lane_base = head_entry.lane_base;
+    desc.head.total_hits = head_entry.total_hits;
+    desc.head.masked_hits = head_entry.masked_hits;
+  end
+
+endmodule

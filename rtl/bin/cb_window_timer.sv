@@ -1,0 +1,312 @@
+// Window timer: cycle count, window and step sequence, tag table and timer seal schedule.
+module cb_window_timer
+  import cb_pkg::*;
+  import cb_bin_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        window_start,
+    input  logic             [TagW-1:0] window_tag,
+    input  logic                        eos,
+           cb_timer_if.timer            timer,
+           cb_cfg_if.binner             cfg,
+    output logic                        info_valid,    // a step ended this cycle
+    output step_info_t                  info,
+    output logic                        window_open,
+    output logic                        win_opened,
+    output logic                        win_refused
+);
+
+  localparam int NumTags = 1 << TagW;
+  localparam int SealDepth = 32;
+  localparam int SealAw = $clog2(SealDepth);
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  logic       [  TimeW-1:0]            now_q;
+  logic                                open_q;
+  logic       [   TagW-1:0]            tag_q;
+  fe_params_t                          fe_q;  // parameters of the open or most recent window
+  logic                                fe_loaded_q;
+  logic       [   GsnW-1:0]            gsn_next_q;  // GSN of the next step to start
+  logic       [   GsnW-1:0]            gsn_q;  // step in progress
+  logic       [  StepW-1:0]            step_q;
+  logic       [  TimeW-1:0]            t_end_q;
+  logic       [  TimeW-1:0]            t_last_q;  // last cycle of the step in progress
+  logic                                eos_q;
+  logic       [  WseqW-1:0]            wseq_next_q;
+  logic       [  WseqW-1:0]            wseq_q;
+  logic       [    PqW-1:0]            pq_q;
+  logic       [  TimeW-1:0]            release_q;  // R of the previous step
+  logic                                release_any_q;
+  logic       [  TimeW-1:0]            seal_last_q;  // Tseal of the previous step
+  logic                                seal_any_q;
+
+  logic                                rt_valid_q;
+  logic       [   GsnW-1:0]            rt_gsn_q;
+  logic       [   GsnW-1:0]            seal_ptr_q;
+  logic       [NumTags-1:0]            tag_valid_q;
+  logic       [NumTags-1:0][ GsnW-1:0] tag_base_q;
+  logic       [NumTags-1:0][StepW-1:0] tag_last_step_q;
+  logic       [NumTags-1:0]            tag_live_q;
+  logic       [NumTags-1:0]            tag_closed_q;
+  logic       [NumTags-1:0][ GsnW-1:0] tag_last_gsn_q;
+
+  // ==========================================================================
+  // WINDOW START
+  // ==========================================================================
+  fe_params_t                          fe_new;
+  logic                                tag_live;
+  logic                                accept;
+  logic       [  StepW-1:0]            last_programmed;
+
+  function automatic logic gsn_reached(input logic [GsnW-1:0] ptr, input logic [GsnW-1:0] gsn);
+    logic [GsnW-1:0] diff;
+    diff = ptr - gsn - 1'b1;
+    return ~diff[GsnW-1];
+  endfunction
+
+  function automatic logic time_reached(input logic [TimeW-1:0] now, input logic [TimeW-1:0] t);
+    logic [TimeW-1:0] diff;
+    diff = now - t;
+    return ~diff[TimeW-1];
+  endfunction
+
+  // The first window after reset always takes the shadows, even if no commit is flagged.
+  assign fe_new = (cfg.ws_commit_pending | ~fe_loaded_q) ? cfg.ws_fe : fe_q;
+
+  // A closed window stays live until the timer has sealed its last step.
+  assign tag_live = tag_live_q[window_tag] & ~(tag_closed_q[window_tag] & gsn_reached(
+      seal_ptr_q, tag_last_gsn_q[window_tag]
+  ));
+
+  assign accept = window_start & ~open_q & ~cfg.ws_pause & ~cfg.init_busy & ~tag_live
+      & ~cfg.ws_pq_full;
+
+  assign cfg.ws_accept = accept;
+  assign cfg.ws_refuse = window_start & ~accept;
+  assign win_opened = accept;
+  assign win_refused = window_start & ~accept;
+
+  // ==========================================================================
+  // STEP BOUNDARY
+  // ==========================================================================
+  logic             boundary;
+  logic             eos_step;
+  logic             last_step;
+  logic [TimeW-1:0] t_end_next;
+  logic [TimeW-1:0] release_raw;
+  logic [TimeW-1:0] release_now;
+
+  assign last_programmed = StepW'(fe_q.length - 1'b1);
+  assign boundary = open_q & (now_q == t_last_q);
+  assign eos_step = eos_q | eos;
+  assign last_step = (step_q == last_programmed) | eos_step;
+  assign t_end_next = t_end_q + TimeW'(fe_q.period);
+
+  assign release_raw = t_end_q + TimeW'(fe_q.release_delay);
+  assign release_now = (release_any_q & ~time_reached(
+      release_raw, release_q
+  )) ? release_q : release_raw;
+
+  assign info_valid = boundary;
+  assign info.gsn = gsn_q;
+  assign info.win_seq = wseq_q;
+  assign info.step = step_q;
+  assign info.last = last_step;
+  assign info.eos = last_step & eos_step;
+  assign info.pq_idx = pq_q;
+  assign info.t_end = t_end_q;
+  assign info.t_release = release_now;
+
+  // ==========================================================================
+  // SEAL SCHEDULE
+  // ==========================================================================
+  // Tseal(g) = max(T_end(g) + HIT_LATENCY, Tseal(g-1)). Steps whose seal is clamped to the
+  // previous one join its group, so the seal pointer may advance by several steps at once.
+  // The group is written one cycle after the step starts to keep the adds out of the start
+  // path. Seals fall at least P cycles later, so the delay is never visible.
+  logic                       step_start;
+  logic                       seal_push_q;
+  logic        [   TimeW-1:0] seal_t_end_q;
+  logic        [ HitLatW-1:0] seal_latency_q;
+  logic        [   TimeW-1:0] start_t_end;
+  logic        [ HitLatW-1:0] start_latency;
+  logic        [   TimeW-1:0] seal_raw;
+  logic                       seal_merge;
+  logic        [   TimeW-1:0] seal_new;
+
+  logic        [    SealAw:0] seal_wr_q;
+  logic        [    SealAw:0] seal_rd_q;
+  logic        [SealCntW-1:0] seal_tail_count_q;
+  logic                       seal_empty;
+  logic                       seal_pop;
+  logic                       seal_wr_en;
+  logic        [  SealAw-1:0] seal_wr_addr;
+  seal_group_t                seal_wr_data;
+  seal_group_t                seal_head;
+
+  assign step_start = accept | (boundary & ~last_step);
+  assign start_t_end = accept ? now_q + TimeW'(fe_new.period) : t_end_next;
+  assign start_latency = accept ? fe_new.hit_latency : fe_q.hit_latency;
+  assign seal_raw = seal_t_end_q + TimeW'(seal_latency_q);
+  assign seal_merge = seal_any_q & ~time_reached(seal_raw, seal_last_q + 1'b1);
+  assign seal_new = seal_merge ? seal_last_q : seal_raw;
+
+  assign seal_empty = (seal_wr_q == seal_rd_q);
+  assign seal_pop = ~seal_empty & time_reached(now_q, seal_head.due);
+
+  assign seal_wr_en = seal_push_q;
+  assign seal_wr_addr = seal_merge ? SealAw'(seal_wr_q - 1'b1) : seal_wr_q[SealAw-1:0];
+  assign seal_wr_data.due = seal_new - 1'b1;
+  assign seal_wr_data.count = seal_merge ? seal_tail_count_q + 1'b1 : SealCntW'(1);
+
+  cb_ram_ff #(
+      .Depth(SealDepth),
+      .Width($bits(seal_group_t))
+  ) u_seal_fifo (
+      .clk    (clk),
+      .wr_en  (seal_wr_en),
+      .wr_addr(seal_wr_addr),
+      .wr_data(seal_wr_data),
+      .rd_addr(seal_rd_q[SealAw-1:0]),
+      .rd_data(seal_head)
+  );
+
+  always_ff @(posedge clk) begin
+    if (step_start) begin
+      seal_t_end_q   <= start_t_end;
+      seal_latency_q <= start_latency;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seal_wr_q         <= '0;
+      seal_rd_q         <= '0;
+      seal_tail_count_q <= '0;
+      seal_last_q       <= '0;
+      seal_any_q        <= 1'b0;
+      seal_ptr_q        <= '0;
+      seal_push_q       <= 1'b0;
+    end else begin
+      seal_push_q <= step_start;
+      if (seal_push_q) begin
+        if (!seal_merge) seal_wr_q <= seal_wr_q + 1'b1;
+        seal_tail_count_q <= seal_wr_data.count;
+        seal_last_q       <= seal_new;
+        seal_any_q        <= 1'b1;
+      end
+      if (seal_pop) begin
+        seal_rd_q  <= seal_rd_q + 1'b1;
+        seal_ptr_q <= seal_ptr_q + GsnW'(seal_head.count);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WINDOW AND STEP REGISTERS
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      open_q        <= 1'b0;
+      tag_q         <= '0;
+      fe_q          <= '0;
+      fe_loaded_q   <= 1'b0;
+      gsn_next_q    <= '0;
+      gsn_q         <= '0;
+      step_q        <= '0;
+      t_end_q       <= '0;
+      t_last_q      <= '0;
+      eos_q         <= 1'b0;
+      wseq_next_q   <= '0;
+      wseq_q        <= '0;
+      pq_q          <= '0;
+      release_q     <= '0;
+      release_any_q <= 1'b0;
+      rt_valid_q    <= 1'b0;
+      rt_gsn_q      <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+
+      if (accept) begin
+        open_q      <= 1'b1;
+        tag_q       <= window_tag;
+        fe_q        <= fe_new;
+        fe_loaded_q <= 1'b1;
+        gsn_q       <= gsn_next_q;
+        gsn_next_q  <= gsn_next_q + 1'b1;
+        step_q      <= '0;
+        t_end_q     <= start_t_end;
+        t_last_q    <= start_t_end - 1'b1;
+        eos_q       <= eos;
+        wseq_q      <= wseq_next_q;
+        wseq_next_q <= wseq_next_q + 1'b1;
+        pq_q        <= cfg.ws_pq_idx;
+        rt_valid_q  <= 1'b1;
+        rt_gsn_q    <= gsn_next_q;
+      end else if (boundary) begin
+        release_q     <= release_now;
+        release_any_q <= 1'b1;
+        eos_q         <= 1'b0;
+        if (last_step) begin
+          open_q <= 1'b0;
+        end else begin
+          gsn_q      <= gsn_next_q;
+          gsn_next_q <= gsn_next_q + 1'b1;
+          step_q     <= step_q + 1'b1;
+          t_end_q    <= t_end_next;
+          t_last_q   <= t_end_next - 1'b1;
+          rt_gsn_q   <= gsn_next_q;
+        end
+      end else if (open_q && eos) begin
+        eos_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // TAG TABLE
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_q     <= '0;
+      tag_base_q      <= '0;
+      tag_last_step_q <= '0;
+      tag_live_q      <= '0;
+      tag_closed_q    <= '0;
+      tag_last_gsn_q  <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (tag_closed_q[t] && gsn_reached(seal_ptr_q, tag_last_gsn_q[t])) tag_live_q[t] <= 1'b0;
+      end
+
+      if (accept) begin
+        tag_valid_q[window_tag]     <= 1'b1;
+        tag_base_q[window_tag]      <= gsn_next_q;
+        tag_last_step_q[window_tag] <= StepW'(fe_new.length - 1'b1);
+        tag_live_q[window_tag]      <= 1'b1;
+        tag_closed_q[window_tag]    <= 1'b0;
+      end else if (boundary && last_step) begin
+        tag_last_step_q[tag_q] <= step_q;
+        tag_closed_q[tag_q]    <= 1'b1;
+        tag_last_gsn_q[tag_q]  <= gsn_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUTS
+  // ==========================================================================
+  assign timer.now           = now_q;
+  assign timer.rt_valid      = rt_valid_q;
+  assign timer.rt_gsn        = rt_gsn_q;
+  assign timer.seal_ptr      = seal_ptr_q;
+  assign timer.win_valid     = tag_valid_q;
+  assign timer.win_base_gsn  = tag_base_q;
+  assign timer.win_last_step = tag_last_step_q;
+  assign window_open         = open_q;
+
+endmodule

@@ -1,0 +1,153 @@
+// Assertions on the time binner boundary: sample and descriptor handshakes, order and release.
+module cb_binner_chk
+  import cb_pkg::*;
+#(
+    parameter int NumPorts  = NumPortsFull,
+    parameter int ChPerPort = ChPerPortFull
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic    [NumPorts-1:0] smp_valid,
+    input logic    [NumPorts-1:0] smp_ready,
+    input sample_t [NumPorts-1:0] smp_data,
+    input logic                   desc_valid,
+    input logic                   desc_ready,
+    input desc_t                  desc_head,
+    input logic    [         5:0] desc_backlog,
+    input logic    [   TimeW-1:0] now,
+    input logic                   rt_valid,
+    input logic    [    GsnW-1:0] rt_gsn,
+    input logic    [    GsnW-1:0] seal_ptr
+);
+
+  localparam int NumInputs = NumPorts * ChPerPort;
+
+  function automatic logic time_reached(input logic [TimeW-1:0] t_now, input logic [TimeW-1:0] t);
+    logic [TimeW-1:0] diff;
+    diff = t_now - t;
+    return ~diff[TimeW-1];
+  endfunction
+
+  // ==========================================================================
+  // SAMPLE STREAMS
+  // ==========================================================================
+  logic [NumPorts-1:0][GsnW-1:0] open_gsn_q;  // step each port is flushing
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_gsn_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (smp_valid[p] && smp_ready[p] && smp_data[p].kind == SmpSeal)
+          open_gsn_q[p] <= open_gsn_q[p] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    a_smp_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smp_valid[p] && !smp_ready[p] |=> smp_valid[p] && $stable(
+        smp_data[p]
+    ))
+    else $error("port %0d sample withdrawn before it was taken", p);
+
+    // One seal per GSN in order, and samples only of the step being flushed
+    a_smp_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smp_valid[p] |-> smp_data[p].gsn == open_gsn_q[p])
+    else
+      $error(
+          "port %0d sample of step %0d while step %0d is open", p, smp_data[p].gsn, open_gsn_q[p]
+      );
+
+    a_smp_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smp_valid[p] && smp_data[p].kind == SmpData |-> int'(smp_data[p].input_idx) < NumInputs)
+    else $error("port %0d sample for input %0d", p, smp_data[p].input_idx);
+
+    // A step is flushed only once the timer or a later hit may have sealed it
+    a_smp_sealed :
+    assert property (@(posedge clk) disable iff (!rst_n) smp_valid[p] |-> rt_valid)
+    else $error("port %0d sample before any step started", p);
+  end
+
+  // ==========================================================================
+  // DESCRIPTORS
+  // ==========================================================================
+  logic [GsnW-1:0] pop_gsn_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pop_gsn_q <= '0;
+    else if (desc_valid && desc_ready) pop_gsn_q <= pop_gsn_q + 1'b1;
+  end
+
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_head
+  ))
+  else $error("descriptor withdrawn before it was taken");
+
+  a_desc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_head.gsn == pop_gsn_q)
+  else $error("descriptor %0d offered, %0d expected", desc_head.gsn, pop_gsn_q);
+
+  a_desc_release :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> time_reached(
+      now, desc_head.t_release
+  ))
+  else $error("descriptor %0d offered before its release cycle", desc_head.gsn);
+
+  a_desc_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> time_reached(
+      now, desc_head.t_end
+  ))
+  else $error("descriptor %0d offered before its step ended", desc_head.gsn);
+
+  a_backlog_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_valid |-> desc_backlog == '0)
+  else $error("backlog without a released head");
+
+  a_backlog_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(desc_backlog) < DescDepth)
+  else $error("backlog %0d", desc_backlog);
+
+  // ==========================================================================
+  // TIMER
+  // ==========================================================================
+  a_seal_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_valid |-> (GsnW'(rt_gsn - seal_ptr + 1'b1) < GsnW'(DescDepth * 2)))
+  else $error("timer seal pointer %0d past the step in progress %0d", seal_ptr, rt_gsn);
+
+  a_rt_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_valid && $past(
+      rt_valid
+  ) |-> rt_gsn == $past(
+      rt_gsn
+  ) || rt_gsn == $past(
+      rt_gsn
+  ) + 1'b1)
+  else $error("step in progress jumped from %0d to %0d", $past(rt_gsn), rt_gsn);
+
+endmodule
+
+bind cb_time_binner cb_binner_chk #(
+    .NumPorts (NumPorts),
+    .ChPerPort(ChPerPort)
+) u_binner_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .smp_valid   (smp_valid),
+    .smp_ready   (smp_ready),
+    .smp_data    (smp_data),
+    .desc_valid  (desc.valid),
+    .desc_ready  (desc.ready),
+    .desc_head   (desc.head),
+    .desc_backlog(desc.backlog),
+    .now         (timer.now),
+    .rt_valid    (timer.rt_valid),
+    .rt_gsn      (timer.rt_gsn),
+    .seal_ptr    (timer.seal_ptr)
+);
