@@ -27,5 +27,9 @@ rtl/seq/cb_step_sequencer.sv
 rtl/core/cb_core_slice.sv
 rtl/out/cb_readout.sv
 rtl/out/cb_trigger_out.sv
+rtl/regs/cb_apb_sub.sv
+rtl/regs/cb_param_queue.sv
+rtl/regs/cb_counters.sv
+rtl/regs/cb_table_access.sv
 rtl/regs/cb_regs.sv
 rtl/top/cb_snn.sv

@@ -1,3 +1,4 @@
 rtl/sva/cb_binner_chk.sv
 rtl/sva/cb_bin_lane_chk.sv
 rtl/sva/cb_bin_desc_chk.sv
+rtl/sva/cb_regs_chk.sv

@@ -1,0 +1,81 @@
+// APB4 subordinate handshake with a registered response.
+module cb_apb_sub (
+    input  logic                clk,
+    input  logic                rst_n,
+           cb_apb_if.sub        apb,
+    output logic                decode,      // address phase seen, decode result due this cycle
+    input  logic                dec_error,
+    input  logic                dec_wait,    // table command, answer when wait_done
+    input  logic         [31:0] dec_rdata,
+    input  logic                wait_done,
+    input  logic                wait_error,
+    output logic                write_en,    // write completes without error
+    output logic                waiting
+);
+
+  typedef enum logic [1:0] {
+    ApbIdle,
+    ApbAccess,
+    ApbWait
+  } apb_state_e;
+
+  apb_state_e        state_q;
+  logic              ready_q;
+  logic              error_q;
+  logic       [31:0] rdata_q;
+  logic              complete;
+
+  // Decode happens in the setup cycle. An access phase whose setup cycle fell into reset is
+  // decoded late and answered with one wait state.
+  assign decode   = state_q == ApbIdle && apb.psel;
+  assign complete = ready_q & apb.psel & apb.penable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= ApbIdle;
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      case (state_q)
+        ApbIdle: begin
+          if (decode) begin
+            if (dec_wait) begin
+              state_q <= ApbWait;
+            end else begin
+              state_q <= ApbAccess;
+              ready_q <= 1'b1;
+              error_q <= dec_error;
+              rdata_q <= dec_error ? '0 : dec_rdata;
+            end
+          end
+        end
+        ApbAccess: begin
+          if (complete || !apb.psel) begin
+            state_q <= ApbIdle;
+            ready_q <= 1'b0;
+            error_q <= 1'b0;
+          end
+        end
+        ApbWait: begin
+          if (wait_done) begin
+            state_q <= ApbAccess;
+            ready_q <= 1'b1;
+            error_q <= wait_error;
+            rdata_q <= '0;
+          end
+        end
+        default: state_q <= ApbIdle;
+      endcase
+    end
+  end
+
+  // Reset gates PREADY directly, so no transfer completes at an edge that samples reset
+  assign apb.pready = ready_q & rst_n;
+  assign apb.pslverr = error_q & ready_q & rst_n;
+  assign apb.prdata = rdata_q;
+
+  assign write_en = complete & rst_n & apb.pwrite & ~error_q;
+  assign waiting = state_q == ApbWait;
+
+endmodule
