@@ -10,11 +10,14 @@ rtl/if/cb_decision_if.sv
 rtl/if/cb_cfg_if.sv
 rtl/if/cb_tbl_if.sv
 rtl/if/cb_stat_if.sv
+rtl/if/cb_ingest_if.sv
 rtl/if/cb_apb_if.sv
 rtl/if/cb_axis_if.sv
 rtl/mem/cb_ram_1p.sv
 rtl/mem/cb_ram_2p.sv
 rtl/mem/cb_ram_ff.sv
+rtl/hit/cb_hit_ingest.sv
+rtl/hit/cb_noise_conditioner.sv
 rtl/hit/cb_hit_port.sv
 rtl/bin/cb_bin_pkg.sv
 rtl/bin/cb_window_timer.sv

@@ -17,20 +17,50 @@ module cb_hit_port
     cb_stat_if.hit        stat,
     cb_sample_if.src      smp
 );
-  // STUB
-  assign hit.ready = 1'b0;
-  assign smp.valid = 1'b0;
-  assign smp.data = '0;
-  assign tbl.ack[Port] = 1'b0;
-  assign tbl.rdata[Port] = '0;
-  assign stat.hit_accepted[Port] = 1'b0;
-  assign stat.rej_parity[Port] = 1'b0;
-  assign stat.rej_range[Port] = 1'b0;
-  assign stat.rej_timestamp[Port] = 1'b0;
-  assign stat.rej_duplicate[Port] = 1'b0;
-  assign stat.rej_threshold[Port] = 1'b0;
-  assign stat.masked[Port] = 1'b0;
-  assign stat.stuck_event[Port] = 1'b0;
-  assign stat.mask_state[Port] = '0;
-  assign stat.stuck_state[Port] = '0;
+  // ==========================================================================
+  // ELABORATION CHECKS
+  // ==========================================================================
+  if (Port >= NumPorts) begin : g_bad_port
+    $error("cb_hit_port: Port %0d outside %0d ports", Port, NumPorts);
+  end
+  if (NumTargets != NumPorts + NumCores) begin : g_bad_targets
+    $error("cb_hit_port: table targets must be the ports followed by the cores");
+  end
+
+  // ==========================================================================
+  // INGEST AND CONDITIONER
+  // ==========================================================================
+  cb_ingest_if #(.ChPerPort(ChPerPort)) ing ();
+
+  logic ingest_idle;
+  logic conditioner_idle;
+
+  cb_hit_ingest #(
+      .Port     (Port),
+      .ChPerPort(ChPerPort)
+  ) u_ingest (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .hit  (hit),
+      .timer(timer),
+      .cfg  (cfg),
+      .stat (stat),
+      .ing  (ing),
+      .idle (ingest_idle)
+  );
+
+  cb_noise_conditioner #(
+      .Port     (Port),
+      .ChPerPort(ChPerPort)
+  ) u_conditioner (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ing  (ing),
+      .cfg  (cfg),
+      .tbl  (tbl),
+      .stat (stat),
+      .smp  (smp),
+      .idle (conditioner_idle)
+  );
+
 endmodule

@@ -1,0 +1,444 @@
+// Directed and random scenarios of the hit port testbench, included in tb_hit_port.
+
+function automatic int other_port();
+  return (Port + 1) % NumPorts;
+endfunction
+
+// ============================================================================
+// RESET AND INIT
+// ============================================================================
+task automatic sc_reset_init();
+  logic [TblDataW-1:0] rdata;
+  bit acked;
+  int waited;
+  scenario = "reset_and_init";
+  errors = 0;
+  backpressure = 0;
+  set_masking(48, 8, 128, 32);
+
+  // Table read already requested in the last reset cycle, so it is seen in cycle 0
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(2);
+  tbl.req = 1'b1;
+  tbl.we = 1'b0;
+  tbl.sel = TblChannel;
+  tbl.index = TblIdxW'(Port * ChPerPort + 3);
+  wait_cycles(1);
+  rst_n = 1'b1;
+  send(0, 3, 0, 100);
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (!tbl.ack[Port] && waited < 8);
+  if (!tbl.ack[Port] || cyc != 1) fail("read issued in cycle 0 not acknowledged in cycle 1");
+  if (tbl.rdata[Port][ChEnableBit] || tbl.rdata[Port][ChMappedBit]) begin
+    fail("channel enabled or mapped after reset");
+  end
+  tbl.req = 1'b0;
+
+  // Ready stays low through init and rises in the cycle after it
+  wait_until(InitCycles + 4);
+  if (accept_cycles.size() != 1 || accept_cycles[0] != InitCycles + 1) begin
+    fail($sformatf(
+         "first hit accepted in cycle %0d", accept_cycles.size() > 0 ? accept_cycles[0] : -1));
+  end
+
+  // A channel of another port is not acknowledged and leaves this port's table alone
+  load_table();
+  tbl_access(1, other_port() * ChPerPort + 2, channel_word(9, 9, 9, 1, 1), rdata, acked);
+  if (acked) fail("write to another port's channel acknowledged");
+  for (int ch = 0; ch < ChPerPort; ch += 7) check_channel(ch);
+  check_channel(2);
+  check_channel(ChPerPort - 1);
+  check_channel(ChPerPort - 2);
+  finish();
+endtask
+
+// Two hits on channels ch and ch + 1, accepted in cycles c - 1 and c
+task automatic boundary_pair(int c, int tag, int ch, int ts, int amp);
+  wait_until(c - 2);
+  send(tag, ch, ts, amp);
+  wait_cycles(1);
+  send(tag, ch + 1, ts, amp);
+  while (hit_queue.size() > 0) wait_cycles(1);
+  if (accept_cycles[$-1] != c - 1 || accept_cycles[$] != c) begin
+    fail($sformatf(
+         "boundary hits accepted in cycles %0d and %0d, not %0d and %0d",
+         accept_cycles[$-1],
+         accept_cycles[$],
+         c - 1,
+         c
+         ));
+  end
+endtask
+
+// ============================================================================
+// REJECTION REASONS
+// ============================================================================
+task automatic sc_rejections();
+  int t0;
+  start("rejections");
+  open_window(3, 4, 64, 32, t0);
+  send(3, 5, 0, 49);  // in the window_start cycle the table entry is not visible yet
+  wait_until(step_at(t0, 64, 0));
+  if (accept_cycles[$] != t0)
+    fail($sformatf("hit accepted in cycle %0d, not %0d", accept_cycles[$], t0));
+  send(3, 5, 0, 50);
+  hit_queue.push_back(make_hit(3, Port * ChPerPort + 5, 0, 51, 1));  // parity
+  hit_queue.push_back(make_hit(3, other_port() * ChPerPort + 5, 0, 50));  // range
+  hit_queue.push_back(make_hit(3, other_port() * ChPerPort + 5, 0, 50, 1));  // parity first
+  hit_queue.push_back(make_hit(9, Port * ChPerPort + 5, 0, 50));  // tag never opened
+  send(3, 5, 4, 50);  // beyond the last step
+  send(3, 5, 700, 50);
+  send(3, 5, 1, 50);  // step not started
+  send(3, 5, 0, 50);  // duplicate
+  send(3, 5, 0, 52);
+  send(3, 5, 0, 52);  // duplicate of the previous hit
+  send(3, 5, 0, 50);  // equal to an older hit only
+  send(3, 6, 0, 5);  // eff equal to threshold
+  send(3, 6, 0, 6);
+  send(3, ChPerPort - 1, 0, 90);  // disabled
+  send(3, ChPerPort - 2, 0, 90);  // unmapped
+
+  // Step 1 starts in cycle t0 + 64; its timer seal is visible from cycle t0 + 160
+  boundary_pair(t0 + 64, 3, 9, 1, 80);
+  wait_until(step_at(t0, 64, 1));
+  send(3, 7, 1, 80);
+  send(3, 7, 0, 81);  // already sealed by a later hit
+  boundary_pair(t0 + 160, 3, 11, 1, 82);
+
+  wait_until(step_at(t0, 64, 2, 40));
+  send(3, 8, 1, 70);  // sealed by the timer
+  send(3, 8, 2, 70);
+  send(3, 8, 3, 70);  // step not started
+  finish();
+endtask
+
+// ============================================================================
+// PILE-UP AND SATURATION
+// ============================================================================
+task automatic sc_pileup();
+  int t0;
+  start("pileup");
+  open_window(4, 2, 64, 16, t0);
+  wait_until(step_at(t0, 64, 0));
+  for (int i = 0; i < 40; i++) begin
+    send(4, 10, 0, 30 + i);
+    if (i % 8 == 0) send(4, 11, 0, 10 + i / 4);
+  end
+  send(4, 12, 0, 4);
+  send(4, 12, 0, 5);
+  send(4, 13, 0, 200);
+  wait_until(step_at(t0, 64, 1));
+  send(4, 10, 1, 2);
+  send(4, 10, 1, 255);
+  send(4, 10, 1, 254);
+  send(4, 10, 1, 254);
+  finish();
+endtask
+
+// ============================================================================
+// BACK-TO-BACK WINDOWS WITH STRAGGLERS
+// ============================================================================
+task automatic sc_back_to_back();
+  int ta;
+  int tb;
+  int tc;
+  int td;
+  start("back_to_back");
+  open_window(1, 2, 64, 96, ta);
+  wait_until(step_at(ta, 64, 0));
+  send(1, 4, 0, 40);
+  send(1, 5, 0, 41);
+  wait_until(step_at(ta, 64, 1));
+  send(1, 4, 1, 42);
+
+  // B opens at the end of A, while A's steps are still inside the latency
+  wait_until(ta + 128 - 1);
+  open_window(2, 1, 64, 96, tb);
+  wait_until(tb + 2);
+  send(1, 6, 0, 43);  // before the port's open step
+  send(1, 6, 1, 44);  // on time for A's last step
+  send(2, 4, 0, 45);  // seals A's last step on this port
+  send(1, 7, 1, 46);  // now late
+  send(2, 5, 0, 47);
+
+  // One-step windows back to back, both stamped with step 0
+  wait_until(tb + 64 - 1);
+  open_window(3, 1, 64, 96, tc);
+  wait_until(tc + 2);
+  send(2, 8, 0, 48);  // B straggler on time
+  send(3, 8, 0, 48);  // same channel, step and amplitude in a new window
+  send(2, 9, 0, 49);  // late
+  send(3, 4, 0, 50);
+
+  // Tag 1 again once A is dead: an equal hit is no duplicate in the new window
+  wait_until(ta + 128 + 96 + 10);
+  open_window(1, 1, 64, 20, td);
+  wait_until(td + 2);
+  send(1, 4, 0, 40);
+  send(1, 4, 0, 40);  // duplicate within the new window
+  finish();
+endtask
+
+// ============================================================================
+// SEVERAL STEPS SEALED AT ONCE
+// ============================================================================
+task automatic sc_multi_seal();
+  int tw;
+  int tx;
+  int ty;
+  start("multi_seal");
+
+  // A hit five steps ahead seals steps 0 to 4 together
+  open_window(5, 8, 64, 1000, tw);
+  wait_until(step_at(tw, 64, 0));
+  send(5, 14, 0, 60);
+  send(5, 15, 0, 61);
+  wait_until(step_at(tw, 64, 5));
+  send(5, 14, 5, 62);
+  wait_until(step_at(tw, 64, 7));
+  send(5, 16, 7, 63);
+
+  // The timer passes four steps in one cycle: Y's seals wait for X's long latency
+  wait_until(tw + 512 - 1);
+  open_window(6, 1, 64, 1023, tx);
+  wait_until(tx + 2);
+  send(6, 17, 0, 64);
+  wait_until(tx + 64 - 1);
+  open_window(7, 3, 64, 0, ty);
+  finish();
+endtask
+
+// ============================================================================
+// AUTO MASK AND RELEASE
+// ============================================================================
+task automatic sc_mask_release();
+  int t0;
+  start("mask_release");
+  set_masking(6, 2, 70, 255);
+  open_window(8, 100, 64, 8, t0);
+  for (int s = 0; s < 100; s++) begin
+    wait_until(step_at(t0, 64, s));
+    if (s < 8 || s >= 76) send(8, 20, s, 100);
+    if (s < 21 || s >= 83) send(8, 21, s, 100);
+    if (s % 9 == 0) send(8, 22, s, 90);
+    if (s == 5 || s == 6 || s == 70 || s == 76 || s == 83 || s == 84) begin
+      wait_until(step_at(t0, 64, s, 40));
+      check_channel_state();
+    end
+  end
+  finish();
+endtask
+
+// ============================================================================
+// MASK RELEASE DURING A BURST
+// ============================================================================
+task automatic sc_release_burst();
+  int t0;
+  start("release_during_burst");
+  set_masking(4, 1, 8, 255);
+  open_window(10, 80, 64, 40, t0);
+  for (int s = 0; s < 80; s++) begin
+    wait_until(step_at(t0, 64, s));
+    if (s < 4) send(10, 30, s, 100);
+
+    // Below-threshold hits keep the history empty until the release at step 66
+    if (s >= 60 && s < 67) begin
+      for (int i = 0; i < 12; i++) send(10, 30, s, 3 + i % 2);
+    end
+    if (s >= 67 && s < 76) begin
+      for (int i = 0; i < 12; i++) begin
+        send(10, 30, s, (i % 3 == 0) ? 3 + i % 2 : 50 + i);
+        if (i % 4 == 1) send(10, 31, s, 70 + i);
+      end
+    end
+  end
+  finish();
+endtask
+
+// ============================================================================
+// STUCK CHANNEL AND SOFTWARE CLEAR
+// ============================================================================
+task automatic sc_stuck();
+  int t0;
+  start("stuck");
+  set_masking(48, 8, 128, 5);
+  open_window(11, 20, 64, 8, t0);
+  for (int s = 0; s < 20; s++) begin
+    wait_until(step_at(t0, 64, s));
+    send(11, 40, s, 77);
+    send(11, 40, s, 90);  // only the first hit of a step counts
+    send(11, 41, s, 60 + s % 2);
+    if (s % 4 != 3) send(11, 42, s, 33);
+    if (s == 6) begin
+      wait_until(step_at(t0, 64, s, 40));
+      check_channel_state();
+    end
+    if (s == 10) begin
+      wait_until(step_at(t0, 64, s, 40));
+      clear_request[Port*ChPerPort+40] = 1'b1;
+      wait_cycles(4);
+      check_channel_state();
+    end
+  end
+  finish();
+endtask
+
+// ============================================================================
+// DENSE STEP
+// ============================================================================
+task automatic sc_dense();
+  int t0;
+  int first;
+  start("dense_step");
+  open_window(12, 2, 64, 64, t0);
+  for (int s = 0; s < 2; s++) begin
+    wait_until(step_at(t0, 64, s));
+    first = accept_cycles.size();
+    for (int ch = 0; ch < ChPerPort; ch++) send(12, ch, s, 100 + s);
+    while (hit_queue.size() > 0) wait_cycles(1);
+    if (accept_cycles[$] - accept_cycles[first] != ChPerPort - 1) begin
+      fail($sformatf(
+           "step %0d: %0d hits took %0d cycles",
+           s,
+           ChPerPort,
+           accept_cycles[$] - accept_cycles[first] + 1
+           ));
+    end
+  end
+  finish();
+endtask
+
+// ============================================================================
+// RANDOM TRAFFIC
+// ============================================================================
+task automatic random_traffic(int num_windows, int first_tag, int rate);
+  logic [31:0] last_word;
+  last_word = '0;
+  for (int w = 0; w < num_windows; w++) begin
+    int t0;
+    int length;
+    int period;
+    int latency;
+    int tag;
+    int t_stop;
+    int eos_at;
+    length = $urandom_range(6, 1);
+    period = $urandom_range(100, 64);
+    latency = $urandom_range(150, 0);
+    tag = (first_tag + w) % NumTags;
+    eos_at = ($urandom_range(99) < 20) ? $urandom_range(length * period - 1, 0) : -1;
+    open_window(tag, length, period, latency, t0);
+    t_stop = t0 + length * period;
+    wait_cycles(1);
+    while (cyc < t_stop) begin
+      if (eos_at >= 0 && cyc == t0 + eos_at) begin
+        request_eos();
+        t_stop = t0 + period * ((cyc + 1 - t0) / period + 1);
+      end
+      if ($urandom_range(99) < rate) begin
+        int kind;
+        int step_now;
+        int ts;
+        int channel;
+        kind = $urandom_range(99);
+        step_now = (cyc - t0) / period;
+        ts = step_now;
+        if (kind < 10 && step_now > 0) ts = step_now - 1;
+        else if (kind < 13) ts = $urandom_range(length, 0);
+        channel = Port * ChPerPort + $urandom_range(ChPerPort - 1);
+        if (kind >= 95) channel = other_port() * ChPerPort + $urandom_range(ChPerPort - 1);
+        if (kind >= 90 && kind < 93) hit_queue.push_back(last_word);
+        else begin
+          last_word = make_hit(
+              tag,
+              channel,
+              ts,
+              (kind % 2 == 0) ? $urandom_range(
+                  255
+              ) : $urandom_range(
+                  20
+              ),
+              kind >= 93 && kind < 95
+          );
+          hit_queue.push_back(last_word);
+        end
+        // Hot channels feed the rate counters and the stuck detector
+        if (kind < 4) send(tag, 3, step_now, 120);
+        if (kind >= 4 && kind < 6) send(tag, 9, step_now, $urandom_range(255, 100));
+      end
+      wait_cycles(1);
+    end
+    wait_cycles($urandom_range(20));
+  end
+endtask
+
+task automatic sc_random(string name, int bp);
+  start(name);
+  backpressure = bp;
+  set_masking(5, 2, 6, 4);
+  random_traffic(24, 0, 40);
+  finish();
+endtask
+
+// ============================================================================
+// RESET IN MID-TRAFFIC
+// ============================================================================
+task automatic sc_reset_traffic();
+  start("reset_in_traffic");
+  backpressure = 20;
+  set_masking(5, 2, 6, 4);
+  random_traffic(3, 0, 60);
+  for (int i = 0; i < 20; i++) send(0, i, 0, 10);
+  do_reset();
+  wait_until(InitCycles + 2);
+  load_table();
+  random_traffic(4, 5, 60);
+  finish();
+endtask
+
+// ============================================================================
+// FULL-RATE INPUT ACROSS A MULTI-STEP SEAL AND A STALLED SAMPLE STREAM
+// ============================================================================
+task automatic sc_jump();
+  int t0;
+  start("jump_at_full_rate");
+  open_window(13, 10, 64, 1000, t0);
+  wait_until(step_at(t0, 64, 0));
+  for (int ch = 0; ch < 40; ch++) send(13, ch, 0, 120);
+  wait_until(step_at(t0, 64, 6));
+  for (int i = 0; i < 60; i++) send(13, i % ChPerPort, 6, 60 + i % 7);
+  finish();
+endtask
+
+task automatic sc_stall();
+  int t0;
+  start("sample_stall");
+  backpressure = 90;
+  open_window(14, 4, 64, 32, t0);
+  for (int s = 0; s < 4; s++) begin
+    wait_until(step_at(t0, 64, s));
+    for (int ch = 0; ch < ChPerPort; ch++) send(14, ch, s, 100 + s);
+  end
+  finish();
+endtask
+
+task automatic run_scenarios();
+  sc_reset_init();
+  sc_rejections();
+  sc_pileup();
+  sc_back_to_back();
+  sc_multi_seal();
+  sc_mask_release();
+  sc_release_burst();
+  sc_stuck();
+  sc_dense();
+  sc_jump();
+  sc_stall();
+  sc_random("random", 0);
+  sc_random("random_backpressure", 40);
+  sc_reset_traffic();
+endtask

@@ -1,0 +1,84 @@
+// Assertions on the conditioner's seal sequence, bank swap and flush.
+module cb_hit_conditioner_chk
+  import cb_pkg::*;
+#(
+    parameter int ChPerPort = 64
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      pop,
+    input logic                      sealing,
+    input logic                      seal_start,
+    input logic                      h1_valid,
+    input logic                      h2_valid,
+    input logic                      flush_active,
+    input logic                      cur_bank,
+    input logic [1:0][ChPerPort-1:0] touched,
+    input logic                      tbl_ack,
+    input logic                      pick_valid,
+    input logic                      pick_seal
+);
+
+  int unsigned failures;
+
+  initial failures = 0;
+
+  // Masks for the next step are final before its first hit is looked up
+  a_no_pop_while_sealing :
+  assert property (@(posedge clk) disable iff (!rst_n) sealing |-> !pop)
+  else begin
+    failures++;
+    $error("hit taken during a seal update");
+  end
+
+  a_seal_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) seal_start |-> !h1_valid && !h2_valid)
+  else begin
+    failures++;
+    $error("seal started with hits of the step still in the pipeline");
+  end
+
+  a_swap_to_empty_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seal_start |-> !flush_active && touched[!cur_bank] == '0)
+  else begin
+    failures++;
+    $error("bank swap onto a bank that is still flushing");
+  end
+
+  a_ack_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |=> !tbl_ack)
+  else begin
+    failures++;
+    $error("table acknowledge longer than one cycle");
+  end
+
+  // Every flush ends with its seal token
+  a_flush_ends_with_seal :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      flush_active
+  ) |-> pick_valid && pick_seal)
+  else begin
+    failures++;
+    $error("flush ended without a seal token");
+  end
+
+endmodule
+
+bind cb_noise_conditioner cb_hit_conditioner_chk #(
+    .ChPerPort(ChPerPort)
+) u_hit_conditioner_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pop         (pop),
+    .sealing     (seal_state != SealIdle),
+    .seal_start  (seal_start),
+    .h1_valid    (h1_valid),
+    .h2_valid    (h2_valid),
+    .flush_active(flush_active),
+    .cur_bank    (cur_bank),
+    .touched     (touched),
+    .tbl_ack     (tbl.ack[Port]),
+    .pick_valid  (pick_valid),
+    .pick_seal   (pick_seal)
+);
