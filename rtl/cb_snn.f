@@ -28,6 +28,9 @@ rtl/bin/cb_desc_queue.sv
 rtl/bin/cb_time_binner.sv
 rtl/seq/cb_step_sequencer.sv
 rtl/core/cb_core_slice.sv
+rtl/out/cb_argmax.sv
+rtl/out/cb_trigger_queue.sv
+rtl/out/cb_record_fifo.sv
 rtl/out/cb_readout.sv
 rtl/out/cb_trigger_out.sv
 rtl/regs/cb_apb_sub.sv

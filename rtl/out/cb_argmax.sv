@@ -1,0 +1,44 @@
+// Largest of a set of signed values, ties to the lowest index.
+module cb_argmax #(
+    parameter int NumValues = 16,
+    parameter int Width = 16,
+    localparam int IndexW = (NumValues > 1) ? $clog2(NumValues) : 1
+) (
+    input  logic [NumValues-1:0][Width-1:0] values,
+    output logic [NumValues-1:0]            winner,  // one-hot
+    output logic [   IndexW-1:0]            index
+);
+
+  // PAIRWISE COMPARE
+  // Every pair is compared in parallel instead of in a tree, so the winner is one comparator
+  // and one AND deep and fits the single cycle between the readout row and the decision.
+  logic [NumValues-1:0][NumValues-1:0] not_below;  // [i][j], i < j: value i >= value j
+
+  always_comb begin
+    not_below = '0;
+    for (int i = 0; i < NumValues; i++) begin
+      for (int j = i + 1; j < NumValues; j++) begin
+        not_below[i][j] = $signed(values[i]) >= $signed(values[j]);
+      end
+    end
+  end
+
+  // WINNER
+  always_comb begin
+    for (int i = 0; i < NumValues; i++) begin
+      winner[i] = 1'b1;
+      for (int j = 0; j < NumValues; j++) begin
+        if (j > i) winner[i] = winner[i] & not_below[i][j];
+        if (j < i) winner[i] = winner[i] & !not_below[j][i];
+      end
+    end
+  end
+
+  always_comb begin
+    index = '0;
+    for (int i = 0; i < NumValues; i++) begin
+      if (winner[i]) index = index | IndexW'(i);
+    end
+  end
+
+endmodule
