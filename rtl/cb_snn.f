@@ -26,6 +26,8 @@ rtl/bin/cb_radix_pass.sv
 rtl/bin/cb_pool_lane.sv
 rtl/bin/cb_desc_queue.sv
 rtl/bin/cb_time_binner.sv
+rtl/seq/cb_lane_merge.sv
+rtl/seq/cb_spike_router.sv
 rtl/seq/cb_step_sequencer.sv
 rtl/core/cb_core_slice.sv
 rtl/out/cb_argmax.sv

@@ -1,0 +1,56 @@
+# Step sequencer unit testbench at full size and at the small formal configuration.
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/seq
+SEED  ?= 1
+
+SOURCES := \
+	$(ROOT)/rtl/pkg/cb_pkg.sv \
+	$(ROOT)/rtl/if/cb_cfg_if.sv \
+	$(ROOT)/rtl/if/cb_desc_if.sv \
+	$(ROOT)/rtl/if/cb_pool_rd_if.sv \
+	$(ROOT)/rtl/if/cb_evbus_if.sv \
+	$(ROOT)/rtl/if/cb_readout_if.sv \
+	$(ROOT)/rtl/if/cb_stat_if.sv \
+	$(ROOT)/rtl/seq/cb_lane_merge.sv \
+	$(ROOT)/rtl/seq/cb_spike_router.sv \
+	$(ROOT)/rtl/seq/cb_step_sequencer.sv \
+	$(ROOT)/rtl/sva/cb_seq_chk.sv \
+	cb_seq_tb.sv
+
+VFLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--top-module cb_seq_tb -j 0
+RUNFLAGS := +verilator+error+limit+1000 +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
+
+.PHONY: test lint clean
+
+test: $(BUILD)/full/cb_seq_tb $(BUILD)/small/cb_seq_tb
+	@$(BUILD)/full/cb_seq_tb $(RUNFLAGS) +seed=$(SEED) > $(BUILD)/full.log 2>&1; \
+	$(BUILD)/small/cb_seq_tb $(RUNFLAGS) +seed=$(SEED) > $(BUILD)/small.log 2>&1; \
+	grep -E '^(seed|PASS|FAIL|  |measured)|%Error' $(BUILD)/full.log | sed 's/^/full  /'; \
+	grep -E '^(seed|PASS|FAIL|  |measured)|%Error' $(BUILD)/small.log | sed 's/^/small /'; \
+	cat $(BUILD)/full.log $(BUILD)/small.log | awk ' \
+	  /^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3; runs++ } \
+	  END { if (runs != 2) f++; printf "%d passed, %d failed\n", p, f; exit (f != 0) }'
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/full/cb_seq_tb: $(SOURCES) | $(BUILD)
+	verilator $(VFLAGS) --Mdir $(BUILD)/full -o cb_seq_tb $(SOURCES) > $(BUILD)/full_build.log 2>&1 \
+	  || (cat $(BUILD)/full_build.log; false)
+
+$(BUILD)/small/cb_seq_tb: $(SOURCES) | $(BUILD)
+	verilator $(VFLAGS) $(SMALL) --Mdir $(BUILD)/small -o cb_seq_tb $(SOURCES) \
+	  > $(BUILD)/small_build.log 2>&1 || (cat $(BUILD)/small_build.log; false)
+
+# Unit lint: the harness leaves interface members unused, so only this unit's files count
+lint: | $(BUILD)
+	@for cfg in "" "$(SMALL)"; do \
+	  verilator --lint-only -Wall $(filter-out cb_seq_tb.sv,$(SOURCES)) cb_seq_lint_top.sv \
+	    --top-module cb_seq_lint_top $$cfg 2>&1 | grep -A3 -E '^%(Warning|Error)[^:]*: [^ ]*rtl/(seq|sva)/'; \
+	done | tee $(BUILD)/lint.log; test ! -s $(BUILD)/lint.log
+
+clean:
+	rm -rf $(BUILD)
