@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench once, then run every test in two passes around the model."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB_FILES = [
+    "dv/tb/cb_tb_pins_if.sv",
+    "dv/tb/cb_tb_pkg.sv",
+    "dv/tb/cb_tb_tests.sv",
+    "dv/tb/cb_tb_hook_mon.sv",
+    "dv/tb/cb_tb_binds.sv",
+    "dv/tb/tb_cb_snn.sv",
+]
+MODEL = "dv/model/cb_model.py"
+
+# name, seed, watchdog cycles
+TESTS = [
+    ("reg_reset_values", 1, 50000),
+    ("reg_access", 1, 50000),
+    ("reg_pslverr", 1, 50000),
+    ("load_paused_vs_running", 1, 200000),
+    ("ws_during_weight_load", 1, 200000),
+    ("rule_argmax_membrane", 11, 200000),
+    ("rule_argmax_spike", 12, 200000),
+    ("rule_first_membrane", 13, 200000),
+    ("rule_first_spike", 14, 200000),
+    ("rule_thr_argmax_membrane", 15, 200000),
+    ("rule_thr_argmax_spike", 16, 200000),
+    ("rule_logit_membrane", 17, 200000),
+    ("rule_logit_spike", 18, 200000),
+    ("reset_subtract", 21, 200000),
+    ("reset_zero", 22, 200000),
+    ("if_mode", 23, 200000),
+    ("per_neuron_params", 24, 200000),
+    ("scalar_params", 25, 200000),
+    ("recurrence_on", 26, 200000),
+    ("recurrence_off", 26, 200000),
+    ("eos_early", 31, 200000),
+    ("eos_backlogged", 32, 200000),
+    ("back_to_back_stragglers", 33, 200000),
+    ("one_step_unchanged_params", 34, 200000),
+    ("one_step_rewritten_params", 34, 200000),
+    ("reject_reasons", 41, 200000),
+    ("pileup", 42, 200000),
+    ("pool_cross_group", 43, 200000),
+    ("pool_one_lane", 44, 200000),
+    ("arrival_jitter_early", 45, 200000),
+    ("arrival_jitter_late", 45, 200000),
+    ("step_budget_nominal", 51, 200000),
+    ("dense_step_no_shed", 52, 200000),
+    ("burst_shed_boundary", 53, 200000),
+    ("stuck_eight_masked", 61, 200000),
+    ("mask_release_burst", 62, 200000),
+    ("saturated_subtract", 63, 200000),
+    ("weight_flip_ded", 71, 200000),
+    ("trig_latency_align", 81, 200000),
+    ("trig_late", 82, 200000),
+    ("trig_latency_zero", 83, 200000),
+    ("axi_backpressure", 91, 200000),
+    ("record_fifo_full", 92, 200000),
+    ("reset_mid_traffic", 93, 300000),
+    ("tag_survives_reset", 94, 300000),
+    ("random_showers", 101, 200000),
+    ("random_showers", 102, 200000),
+    ("trained_showers", 111, 200000),
+]
+
+# The small configuration runs the tests that do not depend on the full channel count
+SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
+               "reset_mid_traffic"]
+
+# Pairs whose delivered results must be identical
+TWINS = [("arrival_jitter_early", "arrival_jitter_late")]
+TWIN_KINDS = ("STEP", "MEM", "SPK", "RO", "REC", "TRIG")
+
+
+def build(cfg_dir, small, jobs, filelist):
+    obj = os.path.join(cfg_dir, "obj")
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
+        "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
+        "-f", filelist,
+    ] + TB_FILES
+    if small:
+        cmd += ["-GNumPorts=2", "-GChPerPort=8", "-GNumCores=2", "-GCoreLanes=4"]
+    os.makedirs(cfg_dir, exist_ok=True)
+    with open(os.path.join(cfg_dir, "build.log"), "w") as log:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode == 0, os.path.join(obj, "Vtb")
+
+
+def sim(binary, test_dir, name, seed, watchdog, pass_no, extra):
+    args = [
+        binary, f"+test={name}", f"+seed={seed}", f"+pass={pass_no}",
+        f"+watchdog={watchdog}",
+        f"+stim={os.path.join(test_dir, 'stim.log')}",
+        f"+expect={os.path.join(test_dir, 'expect.log')}",
+        f"+obs={os.path.join(test_dir, f'observed{pass_no}.log')}",
+    ] + extra
+    log_path = os.path.join(test_dir, f"pass{pass_no}.log")
+    with open(log_path, "w") as log:
+        try:
+            subprocess.run(args, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=900)
+        except subprocess.TimeoutExpired:
+            log.write("RESULT FAIL wall-clock time-out\n")
+    with open(log_path) as log:
+        text = log.read()
+    return text
+
+
+def verdict(text):
+    for line in text.splitlines():
+        if line.startswith("RESULT PASS"):
+            return True
+    return False
+
+
+def run_test(binary, cfg_dir, name, seed, watchdog, extra, small):
+    test_dir = os.path.join(cfg_dir, f"{name}_s{seed}")
+    os.makedirs(test_dir, exist_ok=True)
+    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log"):
+        path = os.path.join(test_dir, stale)
+        if os.path.exists(path):
+            os.remove(path)
+
+    sim(binary, test_dir, name, seed, watchdog, 1, extra)
+    if not os.path.exists(os.path.join(test_dir, "stim.log")):
+        return False, "pass 1 wrote no stim.log"
+
+    model = os.path.join(ROOT, MODEL)
+    if not os.path.exists(model):
+        return False, f"no model at {MODEL}"
+    with open(os.path.join(test_dir, "model.log"), "w") as log:
+        command = [sys.executable, model, "stim.log", "expect.log"] + (["--small"] if small else [])
+        result = subprocess.run(command, cwd=test_dir, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        return False, "model failed, see model.log"
+    if not os.path.exists(os.path.join(test_dir, "expect.log")):
+        return False, "model wrote no expect.log"
+
+    text = sim(binary, test_dir, name, seed, watchdog, 2, extra)
+    if verdict(text):
+        return True, ""
+    first = [l for l in text.splitlines() if l.startswith(("ERROR", "MISMATCH", "RESULT"))]
+    return False, first[0] if first else "no result line"
+
+
+def outputs(path):
+    lines = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = [l.strip() for l in handle if l.split(" ", 1)[0] in TWIN_KINDS]
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-t", "--test", action="append", help="test name (repeatable)")
+    parser.add_argument("--small", action="store_true", help="two ports of eight channels")
+    parser.add_argument("--load", help="extra load file of W lines applied after the tables")
+    parser.add_argument("--filelist", default="rtl/cb_snn.f", help="RTL file list")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    tests = [t for t in TESTS if t[0] in SMALL_TESTS] if args.small else TESTS
+    if args.test:
+        tests = [t for t in TESTS if t[0] in args.test]
+        unknown = set(args.test) - {t[0] for t in TESTS}
+        if unknown:
+            print("unknown test:", " ".join(sorted(unknown)))
+            return 2
+    if args.list:
+        for name, seed, _ in tests:
+            print(name, seed)
+        return 0
+
+    cfg_dir = os.path.join(ROOT, "build", "tb", "small" if args.small else "full")
+    extra = [f"+load={os.path.abspath(args.load)}"] if args.load else []
+    built, binary = build(cfg_dir, args.small, args.jobs, args.filelist)
+    results = {}
+    if not built:
+        print(f"build failed, see {os.path.relpath(cfg_dir, ROOT)}/build.log")
+        for name, seed, _ in tests:
+            results[(name, seed)] = (False, "build failed")
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {
+                pool.submit(run_test, binary, cfg_dir, name, seed, watchdog, extra, args.small):
+                (name, seed)
+                for name, seed, watchdog in tests
+            }
+            for future in concurrent.futures.as_completed(futures):
+                results[futures[future]] = future.result()
+
+    # Twins must deliver the same steps, membranes, records and triggers, model or not
+    for first, second in TWINS:
+        pair = [(n, s) for n, s, _ in tests if n in (first, second)]
+        if len(pair) != 2:
+            continue
+        a = outputs(os.path.join(cfg_dir, f"{pair[0][0]}_s{pair[0][1]}", "observed1.log"))
+        b = outputs(os.path.join(cfg_dir, f"{pair[1][0]}_s{pair[1][1]}", "observed1.log"))
+        if not a or a != b:
+            ok, reason = results[pair[1]]
+            note = f"results differ from {first}"
+            results[pair[1]] = (False, f"{reason}; {note}" if not ok else note)
+
+    passed = 0
+    failed = 0
+    for name, seed, _ in tests:
+        ok, reason = results[(name, seed)]
+        print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
+        passed += ok
+        failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

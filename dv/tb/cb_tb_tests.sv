@@ -1,0 +1,1436 @@
+// Test environment and directed top-level tests.
+package cb_tb_tests_pkg;
+  import cb_pkg::*;
+  import cb_tb_pkg::*;
+
+  typedef enum int {
+    PatShower,  // shower generator with noise
+    PatNominal,  // 48 inputs, 16 layer 1 spikes, 8 layer 2 spikes per step
+    PatQuiet  // no hits
+  } pattern_e;
+
+  typedef enum int {
+    WeightTemplate,  // input i to neuron i/2, layer 2 neuron j/2, class m/4
+    WeightStrong  // full-scale positive weights, drives membranes into saturation
+  } weight_set_e;
+
+  class cb_tb_env;
+    virtual cb_tb_pins_if vif;
+    cb_apb_host apb;
+    cb_digitizer dig[NumPortsFull];
+    cb_timing_model timing;
+    cb_axis_sink sink;
+    cb_shower_gen shower;
+
+    string test_name = "reg_reset_values";
+    int seed = 1;
+    int pass = 1;
+    string stim_path = "stim.log";
+    string expect_path = "expect.log";
+    string obs_path = "observed.log";
+    string load_path = "";
+
+    // Front-end and decision values written to the shadows
+    int length = 256;
+    int period = 96;
+    int hit_latency = 96;
+    int release_delay = 768;
+    int trig_latency = 0;
+    int jitter = 48;  // latest hit arrival after its step end
+
+    // Stimulus
+    pattern_e pattern = PatShower;
+    int dense_step = -1;  // step of each window sent at full scale on every channel
+    weight_set_e weight_set = WeightTemplate;
+    int next_window = 0;
+    int stim_end = 0;
+    int win_t0[$];
+    int win_period[$];
+    int win_last[$];
+
+    // Measurements
+    bit measure_nominal;
+    bit measure_dense;
+    bit measure_trigger;
+    int flips_logged;
+    string expect_nonzero[$];  // counters the scenario must exercise
+    bit expect_poisoned;  // every record after the first flip carries the poisoned flag
+
+    function new(virtual cb_tb_pins_if vif);
+      this.vif = vif;
+      apb = new(vif);
+      for (int p = 0; p < NumPortsFull; p++) dig[p] = new(vif, p);
+      timing = new(vif);
+      sink   = new(vif);
+      shower = new();
+    endfunction
+
+    // ========================================================================
+    // CLOCK AND RESET
+    // ========================================================================
+    task wait_cycles(int count);
+      repeat (count) @(negedge vif.clk);
+    endtask
+
+    task wait_until(int cycle);
+      while (vif.next_cycle < cycle) @(negedge vif.clk);
+    endtask
+
+    // Ends at the falling edge before cycle 0, so the caller can drive cycle 0.
+    task do_reset(int cycles);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      for (int p = 0; p < num_ports; p++) dig[p].flush();
+      timing.flush();
+      win_t0.delete();
+      win_period.delete();
+      win_last.delete();
+      wait_cycles(cycles);
+      vif.rst_n = 1'b1;
+      apb.immediate = 1;
+      apb.staging_known = 0;
+    endtask
+
+    task wait_init();
+      bit [31:0] status;
+      int polls = 0;
+      do begin
+        apb.get(RegStatus, status);
+        polls++;
+      end while (status[StatInitBusy] && polls < 100 && !apb.aborted);
+      check(!status[StatInitBusy], "INIT_BUSY still set");
+      if (vif.next_cycle < InitCycles + 2) wait_until(InitCycles + 2);
+    endtask
+
+    // ========================================================================
+    // TABLES AND WEIGHTS
+    // ========================================================================
+    function bit [31:0] channel_word(int pedestal, int threshold, int input_idx, bit mapped,
+                                     bit enable);
+      return 32'(pedestal) | 32'(threshold) << 8 | 32'(input_idx) << 16 | 32'(mapped) << 24 |
+          32'(enable) << 25;
+    endfunction
+
+    int chan_input [256];  // pooling map the tests load
+    bit chan_enable[256];
+
+    function void identity_map();
+      for (int ch = 0; ch < 256; ch++) begin
+        chan_input[ch]  = ch;
+        chan_enable[ch] = 1;
+      end
+    endfunction
+
+    task load_channels();
+      bit err;
+      bit [31:0] words[4];
+      for (int ch = 0; ch < num_channels(); ch++) begin
+        words[0] = channel_word(8, 6, chan_input[ch], chan_enable[ch], chan_enable[ch]);
+        apb.table_write(TblChannel, ch, words, 1, err);
+        check(!err, $sformatf("channel %0d table write refused", ch));
+        if (apb.aborted) return;
+      end
+    endtask
+
+    function int weight(int core, int row, int lane);
+      int neuron = core * core_lanes + lane;
+      int l1_neurons = num_cores * core_lanes;
+      int l2_neurons = l1_neurons / 2;
+      int l2_cores = num_cores / 2;
+      if (row < num_channels()) begin
+        if (weight_set == WeightStrong) return 127;
+        return (neuron == row / 2) ? 64 : 0;
+      end
+      if (core < l2_cores) begin
+        if (row < num_channels() + l1_neurons) begin
+          if (weight_set == WeightStrong) return 127;
+          return (neuron == (row - num_channels()) / 2) ? 16 : 0;
+        end
+        return (neuron == row - num_channels() - l1_neurons) ? 8 : 0;
+      end
+      if (core == l2_cores && row < num_channels() + l2_neurons) begin
+        if (weight_set == WeightStrong) return 127;
+        return (lane == (row - num_channels()) / 4) ? 16 : -4;
+      end
+      return 0;
+    endfunction
+
+    task load_weights();
+      bit err;
+      bit [31:0] words[4];
+      for (int core = 0; core < num_cores; core++) begin
+        for (int row = 0; row < syn_rows(core); row++) begin
+          for (int w = 0; w < 4; w++) begin
+            for (int b = 0; b < 4; b++) words[w][8*b+:8] = 8'(weight(core, row, 4 * w + b));
+          end
+          apb.table_write(TblWeight, core * 512 + row, words, 4, err);
+          check(!err, $sformatf("weight row %0d of core %0d refused", row, core));
+          if (apb.aborted) return;
+        end
+      end
+    endtask
+
+    task apply_load_file(string path);
+      int writes;
+      int errors;
+      apb.load_file(path, writes, errors);
+      check(errors == 0, $sformatf("%0d of %0d writes of %s refused", errors, writes, path));
+    endtask
+
+    // ========================================================================
+    // PARAMETERS
+    // ========================================================================
+    function bit [31:0] layer_cfg(int decay, bit if_mode = 0, bit reset_zero = 0, bit per_decay = 0,
+                                  bit per_thr = 0);
+      return 32'(decay) | 32'(if_mode) << CfgIf | 32'(reset_zero) << CfgResetZero |
+          32'(per_decay) << CfgPerNeuronDecay | 32'(per_thr) << CfgPerNeuronThr;
+    endfunction
+
+    task set_front_end(int len, int step_period, int latency, int delay);
+      length = len;
+      period = step_period;
+      hit_latency = latency;
+      release_delay = delay;
+      apb.set(RegWinLength, len);
+      apb.set(RegStepPeriod, step_period);
+      apb.set(RegHitLatency, latency);
+      apb.set(RegReleaseDelay, delay);
+    endtask
+
+    task set_readout(int rule, bit spike_mode, int class_thr = 'h1000);
+      apb.set(RegRoCfg, layer_cfg('hC0
+              ) | 32'(spike_mode) << CfgSpikeMode | 32'(rule) << CfgRuleLsb);
+      apb.set(RegClassThr, 32'(class_thr) & 32'hFFFF);
+    endtask
+
+    task set_trig_latency(int latency);
+      trig_latency = latency;
+      apb.set(RegTrigLatency, latency);
+    endtask
+
+    task commit();
+      apb.set(RegCommit, 1);
+    endtask
+
+    task run_engine();
+      apb.set(RegCtrl, 0);
+    endtask
+
+    task pause_engine();
+      apb.set(RegCtrl, 1 << CtrlPause);
+    endtask
+
+    // Reset values of the shadows, init wait, tables, weights, then the given front end
+    task bring_up(int len = 16, int step_period = 96, bit load_model = 1);
+      wait_init();
+      if (apb.aborted) return;
+      if (load_model) begin
+        load_channels();
+        load_weights();
+        if (load_path != "") apply_load_file(load_path);
+      end
+      set_front_end(len, step_period, hit_latency, release_delay);
+      commit();
+      run_engine();
+      next_window = vif.next_cycle + 32;
+    endtask
+
+    // ========================================================================
+    // WINDOWS
+    // ========================================================================
+    function void nominal_hits(int step, ref hit_t hits[$]);
+      for (int i = 0; i < 32; i++) cb_shower_gen::add_hit(hits, step, i, 8 + 100);
+      for (int i = 0; i < 16; i++) cb_shower_gen::add_hit(hits, step, 128 + 2 * i, 8 + 10);
+    endfunction
+
+    function void step_hits(int step, int len, ref hit_t hits[$]);
+      if (step == dense_step) begin
+        for (int ch = 0; ch < num_channels(); ch++) cb_shower_gen::add_hit(hits, step, ch, 230);
+        return;
+      end
+      case (pattern)
+        PatNominal: nominal_hits(step, hits);
+        PatQuiet: ;
+        default: shower.step_hits(step, len, hits);
+      endcase
+    endfunction
+
+    // Opens one window of the programmed LENGTH at the next free cycle and queues its hits.
+    // Returns the window tag.
+    function int window(int eos_step = -1, int gap = 0, int eos_offset = 10);
+      int t0 = next_window;
+      int tag;
+      int last = length - 1;
+      if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
+      tag = timing.window_start(t0);
+      if (eos_step >= 0 && eos_step < length) begin
+        last = eos_step;
+        timing.end_of_sequence(t0 + eos_step * period + eos_offset);
+      end
+      for (int s = 0; s <= last; s++) begin
+        hit_t hits[$];
+        step_hits(s, length, hits);
+        queue_hits(hits, tag, t0 + s * period);
+      end
+      win_t0.push_back(t0);
+      win_period.push_back(period);
+      win_last.push_back(last);
+      next_window = t0 + (last + 1) * period + gap;
+      if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
+      return tag;
+    endfunction
+
+    // Shadows written after this belong to the next window
+    task wait_window_started();
+      if (win_t0.size() > 0) wait_until(win_t0[win_t0.size()-1] + 1);
+    endtask
+
+    // Arrival times are drawn per port and sorted, so each port stays in time order
+    function void queue_hits(ref hit_t hits[$], input int tag, int start);
+      for (int p = 0; p < num_ports; p++) begin
+        int offsets[$];
+        int count = 0;
+        foreach (hits[i]) if (hits[i].port == p) count++;
+        for (int i = 0; i < count; i++) offsets.push_back($urandom_range(period - 1 + jitter));
+        offsets.sort();
+        count = 0;
+        foreach (hits[i]) begin
+          if (hits[i].port == p) begin
+            bit [31:0] word = hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp);
+            if (hits[i].bad_parity) word[31] = ~word[31];
+            dig[p].push(start + offsets[count], word);
+            count++;
+          end
+        end
+      end
+    endfunction
+
+    function bit stimulus_idle();
+      for (int p = 0; p < num_ports; p++) if (!dig[p].idle()) return 0;
+      return timing.idle();
+    endfunction
+
+    // Waits for every queued hit, the last seal and an idle engine.
+    task drain();
+      bit [31:0] status;
+      int quiet = 0;
+      int polls = 0;
+      while (!stimulus_idle()) @(negedge vif.clk);
+      wait_until(stim_end + release_delay + 64);
+      while (quiet < 4 && polls < 400 && !apb.aborted) begin
+        apb.get(RegStatus, status);
+        if (!status[StatWindowOpen] && !status[StatSeqBusy] && status[13:8] == 0) quiet++;
+        else quiet = 0;
+        polls++;
+        wait_cycles(64);
+      end
+      check(quiet >= 4, "engine not idle at the end of the test");
+      // Pending triggers wait at most TRIG_LATENCY
+      wait_cycles(1100);
+      while (vif.m_axis_tvalid && vif.m_axis_tready) @(negedge vif.clk);
+    endtask
+
+    // ========================================================================
+    // CHECKS AT THE END
+    // ========================================================================
+    task read_counters();
+      obs_cnt.delete();
+      for (int i = 0; i < NumCounters; i++) begin
+        bit [31:0] value;
+        bit err;
+        apb.read(RegCounters + 16'(4 * i), value, err);
+        check(!err, $sformatf("counter %s read ended in PSLVERR", CounterName[i]));
+        obs_cnt[CounterName[i]] = value;
+      end
+    endtask
+
+    function void check_conservation();
+      longint unsigned out_sum;
+      int hits_logged = 0;
+      string tokens[$];
+      out_sum = obs_cnt["BINNED"] + obs_cnt["MASKED"] + obs_cnt["REJ_PARITY"] +
+          obs_cnt["REJ_RANGE"] + obs_cnt["REJ_TIMESTAMP"] + obs_cnt["REJ_DUPLICATE"] +
+          obs_cnt["REJ_THRESHOLD"] + obs_cnt["SHED"];
+      check(obs_cnt["ACCEPTED"] == out_sum, $sformatf(
+            "hit conservation: ACCEPTED %0d, BINNED+MASKED+REJ_*+SHED %0d",
+            obs_cnt["ACCEPTED"],
+            out_sum
+            ));
+      foreach (stim_lines[i]) if (stim_lines[i].substr(0, 3) == "HIT ") hits_logged++;
+      check(obs_cnt["ACCEPTED"] == hits_logged, $sformatf(
+            "ACCEPTED %0d, handshakes %0d", obs_cnt["ACCEPTED"], hits_logged));
+      $display("CONSERVATION accepted %0d binned %0d masked %0d rejected %0d shed %0d",
+               obs_cnt["ACCEPTED"], obs_cnt["BINNED"], obs_cnt["MASKED"],
+               out_sum - obs_cnt["BINNED"] - obs_cnt["MASKED"] - obs_cnt["SHED"], obs_cnt["SHED"]);
+    endfunction
+
+    function void measure_targets();
+      int nominal_max = -1;
+      int nominal_exact = -1;
+      int dense_max = -1;
+      int shed_steps = 0;
+      for (int i = 0; i < hooks.step_gsn.size(); i++) begin
+        int d = hooks.step_cycles[i];
+        int n_in = hooks.step_counts[i][0];
+        int n_s1 = hooks.step_counts[i][1];
+        int n_s2 = hooks.step_counts[i][2];
+        if (hooks.step_shed[i]) shed_steps++;
+        if (n_in <= 48 && n_s1 <= 16 && n_s2 <= 8 && d > nominal_max) nominal_max = d;
+        if (n_in == 48 && n_s1 == 16 && n_s2 == 8) nominal_exact = d;
+        if (d > dense_max) dense_max = d;
+      end
+      if (measure_nominal) begin
+        $display("TARGET step cycles at (48, 16, 8): %0d, largest at or below it: %0d, limit 96",
+                 nominal_exact, nominal_max);
+        check(nominal_exact >= 0, "no step reached (48, 16, 8)");
+        check(nominal_max <= 96, "nominal step budget of 96 cycles missed");
+      end
+      if (measure_dense) begin
+        $display("TARGET dense step cycles: %0d, limit 512, shed steps %0d", dense_max, shed_steps);
+        check(dense_max >= 0 && dense_max <= 512, "dense step budget of 512 cycles missed");
+        check(shed_steps == 0, "a single dense step amid nominal traffic was shed");
+      end
+      if (measure_trigger) measure_trigger_delay();
+      foreach (expect_nonzero[i]) begin
+        check(obs_cnt.exists(expect_nonzero[i]) && obs_cnt[expect_nonzero[i]] != 0, $sformatf(
+              "counter %s stayed at zero", expect_nonzero[i]));
+      end
+      if (expect_poisoned) begin
+        check(obs_rec.size() > 0, "no record after the weight error");
+        foreach (obs_rec[i]) begin
+          bit [63:0] rec;
+          void'($sscanf(obs_rec[i], "%h", rec));
+          check(rec[61], $sformatf("record %0d not poisoned after a double-bit weight error", i));
+        end
+      end
+    endfunction
+
+    // Early decisions pair with triggers in window order. The delay runs from the end of the
+    // decision step at the sequencer (E = S + D), and GSNs count the steps of every window.
+    function void measure_trigger_delay();
+      int trig_index = 0;
+      int worst = -1;
+      int first_gsn[$];
+      int gsn = 0;
+      foreach (win_last[w]) begin
+        first_gsn.push_back(gsn);
+        gsn += win_last[w] + 1;
+      end
+      foreach (obs_rec[i]) begin
+        bit [63:0] rec;
+        int seq;
+        void'($sscanf(obs_rec[i], "%h", rec));
+        seq = int'(rec[55:48]);
+        if (!rec[58]) continue;
+        if (trig_index < obs_trig.size() && rec[57] && seq < first_gsn.size()) begin
+          int decision_gsn = first_gsn[seq] + int'(rec[23:16]);
+          foreach (hooks.step_gsn[k]) begin
+            if (hooks.step_gsn[k] == decision_gsn) begin
+              int delay = obs_trig[trig_index] - (hooks.step_start[k] + hooks.step_cycles[k]);
+              if (delay > worst) worst = delay;
+            end
+          end
+        end
+        trig_index++;
+      end
+      $display("TARGET first-to-threshold trigger delay after the step: %0d cycles, limit 12",
+               worst);
+      check(worst >= 0, "no early trigger to measure");
+      check(worst <= 12, "first-to-threshold trigger delay of 12 cycles missed");
+    endfunction
+
+    task finish(bit skip_drain = 0);
+      string obs_lines[string];
+      string out[$];
+      cb_scoreboard board;
+      int errors;
+
+      if (!skip_drain && !apb.aborted) drain();
+      if (!apb.aborted) begin
+        read_counters();
+        check_conservation();
+      end
+      stim($sformatf("END %0d", vif.cycle_now));
+      void'(write_lines(stim_path, stim_lines));
+
+      hooks.assemble(obs_lines);
+      foreach (obs_lines[k]) out.push_back({k, " ", obs_lines[k]});
+      foreach (obs_rec[i]) out.push_back($sformatf("REC %0d %s", i, obs_rec[i]));
+      foreach (obs_trig[i]) out.push_back($sformatf("TRIG %0d", obs_trig[i]));
+      foreach (obs_cnt[name]) out.push_back($sformatf("CNT %s %0d", name, obs_cnt[name]));
+      void'(write_lines(obs_path, out));
+      measure_targets();
+
+      errors = tb_errors;
+      if (pass == 2) begin
+        board = new();
+        void'(board.load(expect_path));
+        board.compare(obs_lines);
+        board.summary();
+        $display("SCOREBOARD %0d items compared, %0d mismatches", board.compared, board.errors);
+        errors += board.errors;
+      end
+      $display("CHECKS %0d testbench errors", tb_errors);
+      if (errors == 0) $display("RESULT PASS %s", test_name);
+      else $display("RESULT FAIL %s", test_name);
+      $finish;
+    endtask
+
+    // ========================================================================
+    // SYNAPSE BIT FLIPS
+    // ========================================================================
+    // The two 64-bit macros of a core are taken in name order as half rows 0 and 1; the
+    // 16-bit macro holds the check bits of half 0 in 7:0 and of half 1 in 15:8.
+    function bit flip_weight_bit(int core, int bit_index, int row);
+      string key_core = $sformatf("g_core[%0d].", core);
+      cb_mem_handle halves[$];
+      cb_mem_handle checks[$];
+      foreach (mem_probes[k]) begin
+        bit in_core = 0;
+        for (int i = 0; i + key_core.len() <= k.len(); i++) begin
+          if (k.substr(i, i + key_core.len() - 1) == key_core) in_core = 1;
+        end
+        if (!in_core || mem_probes[k].depth() < 256) continue;
+        if (flips_logged == 0)
+          $display("SYNAPSE RAM %s (%0dx%0d)", k, mem_probes[k].depth(), mem_probes[k].width());
+        if (mem_probes[k].width() == 64) halves.push_back(mem_probes[k]);
+        else if (mem_probes[k].width() == 16) checks.push_back(mem_probes[k]);
+      end
+      if (halves.size() != 2 || checks.size() != 1 || halves[0] == null) begin
+        tb_error($sformatf(
+                 "synapse macros of core %0d not found (%0d data, %0d check)",
+                 core,
+                 halves.size(),
+                 checks.size()
+                 ));
+        return 0;
+      end
+      flips_logged++;
+
+      // Reads issued after the current cycle see the flipped bit
+      stim($sformatf("FLIP %0d %0d %0d %0d", vif.cycle_now, core, bit_index, row));
+      if (bit_index < 64) halves[0].flip(row, bit_index);
+      else if (bit_index < 72) checks[0].flip(row, bit_index - 64);
+      else if (bit_index < 136) halves[1].flip(row, bit_index - 72);
+      else checks[0].flip(row, bit_index - 136 + 8);
+      return 1;
+    endfunction
+
+    // ========================================================================
+    // MAIN
+    // ========================================================================
+    task main();
+      void'($value$plusargs("test=%s", test_name));
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("pass=%d", pass));
+      void'($value$plusargs("stim=%s", stim_path));
+      void'($value$plusargs("expect=%s", expect_path));
+      void'($value$plusargs("obs=%s", obs_path));
+      void'($value$plusargs("load=%s", load_path));
+      void'($urandom(seed));
+      $display("TEST %s seed %0d pass %0d", test_name, seed, pass);
+
+      vif.rst_n = 1'b0;
+      vif.hit_valid = '0;
+      vif.hit_data = '0;
+      vif.window_start = 1'b0;
+      vif.window_tag = '0;
+      vif.eos = 1'b0;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+      vif.m_axis_tready = 1'b1;
+      identity_map();
+
+      for (int p = 0; p < num_ports; p++) begin
+        automatic int port = p;
+        fork
+          dig[port].run();
+        join_none
+      end
+      fork
+        timing.run();
+        sink.run();
+      join_none
+
+      do_reset(8);
+      run_test();
+      finish();
+    endtask
+
+    task run_test();
+      case (test_name)
+        "reg_reset_values": test_reg_reset_values();
+        "reg_access": test_reg_access();
+        "reg_pslverr": test_reg_pslverr();
+        "load_paused_vs_running": test_load_paused_vs_running();
+        "ws_during_weight_load": test_ws_during_weight_load();
+        "rule_argmax_membrane": test_rule(RuleArgmaxCode, 0);
+        "rule_argmax_spike": test_rule(RuleArgmaxCode, 1);
+        "rule_first_membrane": test_rule(RuleFirstCode, 0);
+        "rule_first_spike": test_rule(RuleFirstCode, 1);
+        "rule_thr_argmax_membrane": test_rule(RuleThrArgmaxCode, 0);
+        "rule_thr_argmax_spike": test_rule(RuleThrArgmaxCode, 1);
+        "rule_logit_membrane": test_rule(RuleLogitCode, 0);
+        "rule_logit_spike": test_rule(RuleLogitCode, 1);
+        "reset_subtract": test_reset_mode(0);
+        "reset_zero": test_reset_mode(1);
+        "if_mode": test_if_mode();
+        "per_neuron_params": test_per_neuron_params();
+        "scalar_params": test_scalar_params();
+        "recurrence_on": test_recurrence(1);
+        "recurrence_off": test_recurrence(0);
+        "eos_early": test_eos_early();
+        "eos_backlogged": test_eos_backlogged();
+        "back_to_back_stragglers": test_back_to_back();
+        "one_step_unchanged_params": test_one_step_windows(0);
+        "one_step_rewritten_params": test_one_step_windows(1);
+        "reject_reasons": test_reject_reasons();
+        "pileup": test_pileup();
+        "pool_cross_group": test_pool_cross_group();
+        "pool_one_lane": test_pool_one_lane();
+        "arrival_jitter_early": test_arrival_jitter(8);
+        "arrival_jitter_late": test_arrival_jitter(80);
+        "step_budget_nominal": test_step_budget_nominal();
+        "dense_step_no_shed": test_dense_step();
+        "burst_shed_boundary": test_burst_shed();
+        "stuck_eight_masked": test_stuck_eight();
+        "mask_release_burst": test_mask_release_burst();
+        "saturated_subtract": test_saturated_subtract();
+        "weight_flip_ded": test_weight_flip();
+        "trig_latency_align": test_trig_latency();
+        "trig_late": test_trig_late();
+        "trig_latency_zero": test_trig_latency_zero();
+        "axi_backpressure": test_axi_backpressure();
+        "record_fifo_full": test_record_fifo_full();
+        "reset_mid_traffic": test_reset_mid_traffic();
+        "tag_survives_reset": test_tag_survives_reset();
+        "random_showers": test_random_showers();
+        "trained_showers": test_trained_showers();
+        default: tb_error($sformatf("unknown test %s", test_name));
+      endcase
+    endtask
+
+    // ========================================================================
+    // REGISTERS
+    // ========================================================================
+    task test_reg_reset_values();
+      bit [15:0] shadow_addr[$] = '{
+          RegWinLength,
+          RegStepPeriod,
+          RegHitLatency,
+          RegReleaseDelay,
+          RegL1Cfg,
+          RegL1Thr,
+          RegL2Cfg,
+          RegL2Thr,
+          RegRoCfg,
+          RegRoThr,
+          RegClassThr,
+          RegTrigClassMask,
+          RegTrigLogitThr,
+          RegTrigLatency,
+          RegShedInputs,
+          RegShedSpikes1,
+          RegShedSpikes2,
+          RegMaskCfg,
+          RegReleaseSteps,
+          RegStepBudget,
+          RegIrqStatus,
+          RegIrqEnable
+      };
+      bit [31:0] shadow_reset[$] = '{
+          256,
+          96,
+          96,
+          768,
+          'hC0,
+          1024,
+          'hC0,
+          1024,
+          'hC0,
+          1024,
+          'h1000,
+          'hFFFF,
+          0,
+          0,
+          40,
+          16,
+          8,
+          48 | 8 << 8 | 32 << 16,
+          128,
+          96,
+          0,
+          0
+      };
+
+      // Registers answer in the first cycle after reset
+      apb.read_expect(RegId, 32'hCB5E_0100, .what("in cycle 0"));
+      apb.read_expect(RegStatus, 32'h0000_0018, 32'h0007_0019, .what("during init"));
+      wait_init();
+      apb.read_expect(RegId, 32'hCB5E_0100);
+      apb.read_expect(RegCtrl, 32'h1);
+      apb.read_expect(RegStatus, 32'h0000_0011);
+      apb.read_expect(RegCommit, 32'h0);
+      foreach (shadow_addr[i]) apb.read_expect(shadow_addr[i], shadow_reset[i]);
+      for (int i = 0; i < NumCounters; i++) apb.read_expect(RegCounters + 16'(4 * i), 0);
+      for (int k = 0; k < 8; k++) begin
+        apb.read_expect(RegMaskStatus + 16'(4 * k), 0);
+        apb.read_expect(RegStuckStatus + 16'(4 * k), 0);
+      end
+      apb.read_expect(RegTblCmd, 32'h0);
+      check(!vif.irq, "irq high after reset");
+    endtask
+
+    task test_reg_access();
+      bit [15:0] addr[$] = '{
+          RegWinLength,
+          RegStepPeriod,
+          RegHitLatency,
+          RegReleaseDelay,
+          RegL1Cfg,
+          RegL1Thr,
+          RegL2Cfg,
+          RegL2Thr,
+          RegRoCfg,
+          RegRoThr,
+          RegClassThr,
+          RegTrigClassMask,
+          RegTrigLogitThr,
+          RegTrigLatency,
+          RegShedInputs,
+          RegShedSpikes1,
+          RegShedSpikes2,
+          RegMaskCfg,
+          RegReleaseSteps,
+          RegStepBudget,
+          RegIrqEnable,
+          RegTblIndex
+      };
+      bit [31:0] value[$] = '{
+          200,
+          700,
+          513,
+          2049,
+          'h0F5A,
+          32767,
+          'h1A5A,
+          3,
+          'h7FA5,
+          12345,
+          'h8001,
+          'h5A5A,
+          'hFFF0,
+          1023,
+          24,
+          20,
+          10,
+          40 | 5 << 8 | 12 << 16,
+          'hBEEF,
+          'h1234,
+          'hFFF,
+          'h2_0ABC
+      };
+      wait_init();
+      foreach (addr[i]) begin
+        apb.write_expect(addr[i], value[i], 0);
+        apb.read_expect(addr[i], value[i], .what("read back"));
+      end
+      for (int w = 0; w < 4; w++) begin
+        apb.write_expect(RegTblData0 + 16'(4 * w), 32'hA5A5_0000 | w, 0);
+        apb.read_expect(RegTblData0 + 16'(4 * w), 32'hA5A5_0000 | w);
+      end
+
+      // CTRL fields
+      apb.write_expect(RegCtrl, 32'h3, 0);
+      apb.read_expect(RegCtrl, 32'h3);
+      apb.write_expect(RegCtrl, 32'h1, 0);
+
+      // Write-only reads as zero
+      apb.write_expect(RegShedInputs, 40, 0);
+      apb.write_expect(RegShedSpikes1, 16, 0);
+      apb.write_expect(RegShedSpikes2, 8, 0);
+      apb.write_expect(RegStepPeriod, 96, 0);
+      apb.write_expect(RegCommit, 1, 0);
+      apb.read_expect(RegCommit, 0);
+      apb.read_expect(RegStatus, 1 << StatCommitPending, 1 << StatCommitPending);
+
+      // W1C status: a refused window sets WIN_REFUSED while paused
+      apb.write_expect(RegIrqEnable, 1 << IrqWinRefused, 0);
+      void'(timing.window_start(vif.next_cycle + 4));
+      wait_cycles(8);
+      apb.read_expect(RegIrqStatus, 1 << IrqWinRefused, 1 << IrqWinRefused);
+      check(vif.irq, "irq low with WIN_REFUSED enabled and set");
+      apb.write_expect(RegIrqStatus, 1 << IrqWinRefused, 0);
+      apb.read_expect(RegIrqStatus, 0, 1 << IrqWinRefused);
+      wait_cycles(2);
+      check(!vif.irq, "irq high after W1C");
+      apb.read_expect(counter_addr("WIN_REFUSED"), 1);
+    endtask
+
+    task test_reg_pslverr();
+      bit [31:0] rdata;
+      bit err;
+      wait_init();
+
+      // Unmapped addresses and partial strobes
+      apb.read_expect(16'h0FC, 0, 0, 1, "unmapped");
+      apb.write_expect(16'h058, 1, 1, "unmapped");
+      apb.write_expect(16'h400, 1, 1, "unmapped");
+      apb.xfer(1, RegCtrl, 32'h0, 4'h3, rdata, err);
+      check(err, "CTRL write with PSTRB 0x3 accepted");
+      apb.read_expect(RegCtrl, 32'h1, .what("after partial-strobe write"));
+
+      // Read-only registers
+      apb.write_expect(RegId, 0, 1, "ID");
+      apb.write_expect(RegStatus, 0, 1, "STATUS");
+      apb.write_expect(counter_addr("ACCEPTED"), 5, 1, "counter");
+      apb.write_expect(RegMaskStatus, 1, 1, "MASK_STATUS");
+      apb.read_expect(counter_addr("ACCEPTED"), 0);
+
+      // Shadow ranges
+      apb.write_expect(RegWinLength, 0, 1, "length 0");
+      apb.write_expect(RegWinLength, 257, 1, "length 257");
+      apb.write_expect(RegStepPeriod, 63, 1, "period 63");
+      apb.write_expect(RegStepPeriod, 1024, 1, "period 1024");
+      apb.write_expect(RegHitLatency, 1024, 1, "latency 1024");
+      apb.write_expect(RegReleaseDelay, 4096, 1, "release delay 4096");
+      apb.write_expect(RegL1Thr, 0, 1, "threshold 0");
+      apb.write_expect(RegL2Thr, 0, 1, "threshold 0");
+      apb.write_expect(RegRoThr, 0, 1, "threshold 0");
+      apb.write_expect(RegTrigLatency, 1024, 1, "trigger latency 1024");
+      apb.read_expect(RegWinLength, 256);
+      apb.read_expect(RegStepPeriod, 96);
+      apb.read_expect(RegHitLatency, 96);
+      apb.read_expect(RegReleaseDelay, 768);
+      apb.read_expect(RegL1Thr, 1024);
+      apb.read_expect(RegTrigLatency, 0);
+      apb.write_expect(RegWinLength, 1, 0, "length 1");
+      apb.write_expect(RegStepPeriod, 64, 0, "period 64");
+
+      // Shed caps against the step period at COMMIT
+      apb.write_expect(RegCommit, 1, 1, "caps 40+16+8+18 = 82 at period 64");
+      apb.write_expect(RegStepPeriod, 96, 0);
+      apb.write_expect(RegCommit, 1, 0, "defaults");
+      apb.write_expect(RegShedInputs, 60, 0);
+      apb.write_expect(RegCommit, 1, 1, "caps 60+16+8+18 = 102");
+      apb.write_expect(RegShedInputs, 54, 0);
+      apb.write_expect(RegCommit, 1, 1, "caps 54+16+8+18 = 96");
+      apb.write_expect(RegShedInputs, 53, 0);
+      apb.write_expect(RegCommit, 1, 0, "caps 53+16+8+18 = 95");
+
+      // Table indices
+      table_expect(TblWeight, 5 * 512 + 300, 1, "weight row past core 5");
+      table_expect(TblWeight, 4 * 512 + 320, 1, "weight row past core 4");
+      table_expect(TblWeight, syn_rows(0) - 1, 0, "last row of core 0");
+      table_expect(TblChannel, 256, 1, "channel 256");
+      table_expect(TblNeuron, 0 * 256 + 128, 1, "layer 1 neuron 128");
+      table_expect(TblNeuron, 3 * 256, 1, "layer 3");
+
+      // A fifth channel on one input
+      for (int ch = 0; ch < 4; ch++) begin
+        table_expect(TblChannel, ch, 0, "map to the last input", num_channels() - 1);
+      end
+      table_expect(TblChannel, 4, 1, "fifth channel on the last input", num_channels() - 1);
+      check_channel_word(4, -1);
+      table_expect(TblChannel, 3, 0, "move channel 3 away", 3);
+      table_expect(TblChannel, 4, 0, "fourth channel on the last input", num_channels() - 1);
+
+      // Table writes need PAUSED
+      run_engine();
+      table_expect(TblChannel, 10, 1, "while running", 10);
+      pause_engine();
+      table_expect(TblChannel, 10, 0, "paused again", 10);
+    endtask
+
+    task table_expect(int table_sel, int index, bit expect_err, string what, int input_idx = -1);
+      bit [31:0] words[4];
+      bit err;
+      if (input_idx >= 0) words[0] = channel_word(8, 6, input_idx, 1, 1);
+      else words = '{32'h0102_0304, 0, 0, 0};
+      apb.table_write(table_sel, index, words, (table_sel == TblWeight) ? 4 : 1, err);
+      check(err == expect_err, $sformatf(
+            "table %0d index %0d (%s): PSLVERR %0d, expected %0d",
+            table_sel,
+            index,
+            what,
+            err,
+            expect_err
+            ));
+    endtask
+
+    // Reads a channel word back; -1 expects the refused write to have left no mapping
+    task check_channel_word(int ch, int input_idx);
+      bit [31:0] words[4];
+      bit err;
+      apb.table_read(TblChannel, ch, words, err);
+      check(!err, "channel read refused");
+      if (input_idx < 0) begin
+        check(!(words[0][ChMappedBit] && words[0][23:16] == 8'(num_channels() - 1)), $sformatf(
+              "refused map write took effect on channel %0d", ch));
+      end else begin
+        check(words[0][23:16] == input_idx, $sformatf(
+              "channel %0d maps to %0d, expected %0d", ch, words[0][23:16], input_idx));
+      end
+    endtask
+
+    // ========================================================================
+    // MODEL LOAD
+    // ========================================================================
+    task test_load_paused_vs_running();
+      bit [31:0] words[4];
+      bit [31:0] back[4];
+      bit err;
+      bring_up(8);
+
+      // Refused while a window is open, even with PAUSE set again
+      void'(window());
+      wait_until(win_t0[0] + 2 * period);
+      pause_engine();
+      words = '{32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 32'h4444_4444};
+      apb.table_write(TblWeight, 1 * 512 + 7, words, 4, err);
+      check(err, "weight write accepted with a window open");
+      apb.read_expect(RegStatus, 0, 1 << StatPaused, .what("PAUSED with a window open"));
+      drain();
+
+      // Accepted when paused
+      apb.read_expect(RegStatus, 1 << StatPaused, 1 << StatPaused, .what("PAUSED at rest"));
+      apb.table_read(TblWeight, 1 * 512 + 7, back, err);
+      check(back != words, "refused weight write took effect");
+      apb.table_write(TblWeight, 1 * 512 + 7, words, 4, err);
+      check(!err, "weight write refused while paused");
+      apb.table_read(TblWeight, 1 * 512 + 7, back, err);
+      check(back == words, "weight row does not read back");
+
+      // The new row is used by the next window
+      run_engine();
+      shower.centre = 7;
+      void'(window());
+    endtask
+
+    // The window_start lands between weight rows and must be refused
+    task test_ws_during_weight_load();
+      wait_init();
+      load_channels();
+      fork
+        load_weights();
+        begin
+          wait_cycles(3000);
+          next_window = 0;
+          void'(window());
+        end
+      join
+      apb.read_expect(RegIrqStatus, 1 << IrqWinRefused, 1 << IrqWinRefused, .what("refused"));
+      apb.set(RegIrqStatus, 1 << IrqWinRefused);
+      set_front_end(8, 96, hit_latency, release_delay);
+      commit();
+      run_engine();
+      void'(window());
+      expect_nonzero = '{"WIN_REFUSED"};
+    endtask
+
+    // ========================================================================
+    // DECISION RULES AND NEURON MODES
+    // ========================================================================
+    task showers(int count);
+      shower_e kinds[4] = '{ShowerNarrow, ShowerWide, ShowerDouble, ShowerLate};
+      for (int w = 0; w < count; w++) begin
+        shower.kind   = kinds[w%4];
+        shower.centre = 10 + (w * 53 + int'($urandom_range(30))) % 230;
+        shower.peak   = 120 + int'($urandom_range(120));
+        void'(window());
+      end
+    endtask
+
+    task test_rule(int rule, bit spike_mode);
+      bring_up(16);
+      set_readout(rule, spike_mode, spike_mode ? 3 : 'h1000);
+      if (rule == RuleLogitCode) apb.set(RegTrigLogitThr, 16'h0400);
+      if (rule != RuleArgmaxCode) apb.set(RegTrigClassMask, 16'h0F0F);
+      commit();
+      showers(6);
+      measure_trigger = (rule == RuleFirstCode && !spike_mode);
+    endtask
+
+    task test_reset_mode(bit zero);
+      bring_up(16);
+      apb.set(RegL1Cfg, layer_cfg('hC0, 0, zero));
+      apb.set(RegL2Cfg, layer_cfg('hE0, 0, zero));
+      apb.set(RegRoCfg, layer_cfg('hC0, 0, zero) | 1 << CfgSpikeMode);
+      apb.set(RegL1Thr, 700);
+      commit();
+      showers(4);
+    endtask
+
+    task test_if_mode();
+      bring_up(16);
+      apb.set(RegL1Cfg, layer_cfg('h00, 1));
+      apb.set(RegL2Cfg, layer_cfg('h00, 1));
+      apb.set(RegRoCfg, layer_cfg('h00, 1));
+      apb.set(RegL1Thr, 3000);
+      commit();
+      showers(4);
+    endtask
+
+    task test_per_neuron_params();
+      bring_up(16);
+      pause_engine();
+      apply_load_file("dv/tests/cases/neuron_params.load");
+      apb.set(RegL1Cfg, layer_cfg('hC0, 0, 0, 1, 1));
+      apb.set(RegL2Cfg, layer_cfg('hC0, 0, 0, 1, 0));
+      apb.set(RegRoCfg, layer_cfg('hC0, 0, 0, 0, 1) | 1 << CfgSpikeMode);
+      commit();
+      run_engine();
+      showers(4);
+    endtask
+
+    task test_scalar_params();
+      int decay[4] = '{'h40, 'h80, 'hF0, 'hFF};
+      int thr  [4] = '{1, 512, 4096, 32767};
+      bring_up(12);
+      for (int w = 0; w < 4; w++) begin
+        wait_window_started();
+        apb.set(RegL1Cfg, layer_cfg(decay[w]));
+        apb.set(RegL1Thr, thr[w]);
+        apb.set(RegL2Cfg, layer_cfg(decay[3-w]));
+        apb.set(RegL2Thr, (thr[3-w] == 32767) ? 2048 : thr[3-w]);
+        apb.set(RegRoCfg, layer_cfg(decay[(w+1)%4]));
+        commit();
+        showers(1);
+      end
+    endtask
+
+    task test_recurrence(bit enable);
+      bring_up(16);
+      apb.set(RegL2Cfg, layer_cfg('hC0) | 32'(enable) << CfgRecurEn);
+      apb.set(RegL2Thr, 900);
+      commit();
+      showers(4);
+    endtask
+
+    // ========================================================================
+    // WINDOWS AND END OF SEQUENCE
+    // ========================================================================
+    task test_eos_early();
+      bring_up(32);
+      shower.kind = ShowerNarrow;
+      void'(window(5));
+      void'(window(0, 0, 95));  // eos in the last cycle of step 0
+      void'(window(31));
+      void'(window());
+    endtask
+
+    // A dense step builds a backlog, then eos closes the window while its steps still wait
+    task test_eos_backlogged();
+      bring_up(32);
+      dense_step = 2;
+      void'(window(4));
+      dense_step = -1;
+      void'(window(1));
+      void'(window(3));
+    endtask
+
+    task test_back_to_back();
+      bring_up(8);
+      jitter = hit_latency - 16;
+      showers(3);
+      wait_window_started();
+      set_front_end(1, 96, hit_latency, release_delay);
+      commit();
+      shower.kind = ShowerWide;
+      for (int w = 0; w < 6; w++) void'(window());
+      wait_window_started();
+      set_front_end(3, 96, hit_latency, release_delay);
+      commit();
+      showers(3);
+    endtask
+
+    // One dense step puts the sequencer behind, then one-step windows follow back to back
+    task test_one_step_windows(bit rewrite);
+      bring_up(4);
+      dense_step = 1;
+      void'(window());
+      dense_step = -1;
+      wait_window_started();
+      set_front_end(1, 96, hit_latency, release_delay);
+      commit();
+      for (int w = 0; w < 12; w++) begin
+        if (rewrite && w > 0) begin
+          wait_window_started();
+          apb.set(RegL1Thr, 600 + 100 * w);
+          commit();
+        end
+        shower.centre = 20 * w;
+        void'(window());
+      end
+    endtask
+
+    // ========================================================================
+    // HIT PATH
+    // ========================================================================
+    task test_reject_reasons();
+      hit_t hits[$];
+      int   tag;
+      bring_up(8);
+      pause_engine();
+      chan_enable[70] = 0;
+      load_channels();
+      run_engine();
+      shower.malformed_permille = 400;
+      shower.noise_permille = 60;
+      shower.hot = '{70};
+      tag = window();
+
+      // A hit after the seal of its step, and one for a tag never opened
+      cb_shower_gen::add_hit(hits, 0, 5, 100);
+      queue_hits(hits, tag, win_t0[0] + 8 * period + hit_latency + 20);
+      hits.delete();
+      cb_shower_gen::add_hit(hits, 0, 130, 100);
+      queue_hits(hits, (tag + 9) % 32, win_t0[0] + 8 * period + hit_latency + 40);
+      stim_end += 200;
+      expect_nonzero = '{
+          "REJ_PARITY",
+          "REJ_RANGE",
+          "REJ_TIMESTAMP",
+          "REJ_DUPLICATE",
+          "REJ_THRESHOLD",
+          "MASKED"
+      };
+    endtask
+
+    task test_pileup();
+      bring_up(12);
+      shower.burst_first = 3;
+      shower.burst_last  = 6;
+      shower.burst_low   = 60;
+      shower.burst_high  = 140;
+      showers(2);
+      expect_nonzero = '{"BINNED"};
+    endtask
+
+    task test_pool_cross_group();
+      for (int ch = 62; ch < 66; ch++) chan_input[ch] = 62;
+      chan_input[66] = 63;
+      chan_input[67] = 65;
+      bring_up(12);
+      shower.kind   = ShowerNarrow;
+      shower.centre = 64;
+      void'(window());
+      dense_step = 3;
+      void'(window());
+    endtask
+
+    task test_pool_one_lane();
+      for (int ch = 0; ch < 256; ch++) chan_input[ch] = ch / 4;
+      bring_up(10);
+      dense_step = 4;
+      showers(2);
+    endtask
+
+    // Same hits, different arrival inside the allowance; the runner compares the outputs
+    task test_arrival_jitter(int late_cycles);
+      int hit_seed = 77;
+      bring_up(12);
+      jitter = late_cycles;
+      for (int w = 0; w < 3; w++) begin
+        hit_t hits[$];
+        int t0 = next_window;
+        int tag;
+        if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
+        tag = timing.window_start(t0);
+        shower.kind = (w == 1) ? ShowerWide : ShowerNarrow;
+        shower.centre = 40 + 70 * w;
+        for (int s = 0; s < 12; s++) begin
+          hits.delete();
+          void'($urandom(hit_seed + 100 * w + s));
+          shower.step_hits(s, 12, hits);
+          void'($urandom(late_cycles * 1000 + 100 * w + s));
+          queue_hits(hits, tag, t0 + s * period);
+        end
+        win_t0.push_back(t0);
+        win_period.push_back(period);
+        win_last.push_back(11);
+        next_window = t0 + 12 * period;
+        stim_end = next_window + hit_latency;
+      end
+    endtask
+
+    // ========================================================================
+    // STEP BUDGET AND OVERLOAD
+    // ========================================================================
+    task test_step_budget_nominal();
+      bring_up(12);
+      pattern = PatNominal;
+      void'(window());
+      measure_nominal = 1;
+    endtask
+
+    // Zero reset keeps the dense step from leaving the layers firing in the steps after it
+    task test_dense_step();
+      bring_up(24);
+      apb.set(RegL1Cfg, layer_cfg('hC0, 0, 1));
+      apb.set(RegL2Cfg, layer_cfg('hC0, 0, 1));
+      commit();
+      pattern = PatNominal;
+      dense_step = 5;
+      void'(window());
+      measure_nominal = 1;
+      measure_dense   = 1;
+    endtask
+
+    // Two dense windows back to back shed across their boundary, then nominal traffic
+    task test_burst_shed();
+      bring_up(16);
+      shower.kind = ShowerDense;
+      shower.peak = 200;
+      shower.noise_permille = 0;
+      void'(window());
+      void'(window());
+      pattern = PatNominal;
+      void'(window());
+      expect_nonzero = '{"SHED_STEPS", "SHED"};
+    endtask
+
+    // ========================================================================
+    // NOISE CONDITIONER
+    // ========================================================================
+    task test_stuck_eight();
+      int stuck_channels [8] = '{3, 7, 11, 12, 19, 23, 28, 31};
+      int onset;
+      int masked_at = -1;
+      bring_up(12);
+      foreach (stuck_channels[i]) shower.stuck.push_back(stuck_channels[i]);
+      shower.kind   = ShowerNarrow;
+      shower.centre = 180;
+      for (int w = 0; w < 7; w++) void'(window());
+      onset = win_t0[0];
+
+      // Masks polled once per step
+      for (int s = 0; s < 84 && masked_at < 0 && !apb.aborted; s++) begin
+        bit [31:0] auto_mask;
+        bit [31:0] stuck_mask;
+        bit all_masked = 1;
+        wait_until(onset + s * period + period / 2);
+        apb.get(RegMaskStatus, auto_mask);
+        apb.get(RegStuckStatus, stuck_mask);
+        foreach (stuck_channels[i]) begin
+          if (!(auto_mask[stuck_channels[i]] | stuck_mask[stuck_channels[i]])) all_masked = 0;
+        end
+        if (all_masked) masked_at = s;
+      end
+      $display("TARGET steps until eight stuck channels are masked: %0d, limit 64", masked_at);
+      check(masked_at >= 0 && masked_at <= 64, "eight stuck channels not masked within 64 steps");
+      expect_nonzero = '{"STUCK_EVENTS", "MASKED"};
+    endtask
+
+    // Hot channels are masked, go quiet, and are released while a burst runs next to them
+    task test_mask_release_burst();
+      bring_up(20);
+      apb.set(RegMaskCfg, 16 | 4 << 8 | 200 << 16);
+      apb.set(RegReleaseSteps, 24);
+      shower.hot = '{40, 41, 42, 43};
+      shower.kind = ShowerNarrow;
+      shower.centre = 200;
+      void'(window());
+      void'(window());
+      shower.hot.delete();
+      shower.noise_permille = 5;
+      void'(window());
+      void'(window());
+      shower.burst_first = 0;
+      shower.burst_last  = 19;
+      shower.burst_low   = 30;
+      shower.burst_high  = 60;
+      void'(window());
+      shower.burst_first = -1;
+      void'(window());
+      expect_nonzero = '{"MASKED"};
+    endtask
+
+    task test_saturated_subtract();
+      weight_set = WeightStrong;
+      bring_up(10);
+      apb.set(RegL1Cfg, layer_cfg('hFF));
+      apb.set(RegL1Thr, 32767);
+      apb.set(RegL2Thr, 32767);
+      commit();
+      shower.kind = ShowerWide;
+      shower.peak = 250;
+      void'(window());
+      wait_window_started();
+      apb.set(RegL1Thr, 1);
+      apb.set(RegL2Thr, 1);
+      apb.set(RegRoCfg, layer_cfg('hC0) | 1 << CfgSpikeMode);
+      apb.set(RegRoThr, 1);
+      commit();
+      void'(window());
+    endtask
+
+    // ========================================================================
+    // WEIGHT ERRORS
+    // ========================================================================
+    task test_weight_flip();
+      bring_up(12);
+      shower.hot = '{20, 90};
+      shower.kind = ShowerNarrow;
+      shower.centre = 150;
+      void'(window());
+      void'(window());
+      wait_until(win_t0[0] + 5 * period + 20);
+
+      // Two bits of one half row of input 20 in core 0, one bit of input 90 in core 2
+      void'(flip_weight_bit(0, 3, 20));
+      void'(flip_weight_bit(0, 17, 20));
+      void'(flip_weight_bit(2, 100, 90));
+      expect_poisoned = 1;
+      expect_nonzero  = '{"DED", "SEC_CORRECTED"};
+    endtask
+
+    // ========================================================================
+    // TRIGGER
+    // ========================================================================
+    task test_trig_latency();
+      int latency[4] = '{0, 40, 350, 1000};
+      bring_up(8);
+      set_readout(RuleFirstCode, 0, 'h0800);
+      shower.kind = ShowerNarrow;
+      shower.peak = 240;
+      for (int w = 0; w < 4; w++) begin
+        wait_window_started();
+        set_trig_latency(latency[w]);
+        commit();
+        shower.centre = 30 + 60 * w;
+        void'(window(-1, 1100));
+      end
+    endtask
+
+    task test_trig_late();
+      bring_up(8);
+      set_readout(RuleArgmaxCode, 0);
+      set_trig_latency(12);
+      commit();
+      showers(3);
+      expect_nonzero = '{"TRIG_LATE"};
+    endtask
+
+    task test_trig_latency_zero();
+      bring_up(8);
+      set_readout(RuleFirstCode, 0, 'h0800);
+      set_trig_latency(0);
+      commit();
+      shower.kind = ShowerNarrow;
+      shower.peak = 240;
+      for (int w = 0; w < 4; w++) begin
+        shower.centre = 25 + 55 * w;
+        void'(window());
+      end
+      measure_trigger = 1;
+    endtask
+
+    // ========================================================================
+    // RECORD OUTPUT
+    // ========================================================================
+    task test_axi_backpressure();
+      bring_up(4);
+      sink.ready_percent = 25;
+      showers(8);
+      wait_until(next_window + release_delay + 2000);
+      sink.ready_percent = 100;
+    endtask
+
+    task test_record_fifo_full();
+      bring_up(1);
+      sink.hold_until = 1 << 30;
+      showers(12);
+      wait_until(next_window + release_delay + 2000);
+      apb.read_expect(RegIrqStatus, 1 << IrqRecDrop, 1 << IrqRecDrop, .what("record dropped"));
+      sink.hold_until = 0;
+      expect_nonzero  = '{"RECORDS_DROPPED"};
+    endtask
+
+    // ========================================================================
+    // RESET
+    // ========================================================================
+    task test_reset_mid_traffic();
+      bring_up(16);
+      showers(2);
+      wait_until(win_t0[1] + 5 * period + 7);
+      sink.ready_percent = 50;
+      do_reset(5);
+
+      // Access and hit in the first cycle after reset
+      dig[0].push(0, hit_word(timing.tag, 9, 0, 120));
+      vif.hit_valid[0]  = 1'b1;
+      vif.hit_data[0]   = hit_word(timing.tag, 9, 0, 120);
+      dig[0].presenting = 1;
+      apb.read_expect(RegId, 32'hCB5E_0100, .what("in cycle 0"));
+      sink.ready_percent = 100;
+      stim_end = 0;
+      bring_up(16);
+      showers(2);
+    endtask
+
+    // The timing system keeps counting tags through a reset of the engine
+    task test_tag_survives_reset();
+      bring_up(8);
+      showers(3);
+      wait_until(win_t0[2] + 3 * period);
+      do_reset(3);
+      stim_end = 0;
+      bring_up(8);
+      check(timing.tag != 0, "tag restarted at zero");
+      showers(2);
+    endtask
+
+    // ========================================================================
+    // RANDOM
+    // ========================================================================
+    task test_random_showers();
+      bring_up(16);
+      shower.malformed_permille = 50;
+      shower.hot = '{int'($urandom_range(255))};
+      jitter = int'($urandom_range(hit_latency - 16));
+      for (int w = 0; w < 6; w++) begin
+        int len = 1 + int'($urandom_range(15));
+        if (len != length) begin
+          wait_window_started();
+          set_front_end(len, 96, hit_latency, release_delay);
+          commit();
+        end
+        showers(1);
+      end
+    endtask
+
+    // ========================================================================
+    // TRAINED MODEL
+    // ========================================================================
+    // The load file brings its own tables, weights and shadows
+    task test_trained_showers();
+      bit [31:0] value;
+      string path;
+      path = "dv/tests/cases/shower_model.txt";
+      if (load_path != "") path = load_path;
+      wait_init();
+      apply_load_file(path);
+      apb.get(RegWinLength, value);
+      length = int'(value);
+      apb.get(RegStepPeriod, value);
+      period = int'(value);
+      apb.get(RegHitLatency, value);
+      hit_latency = int'(value);
+      apb.get(RegReleaseDelay, value);
+      release_delay = int'(value);
+      commit();
+      run_engine();
+      shower.noise_permille = 10;
+      showers(8);
+    endtask
+  endclass
+
+endpackage
