@@ -14,7 +14,8 @@ visible from cycle ``t + 1``. A decision taken in cycle ``t`` uses the state of 
 
 Sizes are those of the full configuration. The small configuration used by the formal proofs has
 two ports of eight channels and two cores of four lanes, so it has 16 inputs, 8 layer 1 neurons,
-4 layer 2 neurons and 4 classes.
+4 layer 2 neurons and 4 classes. ``ChPerPort`` is the number of channels per port (64 at full
+size, 8 at small size).
 
 Ports
 -----
@@ -110,10 +111,11 @@ neuron table entries and the pedestal, threshold and input fields of the channel
 reset.
 
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
-127) that clears the membranes, the occupancy history and the bin bookkeeping. During init
-``hit_ready`` is low, and a ``window_start`` is refused and counted. The APB port answers from
-cycle 0, but model and table commands end in PSLVERR until init is done because the engine is not
-paused.
+127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a
+``window_start`` is refused and counted. ``hit_ready`` stays low through init and in cycle 128,
+the first cycle after it, so the first hit can be accepted in cycle 129. The APB port answers
+from cycle 0, but model and table commands end in PSLVERR until init is done because the engine
+is not paused.
 
 Hit word
 --------
@@ -168,8 +170,8 @@ set) when any of these holds in its cycle:
   its last step, which is cycle ``Tseal`` of its last GSN,
 - a commit is pending and the parameter queue holds four entries.
 
-With ``P >= 64`` and ``HIT_LATENCY <= 1023`` at most 18 windows are live at once, so 32 tags are
-enough when the timing system issues them in turn.
+With ``P >= 72`` and ``HIT_LATENCY <= 1023`` at most ``1023 / 72 + 2`` (16) windows are live at
+once, so 32 tags are enough when the timing system issues them in turn.
 
 Ingest checks
 -------------
@@ -238,9 +240,13 @@ Each port conditions the hits that pass ingest. Channel state is local to the po
   ``min(255, sum of eff)`` and its hit count is the number of survivors.
 
 The mask state used for every hit of step ``g`` is the state after the seal update of step
-``g - 1`` on that port. Ingest holds ``hit_ready`` low while a seal update runs so that this
-holds. At the seal of step ``g`` the conditioner sends one sample (input index from the pooling
-map, value, hit count) per channel with survivors, then one seal token with the port's count of
+``g - 1`` on that port. Ingest feeds the conditioner through a small FIFO and the conditioner
+takes hits and seals in order, so this holds without a gap in ingest. A seal update normally
+stalls the conditioner and leaves ``hit_ready`` high, and the hits that arrive meanwhile wait in
+the FIFO.
+
+At the seal of step ``g`` the conditioner sends one sample (input index from the pooling map,
+value, hit count) per channel with survivors, then one seal token with the port's count of
 masked hits in the step. It then updates the channel state:
 
 - Rate counters. The occupancy history has 64 rows indexed by ``g mod 64``, so the counters
@@ -250,12 +256,16 @@ masked hits in the step. It then updates the channel state:
 - Auto masks. After the update of step ``g`` a channel that is not masked becomes masked when its
   count is at least MASK_ON. A masked channel is released when its count is at most MASK_OFF and
   at least RELEASE_STEPS steps have passed since the step that masked it
-  (``g - g_mask >= RELEASE_STEPS``).
+  (``g - g_mask >= RELEASE_STEPS``). MASK_ON = 0 turns automatic masking off. While it is 0 no
+  channel becomes auto-masked, and a channel masked earlier is still released by the rule
+  above.
 - Stuck channels. The run of a channel grows by one when it had hits in steps ``g - 1`` and
   ``g`` whose first hits (in arrival order) carry the same raw amplitude. Otherwise the run is 1
   when the channel had a hit in ``g`` and 0 when it had none. A run of at least STUCK_STEPS
   stuck-masks the channel until software clears it, counts ``STUCK_EVENTS`` and sets interrupt
-  status ``STUCK``. STUCK_STEPS = 0 turns stuck detection off.
+  status ``STUCK``. STUCK_STEPS = 0 turns stuck detection off. While it is 0 no channel becomes
+  stuck-masked, the runs are still kept, and a stuck mask set earlier stays until software
+  clears it.
 
 Every hit reaching the conditioner counts for occupancy and for stuck detection, including masked
 hits. A write of 1 to a STUCK_STATUS bit in cycle ``t`` takes effect with the first seal update
@@ -272,23 +282,30 @@ four channels feed one input, and any channel may feed any input. Pooling lane `
 port per cycle. When a lane has the seal tokens of all four ports for a step it merges the
 partial tables (value ``min(255, sum)``, hits summed) and writes the step's events to its pool in
 descending value, with equal values in ascending input index. An input with no sample produces no
-event. Every GSN gets a step descriptor, an empty step included.
+event. Every GSN gets a step descriptor, an empty step included. Each lane's pool holds 1024
+events.
+
+The sort stage of a lane takes up to 68 cycles for a dense step. STEP_PERIOD is therefore at
+least 72, because a shorter period would let the lanes fall behind the steps.
 
 Step ``g`` is released at
 
 ``R(g) = max(T_end(g) + RELEASE_DELAY, R(g - 1))``
 
-with the RELEASE_DELAY of the step's window. The delay must cover the hit allowance and the lane
-pipeline:
+with the RELEASE_DELAY of the step's window. The delay must cover the hit allowance, the
+conditioner flush and the lane pipeline:
 
-``RELEASE_DELAY >= HIT_LATENCY + T_LANE``
+``RELEASE_DELAY >= HIT_LATENCY + 4 * ChPerPort + 32``
 
-``T_LANE`` is the worst-case latency from the last seal of a step to its descriptor (conditioner
-flush of 64 samples, crossbar, lane merge, two radix passes and pool write). **The value
-T_LANE = 320 cycles is provisional and is to be confirmed by the time binner.** A step that is
-not complete at ``R(g)`` is released when it completes and counted as ``RELEASE_MISS``, and the
-later releases are measured from that actual release. Exact timing is only guaranteed with
-RELEASE_DELAY at or above its minimum.
+which is ``HIT_LATENCY + 288`` at full size and ``HIT_LATENCY + 64`` at small size. The last seal
+token of a port reaches the binner at most ``6 + ChPerPort`` cycles after the timer seal, plus up
+to 12 cycles when several steps seal at once. The lane pipeline then takes ``3 * ChPerPort + 13``
+cycles from the last seal token to the queued descriptor. The default RELEASE_DELAY of 384 is the
+minimum for the default HIT_LATENCY of 96.
+
+A step that is not complete at ``R(g)`` is released when it completes and counted as
+``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
+only guaranteed with RELEASE_DELAY at or above its minimum.
 
 Descriptors wait in a 32-entry queue from completion to start. Software must keep
 ``RELEASE_DELAY <= 22 * P`` so that the queue cannot fill while the backlog is still below its
@@ -327,16 +344,20 @@ is registered in ``t + 1``), is corrected and multiplied in ``t + 2`` and accumu
    * - readout events
      - ``S + n_in + n_s1 + 13`` to ``S + n_in + n_s1 + 12 + n_s2``
    * - readout compare
-     - ``S + n_in + n_s1 + n_s2 + 16``
-   * - decision cycle
+     - ``S + D - 2``
+   * - decision cycle, readout class values visible
      - ``S + D - 1``
+   * - decision and record assembly
+     - ``E = S + D``
    * - trigger arrival
      - ``E + 3``
-   * - record push (last step)
+   * - record push (last step of the window)
      - ``E + 3``
 
-Every step's ``D`` is compared with STEP_BUDGET as it stands at ``S``. ``D > STEP_BUDGET`` counts
-``STEP_OVERRUN`` and sets interrupt status ``OVERRUN``, and STEP_MAX keeps the largest ``D``.
+The budget check is made in the decision cycle ``S + D - 1`` with the STEP_BUDGET value of that
+cycle, so a write completing during the step applies to it. ``D > STEP_BUDGET`` counts
+``STEP_OVERRUN`` and sets interrupt status ``OVERRUN``. STEP_MAX keeps the largest ``D`` and is
+updated in the same cycle.
 
 Overload
 --------
@@ -352,7 +373,13 @@ Overload is handled in three stages, all decided by window timing and event coun
    is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
    shed step always takes fewer than ``P`` cycles and the backlog shrinks.
 3. Only a full event pool makes a lane hold its flush and drop its ports' ready. The hold is
-   counted in POOL_STALL cycles and appears as release misses.
+   counted in POOL_STALL cycles and appears as release misses. It needs sustained overload on
+   all channels, with the pools holding the backlog plus the steps that wait for release.
+
+The reference model covers stages 1 and 2 exactly. It counts a step's events in its lane's pool
+from ``T_end`` of the step until ``E``, and when that count can exceed 1024 in any lane it
+reports the case as outside its range instead of predicting the stall. Otherwise it expects
+POOL_STALL to be 0, and RELEASE_MISS as well while RELEASE_DELAY is at or above its minimum.
 
 Every accepted hit ends exactly once, so at rest
 
@@ -537,7 +564,7 @@ and read as 0. These accesses end in PSLVERR with no effect:
    * - 0x014
      - STEP_PERIOD
      - shadow
-     - [9:0] 64 to 1023 (96)
+     - [9:0] 72 to 1023 (96)
    * - 0x018
      - HIT_LATENCY
      - shadow
@@ -545,7 +572,7 @@ and read as 0. These accesses end in PSLVERR with no effect:
    * - 0x01C
      - RELEASE_DELAY
      - shadow
-     - [11:0] (768)
+     - [11:0] (384)
    * - 0x020
      - L1_CFG
      - shadow
@@ -835,7 +862,8 @@ Changes against the architecture
   and HIT_LATENCY above P. The engine keeps no toggle of its own, so a reset of the engine alone
   cannot leave its tag inverted against the front end.
 - Per-port partial tables. Each pooling lane keeps one partial table per source port, so it takes
-  one sample per port per cycle and its worst-case load stays within ``T_LANE``.
+  one sample per port per cycle and its pipeline latency stays at ``3 * ChPerPort + 13``
+  cycles.
 - Commit bit. Shadows are taken into a parameter entry only after COMMIT, so a window that starts
   in the middle of a multi-register update never runs on a mixed set.
 - Paused condition. Paused also requires every opened window's record and the end of init, so a

@@ -33,7 +33,13 @@ A few points of the model need care when reading its results:
   datapath cycles. Single flipped bits do not change any value, so everything else is still
   compared.
 - Release is exact only with RELEASE_DELAY at or above its minimum. Below it the model releases a
-  step ``T_LANE`` cycles after its last seal and warns on standard error.
+  step ``4 * ChPerPort + 32`` cycles after its last seal, counts a release miss and warns on
+  standard error.
+- The model does not predict a pool stall. It holds every step's events in its lane's pool from
+  ``T_end`` until the step ends at the sequencer, and when a lane could then hold more than 1024
+  events it prints the lane and cycle and exits with status 4, which fails the test.
+- STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
+  the value in its decision cycle and the model runs a step when it starts.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -84,6 +90,8 @@ Model tests
      - one stored membrane through the whole engine
    * - test_stuck_channel_masked, test_auto_mask_onset
      - stuck run, auto-mask onset and the step at which the mask applies
+   * - test_mask_on_zero_disables_auto_mask, test_stuck_steps_zero_disables_stuck_detection
+     - no auto mask with MASK_ON = 0, no stuck mask with STUCK_STEPS = 0
    * - test_pause_write_and_window_start_same_cycle, test_commit_and_window_start_same_cycle,
        test_eos_rules, test_eos_at_step_boundary
      - requests that meet in one cycle, ``eos`` in a step, at a step boundary and with
@@ -94,6 +102,16 @@ Model tests
        test_parameter_queue_refusal
      - release and start cycles, ``D``, trigger cycle, FIFO drop with a pop in the same cycle,
        refusal at four parameter entries
+   * - test_step_period_range, test_release_delay_default, test_release_delay_minimum
+     - STEP_PERIOD 72 to 1023, the RELEASE_DELAY minimum at both sizes, one cycle below it and
+       at it, the 384-cycle default
+   * - test_step_budget_read_in_decision_cycle
+     - STEP_BUDGET lowered and raised during a step, and written in its decision cycle
+   * - test_pool_overflow_fails_model, test_pool_within_capacity
+     - 64 events per step in one lane, with a release delay that can fill the pool and with the
+       default one
+   * - test_layer1_spike_vector_128_bits
+     - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
      - a double-bit half row contributes zero and poisons the record, a single bit is corrected
    * - test_first_to_threshold_early_trigger, test_spike_count_readout
@@ -155,6 +173,9 @@ Cover points
 - record FIFO full, drop with a pop in the same cycle
 - each row of the "requests that meet" table of the specification
 - window start refused for each of its five reasons
+- STEP_BUDGET written during a step, MASK_ON = 0 and STUCK_STEPS = 0 under hot and stuck
+  channels
+- the first hit accepted in cycle 129, and a seal update with hits arriving
 
 Quantization check
 ------------------
@@ -183,6 +204,6 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 31 passed
+     - 50 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)

@@ -17,9 +17,7 @@ RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 32
 PQ_DEPTH = 4
 
-# Lane latency from the last seal of a step to its descriptor. RELEASE_DELAY below
-# HIT_LATENCY + LANE_LATENCY is outside the exact range of this model.
-LANE_LATENCY = 320
+POOL_DEPTH = 1024
 
 # Longest RELEASE_DELAY, in step periods, that keeps the descriptor queue from filling
 DESC_SPAN = 22
@@ -63,9 +61,9 @@ ADDR_TBL_CMD = 0x314
 # Shadow registers: field mask, reset value, legal range of the field
 SHADOWS = {
     ADDR_WIN_LENGTH: (0x1FF, 256, (1, 256)),
-    ADDR_STEP_PERIOD: (0x3FF, 96, (64, 1023)),
+    ADDR_STEP_PERIOD: (0x3FF, 96, (72, 1023)),
     ADDR_HIT_LATENCY: (0x3FF, 96, None),
-    ADDR_RELEASE_DELAY: (0xFFF, 768, None),
+    ADDR_RELEASE_DELAY: (0xFFF, 384, None),
     ADDR_L1_CFG: (0xFFF, 0xC0, None),
     ADDR_L1_THR: (0x7FFF, 1024, (1, 32767)),
     ADDR_L2_CFG: (0x1FFF, 0xC0, None),
@@ -100,6 +98,15 @@ COUNTERS = ["ACCEPTED", "REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP", "REJ_DUPLICA
             "POOL_STALL", "STUCK_EVENTS"]
 COUNTER_BASE = 0x100
 SCRUB_DEPENDENT = ("SEC_CORRECTED", "SCRUB_CORRECTED", "SCRUB_DED")
+
+
+def descriptor_latency(geometry):
+    """Worst case from the last seal of a step to its queued descriptor."""
+    return 4 * geometry.ch_per_port + 32
+
+
+def min_release_delay(geometry, hit_latency):
+    return hit_latency + descriptor_latency(geometry)
 
 
 def read_only(addr):
@@ -258,6 +265,7 @@ class Step:
         self.masked = [0] * ports
         self.release = None
         self.events = None
+        self.end = None
 
 
 # ==========================================================================
@@ -436,9 +444,10 @@ class Engine:
         if window.release_delay > DESC_SPAN * window.period:
             self.warnings.append("window %d: RELEASE_DELAY %d exceeds %d step periods" % (
                 window.seq, window.release_delay, DESC_SPAN))
-        if window.release_delay < window.hit_latency + LANE_LATENCY:
+        minimum = min_release_delay(self.geo, window.hit_latency)
+        if window.release_delay < minimum:
             self.warnings.append("window %d: RELEASE_DELAY %d is below its minimum %d" % (
-                window.seq, window.release_delay, window.hit_latency + LANE_LATENCY))
+                window.seq, window.release_delay, minimum))
         self.new_step(window, 0)
 
     def end_of_sequence(self, cycle):
@@ -555,7 +564,7 @@ class Engine:
 
         # Auto masks
         release = port.auto_mask & (port.count <= mask_off) & (gsn - port.mask_gsn >= release_steps)
-        engage = ~port.auto_mask & (port.count >= mask_on)
+        engage = ~port.auto_mask & (port.count >= mask_on) & (mask_on != 0)
         port.auto_mask = (port.auto_mask & ~release) | engage
         port.mask_gsn[engage] = gsn
 
@@ -602,12 +611,43 @@ class Engine:
         if previous is None:
             return None
         scheduled = max(step.t_end + step.window.release_delay, previous)
-        ready = max(step.seal_cycle) + LANE_LATENCY
+        ready = max(step.seal_cycle) + descriptor_latency(self.geo)
         step.release = scheduled
         if ready > scheduled:
             step.release = ready
             self.count("RELEASE_MISS", scheduled)
         return step.release
+
+    def pool_overflow(self):
+        """Lanes whose pool can exceed its depth, as (lane, events, cycle) at the first excess."""
+        # A lane writes a step's n events into its pool no earlier than 2n cycles after the last
+        # port sealed the step (its flush and low-digit passes come first), and frees them when
+        # the step ends at the sequencer. A step that has not ended is held to the end of the run.
+        geo = self.geo
+        changes = [[] for _ in range(geo.ports)]
+        for step in self.steps:
+            present = set()
+            for sample in step.samples:
+                if sample is not None:
+                    present.update(int(index) for index in sample[0])
+            per_lane = np.bincount([index // geo.ch_per_port for index in present],
+                                   minlength=geo.ports)
+            end = step.end if step.end is not None else self.stim.end + 1
+            seals = [cycle for cycle in step.seal_cycle if cycle is not None]
+            sealed = max(seals) if len(seals) == geo.ports else step.t_end
+            for lane in np.nonzero(per_lane)[0]:
+                changes[lane].append((sealed + 2 * int(per_lane[lane]), int(per_lane[lane])))
+                changes[lane].append((end, -int(per_lane[lane])))
+
+        excess = []
+        for lane, lane_changes in enumerate(changes):
+            held = 0
+            for cycle, delta in sorted(lane_changes):
+                held += delta
+                if held > POOL_DEPTH:
+                    excess.append((lane, held, cycle))
+                    break
+        return excess
 
     # ======================================================================
     # SEQUENCER
@@ -730,6 +770,7 @@ class Engine:
         end = start + cycles
         decision_cycle = end - 1
         self.last_end = end
+        step.end = end
         binned = int(hits[:n_in].sum())
         shed_hits = int(hits.sum()) - binned
         self.count("STEPS", decision_cycle)
@@ -740,8 +781,6 @@ class Engine:
             window.degraded = True
             self.count("SPIKES_DROPPED", decision_cycle,
                        len(sources1) - n_s1 + len(sources2) - n_s2)
-        if cycles > self.global_at(ADDR_STEP_BUDGET, start):
-            self.count("STEP_OVERRUN", decision_cycle)
         self.step_max.append((decision_cycle, cycles))
         window.shed_hits += shed_hits
         window.masked_hits += sum(step.masked)
@@ -950,6 +989,11 @@ class Engine:
             for gsn in sorted(port.pending):
                 self.seal_port(port, gsn, self.stim.end + 1)
 
+        # A step runs ahead of the APB writes of its own cycles, so the budget is compared last
+        for decision_cycle, cycles in self.step_max:
+            if cycles > self.global_at(ADDR_STEP_BUDGET, decision_cycle):
+                self.count("STEP_OVERRUN", decision_cycle)
+
     def logged_write(self, cycle, addr, data, logged_error):
         # A logged PSLVERR may come from a partial PSTRB, which the log does not carry, so such a
         # write only has no effect. A write the DUT took that the model refuses is an error.
@@ -1017,7 +1061,7 @@ class Engine:
             for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):
                 lines.append("MEM %d %s %s" % (gsn, name, " ".join(
                     "%04x" % (int(value) & 0xFFFF) for value in membranes)))
-                bits = sum(1 << index for index in np.nonzero(spikes)[0])
+                bits = sum(1 << int(index) for index in np.nonzero(spikes)[0])
                 lines.append("SPK %d %s %0*x" % (gsn, name, (len(spikes) + 3) // 4, bits))
             lines.append("RO %d %s" % (gsn, " ".join("%04x" % (int(value) & 0xFFFF)
                                                     for value in values)))
@@ -1056,7 +1100,16 @@ def main(argv=None):
     for cycle, addr, data in engine.apb_mismatch:
         print("cb_model: error: APB write %04x data %08x at %d should end in PSLVERR" % (
             addr, data, cycle), file=sys.stderr)
-    return 3 if engine.apb_mismatch else 0
+    if engine.apb_mismatch:
+        return 3
+
+    # A pool that can fill stalls its lane, and the model has no prediction for the stall
+    overflow = engine.pool_overflow()
+    for lane, events, cycle in overflow:
+        print("cb_model: error: lane %d can hold %d events in cycle %d, above its %d-entry pool; "
+              "the pool stall is not predicted" % (lane, events, cycle, POOL_DEPTH),
+              file=sys.stderr)
+    return 4 if overflow else 0
 
 
 if __name__ == "__main__":

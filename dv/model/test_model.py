@@ -5,11 +5,13 @@ import cb_arith as arith
 from cb_arith import LayerParams
 from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_MASK_CFG,
                       ADDR_RELEASE_DELAY, ADDR_RO_CFG, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1,
-                      ADDR_SHED_SPIKES2, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_TBL_DATA,
-                      ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, Engine, Stimulus)
+                      ADDR_SHED_SPIKES2, ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD,
+                      ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, SHADOWS,
+                      Engine, Stimulus, main, min_release_delay)
 from cb_stim import StimWriter, hit_word
 
 START = 130  # first cycle after the init window, with margin
+PERIOD = 72  # shortest step period
 
 
 # ==========================================================================
@@ -19,7 +21,7 @@ def channel_word(input_index, pedestal=0, threshold=0, enable=True):
     return pedestal | threshold << 8 | input_index << 16 | 1 << 24 | int(enable) << 25
 
 
-def configure(stim, frame=(4, 64, 10, 400), channels=16, extra=(), cycle=START):
+def configure(stim, frame=(4, PERIOD, 10, 400), channels=16, extra=(), cycle=START):
     """Identity pooling map, open channels and a committed window frame."""
     for channel in range(channels):
         cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, channel),
@@ -167,7 +169,7 @@ def test_seal_and_late_rules():
     stim = StimWriter()
     t0 = configure(stim)
     stim.window_start(t0, 1)
-    end_0 = t0 + 64
+    end_0 = t0 + PERIOD
     expected_timestamp = 0
     hits = [
         (t0, 0, hit_word(1, 0, 0, 40), "ts"),  # window not visible in its start cycle
@@ -183,8 +185,8 @@ def test_seal_and_late_rules():
         (end_0 + 14, 0, hit_word(1, 4, 1, 50), "ok"),
         (end_0 + 15, 0, hit_word(1, 4, 1, 50), "dup"),
         (end_0 + 16, 0, hit_word(1, 4, 1, 51), "ok"),
-        (t0 + 3 * 64, 1, hit_word(1, 10, 3, 40), "ok"),
-        (t0 + 3 * 64 + 1, 1, hit_word(1, 11, 4, 40), "ts"),  # past the last step
+        (t0 + 3 * PERIOD, 1, hit_word(1, 10, 3, 40), "ok"),
+        (t0 + 3 * PERIOD + 1, 1, hit_word(1, 11, 4, 40), "ts"),  # past the last step
     ]
     for cycle, port, word, _ in hits:
         stim.hit(cycle, port, word)
@@ -209,9 +211,9 @@ def test_pileup_threshold_and_pooling():
         cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, channel), (ADDR_TBL_DATA, word),
                                     (ADDR_TBL_CMD, 1)])
     cycle = stim.writes(cycle, [(ADDR_SHED_INPUTS, 8), (ADDR_SHED_SPIKES1, 4),
-                                (ADDR_SHED_SPIKES2, 2), (ADDR_WIN_LENGTH, 1), (ADDR_STEP_PERIOD, 64),
-                                (ADDR_HIT_LATENCY, 10), (ADDR_RELEASE_DELAY, 400),
-                                (ADDR_COMMIT, 1), (ADDR_CTRL, 0)])
+                                (ADDR_SHED_SPIKES2, 2), (ADDR_WIN_LENGTH, 1),
+                                (ADDR_STEP_PERIOD, PERIOD), (ADDR_HIT_LATENCY, 10),
+                                (ADDR_RELEASE_DELAY, 400), (ADDR_COMMIT, 1), (ADDR_CTRL, 0)])
     t0 = cycle + 5
     stim.window_start(t0, 2)
     amps = [(0, 15), (0, 30), (0, 31), (8, 200), (8, 100), (1, 220), (1, 210)]
@@ -230,7 +232,7 @@ def test_layer1_membrane_value():
     # weight 1.0 (0x10) on core 0 lane 0 from input 3
     cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
                                 (ADDR_TBL_CMD, 1)])
-    cycle = configure(stim, frame=(2, 64, 10, 400), cycle=cycle)
+    cycle = configure(stim, frame=(2, PERIOD, 10, 400), cycle=cycle)
     stim.window_start(cycle, 0)
     stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
     _, result = run(stim, cycle + 3000)
@@ -242,11 +244,11 @@ def test_layer1_membrane_value():
 
 def test_stuck_channel_masked():
     stim = StimWriter()
-    t0 = configure(stim, frame=(8, 64, 10, 400),
+    t0 = configure(stim, frame=(8, PERIOD, 10, 400),
                    extra=[(ADDR_MASK_CFG, 100 | 8 << 8 | 3 << 16)])
     stim.window_start(t0, 0)
     for step in range(8):
-        stim.hit(t0 + step * 64 + 5, 0, hit_word(0, 2, step, 77))
+        stim.hit(t0 + step * PERIOD + 5, 0, hit_word(0, 2, step, 77))
     _, result = run(stim, t0 + 4000)
     counters = result["counters"]
     assert counters["STUCK_EVENTS"] == 1
@@ -256,15 +258,38 @@ def test_stuck_channel_masked():
 
 def test_auto_mask_onset():
     stim = StimWriter()
-    t0 = configure(stim, frame=(10, 64, 10, 400),
+    t0 = configure(stim, frame=(10, PERIOD, 10, 400),
                    extra=[(ADDR_MASK_CFG, 4 | 1 << 8 | 32 << 16)])
     stim.window_start(t0, 0)
     for step in range(10):
-        stim.hit(t0 + step * 64 + 5, 0, hit_word(0, 5, step, 60 + step))
+        stim.hit(t0 + step * PERIOD + 5, 0, hit_word(0, 5, step, 60 + step))
     _, result = run(stim, t0 + 5000)
     assert result["counters"]["MASKED"] == 6  # count reaches 4 at the seal of step 3
     record = result["records"][0]
     assert record_field(record, 36, 12) == 6
+
+
+def test_mask_on_zero_disables_auto_mask():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(10, PERIOD, 10, 400), extra=[(ADDR_MASK_CFG, 32 << 16)])
+    stim.window_start(t0, 0)
+    for step in range(10):
+        stim.hit(t0 + step * PERIOD + 5, 0, hit_word(0, 5, step, 60 + step))
+    engine, result = run(stim, t0 + 5000)
+    assert result["counters"]["MASKED"] == 0 and result["counters"]["BINNED"] == 10
+    assert not any(port.auto_mask.any() for port in engine.ports)
+
+
+def test_stuck_steps_zero_disables_stuck_detection():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(8, PERIOD, 10, 400), extra=[(ADDR_MASK_CFG, 100 | 8 << 8)])
+    stim.window_start(t0, 0)
+    for step in range(8):
+        stim.hit(t0 + step * PERIOD + 5, 0, hit_word(0, 2, step, 77))
+    _, result = run(stim, t0 + 4000)
+    counters = result["counters"]
+    assert counters["STUCK_EVENTS"] == 0 and counters["MASKED"] == 0
+    assert counters["BINNED"] == 8
 
 
 # ==========================================================================
@@ -272,7 +297,7 @@ def test_auto_mask_onset():
 # ==========================================================================
 def test_pause_write_and_window_start_same_cycle():
     stim = StimWriter()
-    t0 = configure(stim, frame=(1, 64, 0, 400))
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400))
     # configure() ends with PAUSE cleared; set it again, then clear it with a start in the same cycle
     stim.write(t0, ADDR_CTRL, 1)
     stim.write(t0 + 10, ADDR_CTRL, 0)
@@ -285,7 +310,7 @@ def test_pause_write_and_window_start_same_cycle():
 
 def test_commit_and_window_start_same_cycle():
     stim = StimWriter()
-    t0 = configure(stim, frame=(2, 64, 0, 400))
+    t0 = configure(stim, frame=(2, PERIOD, 0, 400))
     stim.window_start(t0, 0)
     stim.write(t0 + 140, ADDR_WIN_LENGTH, 3)
     stim.write(t0 + 150, ADDR_COMMIT, 1)
@@ -300,11 +325,11 @@ def test_commit_and_window_start_same_cycle():
 
 def test_eos_rules():
     stim = StimWriter()
-    t0 = configure(stim, frame=(8, 64, 0, 400))
+    t0 = configure(stim, frame=(8, PERIOD, 0, 400))
     stim.window_start(t0, 0)
-    stim.eos(t0 + 64 + 20)  # during step 1
-    stim.window_start(t0 + 128, 1)
-    stim.eos(t0 + 128)  # same cycle as the start: one-step window
+    stim.eos(t0 + PERIOD + 20)  # during step 1
+    stim.window_start(t0 + 2 * PERIOD, 1)
+    stim.eos(t0 + 2 * PERIOD)  # same cycle as the start: one-step window
     _, result = run(stim, t0 + 4000)
     assert [step[2] for step in result["steps"]] == [0, 1, 0]
     first, second = result["records"]
@@ -315,14 +340,14 @@ def test_eos_rules():
 def test_shed_accounting():
     stim = StimWriter()
     caps = [(ADDR_SHED_INPUTS, 2), (ADDR_SHED_SPIKES1, 1), (ADDR_SHED_SPIKES2, 1)]
-    t0 = configure(stim, frame=(1, 64, 0, 22 * 64), extra=caps)
+    t0 = configure(stim, frame=(1, PERIOD, 0, 22 * PERIOD), extra=caps)
     stim.window_start(t0, 0)
     stim.writes(t0 + 2, [(ADDR_WIN_LENGTH, 32), (ADDR_RELEASE_DELAY, 320),
                                  (ADDR_COMMIT, 1)])
-    start_b = t0 + 64
+    start_b = t0 + PERIOD
     stim.window_start(start_b, 1)
     for step in range(32):
-        base = start_b + step * 64 + 5
+        base = start_b + step * PERIOD + 5
         # input 1: 200, input 2: 60 + 40 (two hits), input 5: 100, input 9: 50
         for k, (channel, amp) in enumerate([(5, 100), (1, 200), (2, 60), (2, 40), (9, 50)]):
             stim.hit(base + k, channel // 8, hit_word(1, channel, step, amp))
@@ -342,20 +367,103 @@ def test_shed_accounting():
 
 def test_step_start_and_cycles():
     stim = StimWriter()
-    t0 = configure(stim, frame=(3, 64, 0, 400))
+    t0 = configure(stim, frame=(3, PERIOD, 0, 400))
     stim.window_start(t0, 0)
     for k in range(3):
         stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
     _, result = run(stim, t0 + 4000)
     steps = result["steps"]
-    assert [step[3] for step in steps] == [t0 + 64 * (k + 1) + 400 for k in range(3)]
+    assert [step[3] for step in steps] == [t0 + PERIOD * (k + 1) + 400 for k in range(3)]
     assert steps[0][4] == 18 + 3 and steps[0][6] == 3
     assert result["triggers"] == [steps[2][3] + steps[2][4] + 3]
 
 
+@pytest.mark.parametrize("period,error", [(64, 1), (71, 1), (72, 0), (1023, 0), (1024, 1)])
+def test_step_period_range(period, error):
+    engine = Engine(arith.SMALL, Stimulus(text="END 0\n"))
+    assert engine.apb_write(0, ADDR_STEP_PERIOD, period) == error
+    assert engine.shadows[ADDR_STEP_PERIOD] == (96 if error else period)
+
+
+def test_release_delay_default():
+    assert SHADOWS[ADDR_RELEASE_DELAY][1] == 384
+    assert min_release_delay(arith.FULL, 96) == 384
+    assert min_release_delay(arith.SMALL, 96) == 96 + 64
+
+
+@pytest.mark.parametrize("small,latency", [(True, 10), (False, 96)])
+@pytest.mark.parametrize("margin", [-1, 0])
+def test_release_delay_minimum(small, latency, margin):
+    geometry = arith.SMALL if small else arith.FULL
+    minimum = latency + 4 * geometry.ch_per_port + 32
+    assert min_release_delay(geometry, latency) == minimum
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, latency, minimum + margin))
+    stim.window_start(t0, 0)
+    engine, result = run(stim, t0 + 3000, small=small)
+
+    # Below the minimum a step is released when its descriptor can be queued, and misses
+    assert [step[3] for step in result["steps"]] == [t0 + PERIOD * (k + 1) + minimum
+                                                     for k in range(2)]
+    assert result["counters"]["RELEASE_MISS"] == (2 if margin < 0 else 0)
+    assert any("below its minimum" in text for text in engine.warnings) == (margin < 0)
+
+
+@pytest.mark.parametrize("initial,offset,written,overrun", [
+    (96, 5, 20, 1),  # lowered during the step
+    (96, 19, 20, 1),  # visible in the decision cycle
+    (96, 20, 20, 0),  # write of the decision cycle is seen one cycle later
+    (20, 5, 96, 0),  # raised during the step
+])
+def test_step_budget_read_in_decision_cycle(initial, offset, written, overrun):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400), extra=[(ADDR_STEP_BUDGET, initial)])
+    stim.window_start(t0, 0)
+    for k in range(3):
+        stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
+    start = t0 + PERIOD + 400
+    stim.write(start + offset, ADDR_STEP_BUDGET, written)
+    _, result = run(stim, t0 + 3000)
+    assert result["steps"][0][3:5] == [start, 21]
+    assert result["counters"]["STEP_OVERRUN"] == overrun
+    assert result["counters"]["STEP_MAX"] == 21
+
+
+def dense_lane_stimulus(delay, steps=40, period=96):
+    """Every channel of port 0 hit in every step, so lane 0 gets 64 events per step."""
+    # The amplitude alternates to keep the channels out of the stuck mask
+    stim = StimWriter()
+    t0 = configure(stim, frame=(steps, period, 10, delay), channels=64)
+    stim.window_start(t0, 0)
+    for step in range(steps):
+        for channel in range(64):
+            stim.hit(t0 + step * period + 2 + channel, 0,
+                     hit_word(0, channel, step, 100 + step % 2))
+    return stim, t0 + steps * period + delay + 2000
+
+
+def test_pool_overflow_fails_model(tmp_path, capsys):
+    stim, end = dense_lane_stimulus(22 * 96)
+    stim.save(tmp_path / "stim.log", end)
+    status = main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")])
+    assert status != 0
+    message = capsys.readouterr().err
+    assert "lane 0" in message and "pool" in message
+
+
+def test_pool_within_capacity(tmp_path):
+    stim, end = dense_lane_stimulus(384)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 0
+    counters = dict(line.split()[1:] for line in (tmp_path / "expect.log").read_text().splitlines()
+                    if line.startswith("CNT "))
+    assert counters["POOL_STALL"] == "0" and counters["RELEASE_MISS"] == "0"
+    assert counters["BINNED"] == str(40 * 64)
+
+
 def test_record_fifo_full_with_pop_same_cycle():
     stim = StimWriter()
-    period, delay = 64, 400
+    period, delay = PERIOD, 400
     t0 = configure(stim, frame=(1, period, 0, delay))
     stim.tready(0, 0)
     for k in range(10):
@@ -370,10 +478,10 @@ def test_record_fifo_full_with_pop_same_cycle():
 
 def test_parameter_queue_refusal():
     stim = StimWriter()
-    t0 = configure(stim, frame=(1, 64, 0, 22 * 64))
+    t0 = configure(stim, frame=(1, PERIOD, 0, 22 * PERIOD))
     for k in range(5):
-        stim.window_start(t0 + k * 64, k)
-        stim.write(t0 + k * 64 + 4, ADDR_COMMIT, 1)
+        stim.window_start(t0 + k * PERIOD, k)
+        stim.write(t0 + k * PERIOD + 4, ADDR_COMMIT, 1)
     _, result = run(stim, t0 + 20000)
     # four entries are in flight when the fifth start arrives
     assert result["counters"]["WIN_REFUSED"] == 1
@@ -383,6 +491,22 @@ def test_parameter_queue_refusal():
 # ==========================================================================
 # WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
 # ==========================================================================
+def test_layer1_spike_vector_128_bits():
+    stim = StimWriter()
+    cycle = START
+    # weight 0x7F from input 0 to layer 1 neurons 0 (core 0), 64 (core 4) and 127 (core 7 lane 15)
+    for core, words in ((0, (0x7F, 0, 0, 0)), (4, (0x7F, 0, 0, 0)), (7, (0, 0, 0, 0x7F << 24))):
+        data = [(ADDR_TBL_DATA + 4 * k, word) for k, word in enumerate(words)]
+        cycle = stim.writes(cycle, [(ADDR_TBL_INDEX, 1 << 16 | core * 512)] + data
+                            + [(ADDR_TBL_CMD, 1)])
+    cycle = configure(stim, frame=(2, 96, 10, 400), cycle=cycle)
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 0, 0, 255))
+    _, result = run(stim, cycle + 3000, small=False)
+    line = next(line for line in result["lines"] if line.startswith("SPK 0 L1"))
+    assert line.split()[3] == "%032x" % (1 << 127 | 1 << 64 | 1)
+
+
 def chain_weights(stim, cycle):
     """Input 3 drives layer 1 neuron 0, then layer 2 neuron 0, then class 2."""
     rows = [(0, 3, 0x40), (0, 16, 0x20), (1, 16, 0x20 << 16)]
@@ -396,7 +520,7 @@ def test_double_and_single_bit_errors():
     stim = StimWriter()
     cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
                                 (ADDR_TBL_CMD, 1)])
-    cycle = configure(stim, frame=(2, 64, 10, 400), cycle=cycle)
+    cycle = configure(stim, frame=(2, PERIOD, 10, 400), cycle=cycle)
     stim.flip(cycle - 5, 0, 3, 3)
     stim.flip(cycle - 4, 0, 60, 3)
     stim.flip(cycle - 3, 1, 100, 3)
@@ -414,7 +538,7 @@ def test_double_and_single_bit_errors():
 def test_first_to_threshold_early_trigger(latency, late):
     stim = StimWriter()
     cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(4, 64, 10, 400), cycle=cycle, extra=[
+    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
         (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, latency)])
     stim.window_start(cycle, 0)
     stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
@@ -422,7 +546,7 @@ def test_first_to_threshold_early_trigger(latency, late):
     first = result["steps"][0]
     assert first[6:9] == [1, 1, 1] and first[4] == 21
     arrival = first[3] + first[4] + 3
-    due = cycle + 64 + latency
+    due = cycle + PERIOD + latency
     assert result["triggers"] == [max(arrival, due)]
     record = result["records"][0]
     assert record_field(record, 0, 16) == 2 and record_field(record, 16, 8) == 0
@@ -433,11 +557,11 @@ def test_first_to_threshold_early_trigger(latency, late):
 def test_spike_count_readout():
     stim = StimWriter()
     cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(3, 64, 10, 400), cycle=cycle, extra=[
+    cycle = configure(stim, frame=(3, PERIOD, 10, 400), cycle=cycle, extra=[
         (ADDR_RO_CFG, 0xC0 | 1 << 12 | 2 << 13), (ADDR_CLASS_THR, 2)])
     stim.window_start(cycle, 0)
     stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
-    stim.hit(cycle + 64 + 3, 0, hit_word(0, 3, 1, 255))
+    stim.hit(cycle + PERIOD + 3, 0, hit_word(0, 3, 1, 255))
     _, result = run(stim, cycle + 5000)
     readout = [line.split()[2:] for line in result["lines"] if line.startswith("RO ")]
     # Layer 1 keeps 4011 after step 1, so the chain fires again in step 2 without input
@@ -449,14 +573,14 @@ def test_spike_count_readout():
 def test_random_traffic_conserves_hits():
     rng = np.random.default_rng(5)
     stim = StimWriter()
-    t0 = configure(stim, frame=(6, 64, 40, 400), extra=[(ADDR_MASK_CFG, 6 | 2 << 8 | 4 << 16)])
+    t0 = configure(stim, frame=(6, PERIOD, 40, 400), extra=[(ADDR_MASK_CFG, 6 | 2 << 8 | 4 << 16)])
     for number in range(4):
-        start = t0 + number * 6 * 64
+        start = t0 + number * 6 * PERIOD
         stim.window_start(start, number)
         for port in range(2):
-            for cycle in range(start + 1, start + 6 * 64 + 40):
+            for cycle in range(start + 1, start + 6 * PERIOD + 40):
                 if rng.random() < 0.3:
-                    step = min((cycle - start) // 64 + int(rng.integers(-1, 2)), 7)
+                    step = min((cycle - start) // PERIOD + int(rng.integers(-1, 2)), 7)
                     channel = port * 8 + int(rng.integers(8))
                     stim.hit(cycle, port, hit_word(number - int(rng.random() < 0.05), channel,
                                                    max(step, 0), int(rng.integers(256)),
@@ -470,10 +594,10 @@ def test_random_traffic_conserves_hits():
 
 def test_eos_at_step_boundary():
     stim = StimWriter()
-    t0 = configure(stim, frame=(2, 64, 0, 400))
+    t0 = configure(stim, frame=(2, PERIOD, 0, 400))
     stim.window_start(t0, 0)
-    stim.eos(t0 + 64)  # first cycle of step 1
-    stim.eos(t0 + 128)  # window already closed
+    stim.eos(t0 + PERIOD)  # first cycle of step 1
+    stim.eos(t0 + 2 * PERIOD)  # window already closed
     _, result = run(stim, t0 + 4000)
     assert [step[2] for step in result["steps"]] == [0, 1]
     assert record_field(result["records"][0], 62, 1) == 1
