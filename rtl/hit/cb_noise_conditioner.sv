@@ -377,8 +377,15 @@ module cb_noise_conditioner
   logic [ChPerPort-1:0][ RunW-1:0] run_next;
   logic                            apply;
 
+  logic mask_enable;
+  logic stuck_enable;
+
   assign apply = seal_state == SealApply;
   assign stuck_clear = cfg.stuck_clear[Port*ChPerPort+:ChPerPort];
+
+  // A zero MASK_ON or STUCK_STEPS turns that detector off
+  assign mask_enable  = cfg.glob.mask_on != '0;
+  assign stuck_enable = cfg.glob.stuck_steps != '0;
 
   always_comb begin
     for (int ch = 0; ch < ChPerPort; ch++) begin
@@ -389,7 +396,7 @@ module cb_noise_conditioner
       end else begin
         run_next[ch] = RunW'(had_hit[ch]);
       end
-      stuck_new[ch] = apply && !stuck_mask[ch] && !stuck_clear[ch] &&
+      stuck_new[ch] = apply && !stuck_mask[ch] && !stuck_clear[ch] && stuck_enable &&
           (run_next[ch] >= cfg.glob.stuck_steps);
     end
   end
@@ -414,7 +421,7 @@ module cb_noise_conditioner
                 age_next[ch] >= cfg.glob.release_steps) begin
               auto_mask[ch] <= 1'b0;
             end
-          end else if (rate_next[ch] >= RateW'(cfg.glob.mask_on)) begin
+          end else if (mask_enable && rate_next[ch] >= RateW'(cfg.glob.mask_on)) begin
             auto_mask[ch] <= 1'b1;
             mask_age[ch]  <= '0;
           end

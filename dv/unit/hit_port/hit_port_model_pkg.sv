@@ -171,7 +171,7 @@ package hit_port_model_pkg;
         if (auto_mask[ch]) begin
           age[ch]++;
           if (count <= mask_off && age[ch] >= release_steps) auto_mask[ch] = 0;
-        end else if (count >= mask_on) begin
+        end else if (mask_on != 0 && count >= mask_on) begin
           auto_mask[ch] = 1;
           age[ch] = 0;
         end
@@ -179,7 +179,7 @@ package hit_port_model_pkg;
         same = had_hit[ch] && prev_had[ch] && first_amp[ch] == prev_amp[ch];
         if (same) run[ch] = (run[ch] < 255) ? run[ch] + 1 : 255;
         else run[ch] = had_hit[ch] ? 1 : 0;
-        if (!stuck_mask[ch] && run[ch] >= stuck_steps) begin
+        if (!stuck_mask[ch] && stuck_steps != 0 && run[ch] >= stuck_steps) begin
           stuck_mask[ch] = 1;
           n_stuck_events++;
         end
