@@ -52,7 +52,7 @@
 /* Ranges: a write outside them ends in an error and changes nothing */
 #define CB_WIN_LENGTH_MIN          1u
 #define CB_WIN_LENGTH_MAX          256u
-#define CB_STEP_PERIOD_MIN         64u
+#define CB_STEP_PERIOD_MIN         72u
 #define CB_STEP_PERIOD_MAX         1023u
 #define CB_HIT_LATENCY_MAX         1023u
 #define CB_RELEASE_DELAY_MAX       4095u
@@ -64,7 +64,7 @@
 #define CB_WIN_LENGTH_RESET        256u
 #define CB_STEP_PERIOD_RESET       96u
 #define CB_HIT_LATENCY_RESET       96u
-#define CB_RELEASE_DELAY_RESET     768u
+#define CB_RELEASE_DELAY_RESET     384u
 #define CB_LAYER_CFG_RESET         0x000000C0u
 #define CB_THR_RESET               1024u
 #define CB_CLASS_THR_RESET         0x1000u

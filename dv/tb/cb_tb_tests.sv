@@ -34,7 +34,7 @@ package cb_tb_tests_pkg;
     int length = 256;
     int period = 96;
     int hit_latency = 96;
-    int release_delay = 768;
+    int release_delay = 384;
     int trig_latency = 0;
     int jitter = 48;  // latest hit arrival after its step end
 
@@ -649,7 +649,7 @@ package cb_tb_tests_pkg;
           256,
           96,
           96,
-          768,
+          384,
           'hC0,
           1024,
           'hC0,
@@ -797,7 +797,7 @@ package cb_tb_tests_pkg;
       // Shadow ranges
       apb.write_expect(RegWinLength, 0, 1, "length 0");
       apb.write_expect(RegWinLength, 257, 1, "length 257");
-      apb.write_expect(RegStepPeriod, 63, 1, "period 63");
+      apb.write_expect(RegStepPeriod, 71, 1, "period 71");
       apb.write_expect(RegStepPeriod, 1024, 1, "period 1024");
       apb.write_expect(RegHitLatency, 1024, 1, "latency 1024");
       apb.write_expect(RegReleaseDelay, 4096, 1, "release delay 4096");
@@ -808,14 +808,14 @@ package cb_tb_tests_pkg;
       apb.read_expect(RegWinLength, 256);
       apb.read_expect(RegStepPeriod, 96);
       apb.read_expect(RegHitLatency, 96);
-      apb.read_expect(RegReleaseDelay, 768);
+      apb.read_expect(RegReleaseDelay, 384);
       apb.read_expect(RegL1Thr, 1024);
       apb.read_expect(RegTrigLatency, 0);
       apb.write_expect(RegWinLength, 1, 0, "length 1");
-      apb.write_expect(RegStepPeriod, 64, 0, "period 64");
+      apb.write_expect(RegStepPeriod, 72, 0, "period 72");
 
       // Shed caps against the step period at COMMIT
-      apb.write_expect(RegCommit, 1, 1, "caps 40+16+8+18 = 82 at period 64");
+      apb.write_expect(RegCommit, 1, 1, "caps 40+16+8+18 = 82 at period 72");
       apb.write_expect(RegStepPeriod, 96, 0);
       apb.write_expect(RegCommit, 1, 0, "defaults");
       apb.write_expect(RegShedInputs, 60, 0);

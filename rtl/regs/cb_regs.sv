@@ -66,7 +66,7 @@ module cb_regs
   // Field ranges
   localparam int LengthMin = 1;
   localparam int LengthMax = 256;
-  localparam int PeriodMin = 64;
+  localparam int PeriodMin = 72;
   localparam int PeriodMax = 1023;
   localparam int HitLatencyMax = 1023;
   localparam int ReleaseDelayMax = 4095;
@@ -132,7 +132,7 @@ module cb_regs
       length: 9'd256,
       period: 10'd96,
       hit_latency: 10'd96,
-      release_delay: 12'd768
+      release_delay: 12'd384
   };
 
   localparam glob_cfg_t GlobDefault = '{
