@@ -15,8 +15,8 @@ all: lint elab test
 
 # LINT
 lint:
-	verilator --lint-only -Wall --top-module cb_snn -f $(RTL_F) -f $(SVA_F)
-	verilator --lint-only -Wall --top-module cb_snn $(SMALL) -f $(RTL_F) -f $(SVA_F)
+	verilator --lint-only -Wall rtl/cb_snn.vlt --top-module cb_snn -f $(RTL_F) -f $(SVA_F)
+	verilator --lint-only -Wall rtl/cb_snn.vlt --top-module cb_snn $(SMALL) -f $(RTL_F) -f $(SVA_F)
 	slang -q --top cb_snn -f $(RTL_F) -f $(SVA_F)
 	slang -q --top cb_snn $(SMALL) -f $(RTL_F) -f $(SVA_F)
 	verible-verilog-lint --rules_config=.rules.verible_lint $(RTL_SRC) $(SVA_SRC)
