@@ -34,7 +34,7 @@ test-model:
 	python3 -m pytest -q dv/model
 
 test-unit:
-	python3 dv/run_unit.py --build $(BUILD)/unit
+	python3 dv/run_unit.py --build $(BUILD)/unit -j 2
 
 test-top:
 	python3 dv/run_top.py --build $(BUILD)/tb
