@@ -1,4 +1,5 @@
 rtl/pkg/cb_pkg.sv
+rtl/core/cb_secded_pkg.sv
 rtl/if/cb_hit_if.sv
 rtl/if/cb_sample_if.sv
 rtl/if/cb_timer_if.sv
@@ -11,6 +12,7 @@ rtl/if/cb_cfg_if.sv
 rtl/if/cb_tbl_if.sv
 rtl/if/cb_stat_if.sv
 rtl/if/cb_ingest_if.sv
+rtl/if/cb_wgt_if.sv
 rtl/if/cb_apb_if.sv
 rtl/if/cb_axis_if.sv
 rtl/mem/cb_ram_1p.sv
@@ -29,6 +31,12 @@ rtl/bin/cb_time_binner.sv
 rtl/seq/cb_lane_merge.sv
 rtl/seq/cb_spike_router.sv
 rtl/seq/cb_step_sequencer.sv
+rtl/core/cb_secded_enc.sv
+rtl/core/cb_secded_dec.sv
+rtl/core/cb_synapse_mem.sv
+rtl/core/cb_scrubber.sv
+rtl/core/cb_decay_unit.sv
+rtl/core/cb_neuron_core.sv
 rtl/core/cb_core_slice.sv
 rtl/out/cb_argmax.sv
 rtl/out/cb_trigger_queue.sv

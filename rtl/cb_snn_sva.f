@@ -7,3 +7,4 @@ rtl/sva/cb_hit_ingest_chk.sv
 rtl/sva/cb_hit_conditioner_chk.sv
 rtl/sva/cb_out_chk.sv
 rtl/sva/cb_seq_chk.sv
+rtl/sva/cb_core_chk.sv

@@ -1,0 +1,21 @@
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/core
+SEED  ?= 1
+
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_core \
+          --x-assign unique --x-initial unique -O2 -j 4
+
+.PHONY: all full small clean
+
+all: full small
+
+full small: %:
+	cd $(ROOT) && verilator $(VFLAGS) $(if $(filter small,$@),-DCB_SMALL) \
+	    --Mdir $(BUILD)/$@ -f dv/unit/core/files.f > $(BUILD)/$@.build.log 2>&1 \
+	    || (cat $(BUILD)/$@.build.log; exit 1)
+	$(BUILD)/$@/Vtb_core +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    | tee $(BUILD)/$@.log | tail -n 40
+	@grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/$@.log
+
+clean:
+	rm -rf $(BUILD)/full $(BUILD)/small

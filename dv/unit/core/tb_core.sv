@@ -1,0 +1,1009 @@
+// Unit testbench of the cores against an arithmetic model of the neuron and synapse semantics.
+module tb_core;
+  import cb_pkg::*;
+
+`ifdef CB_SMALL
+  localparam int NumPorts = 2;
+  localparam int ChPerPort = 8;
+  localparam int NumCores = 2;
+  localparam int CoreLanes = 4;
+`else
+  localparam int NumPorts = NumPortsFull;
+  localparam int ChPerPort = ChPerPortFull;
+  localparam int NumCores = NumCoresFull;
+  localparam int CoreLanes = CoreLanesFull;
+`endif
+
+  localparam int NumInputs = NumPorts * ChPerPort;
+  localparam int L1Neurons = NumCores * CoreLanes;
+  localparam int L2Neurons = NumCores / 2 * CoreLanes;
+  localparam int Classes = CoreLanes;
+  localparam int RoCore = NumCores / 2;
+  localparam int NumTargets = NumPorts + NumCores;
+  localparam int W2Base = NumInputs;
+  localparam int WrecBase = NumInputs + L1Neurons;
+  localparam int W3Base = NumInputs;
+  localparam int MaxRows = 512;
+  localparam int HalfLanes = 8;
+
+  typedef logic [CoreLanes-1:0][MemW-1:0] row_t;
+  typedef logic [CoreLanes-1:0] spikes_t;
+
+  typedef struct {
+    layer_e  layer;
+    spikes_t spikes;
+  } fire_exp_t;
+
+  typedef struct {
+    layer_e layer;
+    row_t   row;
+  } wb_exp_t;
+
+  typedef struct {
+    row_t    v;
+    spikes_t spikes;
+  } ro_exp_t;
+
+  // ==========================================================================
+  // CLOCK, RESET, BOOKKEEPING
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   passed = 0;
+  int   cycles = 0;
+  int   spikes1 = 0;
+  int   spikes2 = 0;
+
+  always @(posedge clk) cycles++;
+  int failed = 0;
+
+  always #5 clk = ~clk;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // INTERFACES AND DEVICE
+  // ==========================================================================
+  cb_cfg_if #(.NumCh(NumInputs)) cfg ();
+  cb_tbl_if #(.NumTargets(NumTargets)) tbl ();
+  cb_evbus_if #(
+      .NumCores (NumCores),
+      .CoreLanes(CoreLanes)
+  ) bus ();
+  cb_readout_if #(.CoreLanes(CoreLanes)) ro ();
+  cb_stat_if #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort),
+      .NumCores (NumCores)
+  ) stat ();
+
+  logic        init_busy = 1'b0;
+  logic        paused = 1'b1;
+  logic        scrub_en = 1'b0;
+  win_params_t pq_tb            [PqDepth];
+
+  assign cfg.init_busy = init_busy;
+  assign cfg.paused = paused;
+  assign cfg.stuck_clear = '0;
+  always_comb begin
+    cfg.glob = '0;
+    cfg.glob.scrub_en = scrub_en;
+    for (int i = 0; i < PqDepth; i++) cfg.pq[i] = pq_tb[i];
+  end
+
+  logic             tbl_req = 1'b0;
+  logic             tbl_we = 1'b0;
+  tbl_sel_e         tbl_sel = TblWeight;
+  logic     [ 11:0] tbl_index = '0;
+  logic     [127:0] tbl_wdata = '0;
+
+  assign tbl.req = tbl_req;
+  assign tbl.we = tbl_we;
+  assign tbl.sel = tbl_sel;
+  assign tbl.index = tbl_index;
+  assign tbl.wdata = tbl_wdata;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_other_targets
+    assign tbl.ack[p]   = 1'b0;
+    assign tbl.rdata[p] = '0;
+  end
+
+  logic             ev_valid = 1'b0;
+  phase_e           ev_phase = PhaseIdle;
+  logic   [    7:0] ev_src = '0;
+  logic   [    7:0] ev_value = '0;
+  logic             ev_carry = 1'b0;
+  logic             fire_valid = 1'b0;
+  phase_e           fire_phase = PhaseIdle;
+  logic             fire_last = 1'b0;
+  logic   [PqW-1:0] fire_pq = '0;
+
+  assign bus.ev_valid = ev_valid;
+  assign bus.ev_phase = ev_phase;
+  assign bus.ev_src = ev_src;
+  assign bus.ev_value = ev_value;
+  assign bus.ev_carry = ev_carry;
+  assign bus.fire_valid = fire_valid;
+  assign bus.fire_phase = fire_phase;
+  assign bus.fire_last = fire_last;
+  assign bus.fire_pq = fire_pq;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    cb_core_slice #(
+        .Core      (c),
+        .NumPorts  (NumPorts),
+        .ChPerPort (ChPerPort),
+        .NumCores  (NumCores),
+        .CoreLanes (CoreLanes),
+        .NumTargets(NumTargets)
+    ) u_core (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .tbl  (tbl),
+        .bus  (bus),
+        .ro   (ro),
+        .stat (stat)
+    );
+  end
+
+  // ==========================================================================
+  // MODEL STATE
+  // ==========================================================================
+  logic      [127:0] wrow         [ NumCores] [MaxRows];
+  bit                ded_half     [ NumCores] [MaxRows] [2];
+  int                thr_tbl      [        3] [    256];
+  int                decay_tbl    [        3] [    256];
+  int                m1           [L1Neurons];
+  int                m2           [L2Neurons];
+  int                mro          [  Classes];
+  int                carry        [L2Neurons];
+
+  fire_exp_t         exp_fire     [ NumCores] [      $];
+  wb_exp_t           exp_wb       [ NumCores] [      $];
+  ro_exp_t           exp_ro       [        $];
+  spikes_t           exp_spk      [ NumCores] [      $];
+
+  bit                single_flip  [ NumCores] [MaxRows];
+  int                exp_sec      [ NumCores];
+  int                cnt_sec      [ NumCores];
+  int                cnt_ded      [ NumCores];
+  int                cnt_parity   [ NumCores];
+  int                cnt_scrub_sec[ NumCores];
+  int                cnt_scrub_ded[ NumCores];
+
+  function automatic int rows_of(input int core);
+    if (core < RoCore) return NumInputs + L1Neurons + L2Neurons;
+    if (core == RoCore) return NumInputs + L2Neurons;
+    return NumInputs;
+  endfunction
+
+  function automatic int rhe(input int num, input int shift);
+    int quotient;
+    int remainder;
+    int half;
+    quotient = num >>> shift;
+    remainder = num - (quotient <<< shift);
+    half = 1 << (shift - 1);
+    if (remainder > half || (remainder == half && (quotient & 1) != 0)) quotient++;
+    return quotient;
+  endfunction
+
+  function automatic int sat(input int value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  function automatic int weight(input int core, input int row, input int lane);
+    logic signed [7:0] w;
+    if (ded_half[core][row][lane/HalfLanes]) return 0;
+    w = wrow[core][row][8*lane+:8];
+    return int'(w);
+  endfunction
+
+  // Extended Hamming check bits by position sums
+  function automatic logic [7:0] ecc(input logic [63:0] data);
+    logic [7:0] check;
+    int index;
+    check = '0;
+    index = 0;
+    for (int pos = 1; pos < 72; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        if (data[index]) check[6:0] ^= 7'(pos);
+        index++;
+      end
+    end
+    check[7] = ^data ^ ^check[6:0];
+    return check;
+  endfunction
+
+  // One neuron update. Returns the stored value, v and spike through the outputs.
+  function automatic int lif(input layer_cfg_t lc, input int layer, input int neuron, input int m,
+                             input int acc, input bit counts, input bit last, output int v,
+                             output bit spike);
+    int thr;
+    int beta;
+    int reset_v;
+    thr = lc.per_neuron_thr ? thr_tbl[layer][neuron] : int'(lc.thr);
+    beta = lc.per_neuron_decay ? decay_tbl[layer][neuron] : int'(lc.decay);
+    v = sat(m + acc);
+    spike = counts && v >= thr;
+    if (!spike) reset_v = v;
+    else if (lc.reset_zero) reset_v = 0;
+    else reset_v = sat(v - thr);
+    if (last) return 0;
+    if (lc.if_mode) return reset_v;
+    return rhe(beta * reset_v, 8);
+  endfunction
+
+  // ==========================================================================
+  // MONITORS
+  // ==========================================================================
+  for (genvar c = 0; c < NumCores; c++) begin : g_mon
+    logic    fire_valid_c;
+    layer_e  fire_layer_c;
+    spikes_t fire_spikes_c;
+    logic    wb_valid_c;
+    layer_e  wb_layer_c;
+    row_t    wb_row_c;
+
+    assign fire_valid_c  = g_core[c].u_core.mon_fire_valid;
+    assign fire_layer_c  = g_core[c].u_core.mon_fire_layer;
+    assign fire_spikes_c = g_core[c].u_core.mon_fire_spikes;
+    assign wb_valid_c    = g_core[c].u_core.mon_wb_valid;
+    assign wb_layer_c    = g_core[c].u_core.mon_wb_layer;
+    assign wb_row_c      = g_core[c].u_core.mon_wb_row;
+
+    always @(posedge clk) begin
+      if (rst_n && fire_valid_c) begin
+        if (exp_fire[c].size() == 0) check(0, $sformatf("core %0d unexpected compare", c));
+        else begin
+          fire_exp_t e;
+          e = exp_fire[c].pop_front();
+          check(e.layer == fire_layer_c && e.spikes == fire_spikes_c, $sformatf(
+                "core %0d %s spikes %h expected %h", c, e.layer.name(), fire_spikes_c, e.spikes));
+        end
+      end
+      if (rst_n && wb_valid_c) begin
+        if (exp_wb[c].size() == 0) check(0, $sformatf("core %0d unexpected write-back", c));
+        else begin
+          wb_exp_t e;
+          e = exp_wb[c].pop_front();
+          check(e.layer == wb_layer_c && e.row == wb_row_c, $sformatf(
+                "core %0d %s write-back %h expected %h", c, e.layer.name(), wb_row_c, e.row));
+        end
+      end
+      if (rst_n) begin
+        cnt_sec[c] += int'(stat.sec[c]);
+        cnt_ded[c] += int'(stat.ded[c]);
+        cnt_parity[c] += int'(stat.parity[c]);
+        cnt_scrub_sec[c] += int'(stat.scrub_sec[c]);
+        cnt_scrub_ded[c] += int'(stat.scrub_ded[c]);
+      end
+    end
+  end
+
+  // Spike rows are checked in the cycle after every compare
+  logic fire_seen = 1'b0;
+  always @(posedge clk) begin
+    fire_seen <= fire_valid;
+    if (rst_n && fire_seen) begin
+      for (int c = 0; c < NumCores; c++) begin
+        spikes_t e;
+        e = exp_spk[c].size() > 0 ? exp_spk[c].pop_front() : 'x;
+        check(bus.spk_bits[c] === e, $sformatf(
+              "core %0d spk_bits %h expected %h", c, bus.spk_bits[c], e));
+      end
+    end
+    if (rst_n && ro.ro_valid) begin
+      if (exp_ro.size() == 0) check(0, "unexpected readout row");
+      else begin
+        ro_exp_t e;
+        e = exp_ro.pop_front();
+        check(e.v == ro.ro_v && e.spikes == ro.ro_spike, $sformatf(
+              "readout v %h spikes %h expected %h %h", ro.ro_v, ro.ro_spike, e.v, e.spikes));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // TABLE ACCESS
+  // ==========================================================================
+  task automatic tbl_access(input bit we, input tbl_sel_e sel, input int index,
+                            input logic [127:0] wdata, output logic [127:0] rdata);
+    int waited;
+    int target;
+    @(posedge clk);
+    tbl_req   <= 1'b1;
+    tbl_we    <= we;
+    tbl_sel   <= sel;
+    tbl_index <= 12'(index);
+    tbl_wdata <= wdata;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (tbl.ack == '0 && waited < 64);
+    check($countones(tbl.ack) == 1, $sformatf(
+          "table %s %0d acknowledged by %b", sel.name(), index, tbl.ack));
+    target = 0;
+    for (int t = 0; t < NumTargets; t++) if (tbl.ack[t]) target = t;
+    rdata = tbl.rdata[target];
+    tbl_req <= 1'b0;
+  endtask
+
+  task automatic load_row(input int core, input int row, input logic [127:0] data);
+    logic [127:0] unused;
+    tbl_access(1'b1, TblWeight, core * 512 + row, data, unused);
+    wrow[core][row] = data;
+    ded_half[core][row] = '{0, 0};
+  endtask
+
+  task automatic load_neuron(input int layer, input int neuron, input int thr, input int decay);
+    logic [127:0] unused;
+    logic [127:0] word;
+    word = '0;
+    word[NrnThrLsb+:ThrW] = ThrW'(thr);
+    word[NrnDecayLsb+:DecayW] = DecayW'(decay);
+    tbl_access(1'b1, TblNeuron, layer * 256 + neuron, word, unused);
+    thr_tbl[layer][neuron]   = thr;
+    decay_tbl[layer][neuron] = decay;
+  endtask
+
+  // Stored bit b of a row: 0-63 data of half 0, 64-71 its check bits, 72-135 data of half 1,
+  // 136-143 its check bits.
+  int flip_core;
+  int flip_row;
+  int flip_pos;
+  int raw_bad[NumCores];
+  event flip_event;
+  event verify_event;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_raw
+    always @(flip_event) begin
+      if (flip_core == c) begin
+        if (flip_pos < 64)
+          g_core[c].u_core.u_syn.u_ram_data0.g_behav.mem[flip_row][flip_pos] ^= 1'b1;
+        else if (flip_pos < 72)
+          g_core[c].u_core.u_syn.u_ram_check.g_behav.mem[flip_row][flip_pos-64] ^= 1'b1;
+        else if (flip_pos < 136)
+          g_core[c].u_core.u_syn.u_ram_data1.g_behav.mem[flip_row][flip_pos-72] ^= 1'b1;
+        else g_core[c].u_core.u_syn.u_ram_check.g_behav.mem[flip_row][flip_pos-128] ^= 1'b1;
+      end
+    end
+
+    always @(verify_event) begin
+      raw_bad[c] = 0;
+      for (int r = 0; r < rows_of(c); r++) begin
+        logic [63:0] data0;
+        logic [63:0] data1;
+        logic [15:0] check_bits;
+        data0 = g_core[c].u_core.u_syn.u_ram_data0.g_behav.mem[r];
+        data1 = g_core[c].u_core.u_syn.u_ram_data1.g_behav.mem[r];
+        check_bits = g_core[c].u_core.u_syn.u_ram_check.g_behav.mem[r];
+        if ({data1, data0} != wrow[c][r] || check_bits != {ecc(data1), ecc(data0)}) raw_bad[c]++;
+      end
+    end
+  end
+
+  task automatic flip_bit(input int core, input int row, input int pos);
+    flip_core = core;
+    flip_row  = row;
+    flip_pos  = pos;
+    ->flip_event;
+    @(posedge clk);
+  endtask
+
+  function automatic logic [127:0] random_row();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // ==========================================================================
+  // STEP
+  // ==========================================================================
+  // The bus follows the sequencer's step timeline: compares at S+n_in+6, S+n_in+n_s1+12 and
+  // S+n_in+n_s1+n_s2+17, events from S+3, S+n_in+8 and S+n_in+n_s1+13.
+  task automatic run_step(input int pq_index, input bit last, input int in_index[$],
+                          input int in_value[$]);
+    win_params_t p;
+    int n_in;
+    int s1[$];
+    int s2[$];
+    int v;
+    bit spike;
+    bit recur;
+    fire_exp_t fe;
+    wb_exp_t we;
+    ro_exp_t re;
+    spikes_t spk_l1[NumCores];
+    spikes_t spk_l2[NumCores];
+    int new_carry[L2Neurons];
+    int duration;
+
+    p = pq_tb[pq_index];
+    n_in = in_index.size();
+    recur = p.recur_en && !last;
+
+    foreach (in_index[e]) begin
+      for (int c = 0; c < NumCores; c++) exp_sec[c] += int'(single_flip[c][in_index[e]]);
+    end
+
+    // Layer 1
+    for (int c = 0; c < NumCores; c++) begin
+      we.layer = LayerL1;
+      for (int l = 0; l < CoreLanes; l++) begin
+        int n;
+        int acc;
+        n   = c * CoreLanes + l;
+        acc = 0;
+        foreach (in_index[e]) acc += rhe(weight(c, in_index[e], l) * in_value[e], 2);
+        we.row[l] = 16'(lif(p.l1, 0, n, m1[n], acc, 1'b1, last, v, spike));
+        m1[n] = int'($signed(we.row[l]));
+        spk_l1[c][l] = spike;
+        if (spike) s1.push_back(n);
+        spikes1 += int'(spike);
+      end
+      fe.layer  = LayerL1;
+      fe.spikes = spk_l1[c];
+      exp_fire[c].push_back(fe);
+      exp_wb[c].push_back(we);
+      exp_spk[c].push_back(spk_l1[c]);
+    end
+    s1.sort();
+
+    // Layer 2 with the carry of the previous step
+    for (int c = 0; c < NumCores; c++) begin
+      spk_l2[c] = '0;
+      if (c < RoCore) begin
+        we.layer = LayerL2;
+        for (int l = 0; l < CoreLanes; l++) begin
+          int n;
+          int acc;
+          n   = c * CoreLanes + l;
+          acc = carry[n];
+          foreach (s1[e]) acc += weight(c, W2Base + s1[e], l) <<< 6;
+          we.row[l] = 16'(lif(p.l2, 1, n, m2[n], acc, 1'b1, last, v, spike));
+          m2[n] = int'($signed(we.row[l]));
+          spk_l2[c][l] = spike;
+          if (spike) s2.push_back(n);
+          spikes2 += int'(spike);
+        end
+        fe.layer  = LayerL2;
+        fe.spikes = spk_l2[c];
+        exp_fire[c].push_back(fe);
+        exp_wb[c].push_back(we);
+      end
+      exp_spk[c].push_back(spk_l2[c]);
+    end
+    s2.sort();
+
+    // Readout and the carry for the next step
+    we.layer = LayerRo;
+    for (int l = 0; l < Classes; l++) begin
+      int acc;
+      acc = 0;
+      foreach (s2[e]) acc += weight(RoCore, W3Base + s2[e], l) <<< 6;
+      we.row[l] = 16'(lif(p.ro, 2, l, mro[l], acc, p.ro_spike_mode, last, v, spike));
+      mro[l] = int'($signed(we.row[l]));
+      re.v[l] = 16'(v);
+      re.spikes[l] = spike;
+    end
+    fe.layer  = LayerRo;
+    fe.spikes = re.spikes;
+    exp_fire[RoCore].push_back(fe);
+    exp_wb[RoCore].push_back(we);
+    exp_ro.push_back(re);
+    for (int c = 0; c < NumCores; c++) exp_spk[c].push_back(c == RoCore ? re.spikes : '0);
+
+    for (int n = 0; n < L2Neurons; n++) begin
+      new_carry[n] = 0;
+      if (recur) begin
+        foreach (s2[e])
+        new_carry[n] += weight(n / CoreLanes, WrecBase + s2[e], n % CoreLanes) <<< 6;
+      end
+    end
+    carry = new_carry;
+
+    // Drive the bus
+    duration = StepOverhead + n_in + s1.size() + s2.size();
+    for (int t = 0; t < duration; t++) begin
+      int l2_first;
+      int ro_first;
+      l2_first = n_in + 8;
+      ro_first = n_in + s1.size() + 13;
+      @(posedge clk);
+      ev_valid   <= 1'b0;
+      ev_phase   <= PhaseIdle;
+      ev_carry   <= 1'b0;
+      ev_src     <= 8'($urandom);
+      ev_value   <= 8'($urandom);
+      fire_valid <= 1'b0;
+      fire_phase <= PhaseIdle;
+      fire_last  <= 1'($urandom);
+      fire_pq    <= PqW'($urandom);
+      if (t >= 3 && t < 3 + n_in) begin
+        ev_valid <= 1'b1;
+        ev_phase <= PhaseL1;
+        ev_src   <= 8'(in_index[t-3]);
+        ev_value <= 8'(in_value[t-3]);
+      end else if (t >= l2_first && t < l2_first + s1.size()) begin
+        ev_valid <= 1'b1;
+        ev_phase <= PhaseL2;
+        ev_src   <= 8'(s1[t-l2_first]);
+      end else if (t >= ro_first && t < ro_first + s2.size()) begin
+        ev_valid <= 1'b1;
+        ev_phase <= PhaseRo;
+        ev_src   <= 8'(s2[t-ro_first]);
+        ev_carry <= recur;
+      end
+      if (t == n_in + 6 || t == n_in + s1.size() + 12 || t == duration - 1) begin
+        fire_valid <= 1'b1;
+        fire_last  <= last;
+        fire_pq    <= PqW'(pq_index);
+        if (t == n_in + 6) fire_phase <= PhaseL1;
+        else if (t == duration - 1) fire_phase <= PhaseRo;
+        else fire_phase <= PhaseL2;
+      end
+    end
+    @(posedge clk);
+    ev_valid   <= 1'b0;
+    fire_valid <= 1'b0;
+  endtask
+
+  task automatic random_step(input int pq_index, input bit last, input int max_events);
+    int index[  $];
+    int value[  $];
+    int n;
+    bit used [256];
+    n = $urandom_range(max_events, 0);
+    for (int e = 0; e < n; e++) begin
+      int i;
+      i = $urandom_range(NumInputs - 1, 0);
+      if (!used[i]) begin
+        used[i] = 1'b1;
+        index.push_back(i);
+        value.push_back($urandom_range(255, 1));
+      end
+    end
+    run_step(pq_index, last, index, value);
+  endtask
+
+  task automatic run_window(input int pq_index, input int steps, input int max_events);
+    for (int s = 0; s < steps; s++) begin
+      random_step(pq_index, s == steps - 1, max_events);
+      repeat ($urandom_range(3, 0)) @(posedge clk);
+    end
+    repeat (12) @(posedge clk);
+  endtask
+
+  function automatic layer_cfg_t layer_cfg(input int decay, input bit if_mode, input bit reset_zero,
+                                           input bit per_decay, input bit per_thr, input int thr);
+    layer_cfg_t lc;
+    lc.decay = DecayW'(decay);
+    lc.if_mode = if_mode;
+    lc.reset_zero = reset_zero;
+    lc.per_neuron_decay = per_decay;
+    lc.per_neuron_thr = per_thr;
+    lc.thr = ThrW'(thr);
+    return lc;
+  endfunction
+
+  function automatic void check_state_zero(input string what);
+    bit zero;
+    zero = 1'b1;
+    foreach (m1[n]) zero &= m1[n] == 0;
+    foreach (m2[n]) zero &= m2[n] == 0 && carry[n] == 0;
+    foreach (mro[n]) zero &= mro[n] == 0;
+    check(zero, {what, ": model state zero after the last step"});
+  endfunction
+
+  // ==========================================================================
+  // DIRECTED CASES
+  // ==========================================================================
+  // Rows with fixed weights on every lane, used by the rounding and saturation cases.
+  task automatic fill_row(input int row, input int w);
+    logic [127:0] data;
+    for (int l = 0; l < 16; l++) data[8*l+:8] = 8'(w);
+    for (int c = 0; c < NumCores; c++) load_row(c, row, data);
+  endtask
+
+  task automatic test_rounding();
+    logic [127:0] data;
+    int expect_v[8];
+    paused = 1'b1;
+    // Weights 1, 3, 5, -1, -3, -5, 2, -2 times 2 give the half-way products
+    data = '0;
+    data[63:0] = {8'hFE, 8'h02, 8'hFB, 8'hFD, 8'hFF, 8'h05, 8'h03, 8'h01};
+    for (int c = 0; c < NumCores; c++) load_row(c, 0, data);
+    paused = 1'b0;
+    pq_tb[3] = pq_tb[0];
+    pq_tb[3].l1 = layer_cfg(0, 1'b1, 1'b0, 1'b0, 1'b0, 32767);
+    pq_tb[3].recur_en = 1'b0;
+    run_step(3, 1'b0, '{0}, '{2});
+    // 0.5 -> 0, 1.5 -> 2, 2.5 -> 2, -0.5 -> 0, -1.5 -> -2, -2.5 -> -2, 1 -> 1, -1 -> -1
+    expect_v = '{0, 2, 2, 0, -2, -2, 1, -1};
+    for (int l = 0; l < 8 && l < CoreLanes; l++) begin
+      check(m1[l] == expect_v[l], $sformatf(
+            "rounding lane %0d model %0d expected %0d", l, m1[l], expect_v[l]));
+    end
+    run_step(3, 1'b1, '{0}, '{6});
+    repeat (12) @(posedge clk);
+    check_state_zero("rounding");
+  endtask
+
+  task automatic test_saturation();
+    int index[$];
+    int value[$];
+    paused = 1'b1;
+    for (int i = 0; i < 6; i++) fill_row(i, 127);
+    for (int i = 6; i < 12; i++) fill_row(i, -128);
+    paused = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      index.push_back(i);
+      value.push_back(255);
+    end
+
+    // Subtract reset at threshold 1 on a saturated membrane
+    pq_tb[3] = pq_tb[0];
+    pq_tb[3].l1 = layer_cfg(8'hC0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
+    pq_tb[3].recur_en = 1'b0;
+    run_step(3, 1'b0, index, value);
+    check(m1[0] == 32766, $sformatf("saturated subtract at threshold 1 gives %0d", m1[0]));
+
+    // and at threshold 32767
+    pq_tb[3].l1.thr = 15'd32767;
+    run_step(3, 1'b0, index, value);
+    check(m1[0] == 0, $sformatf("saturated subtract at threshold 32767 gives %0d", m1[0]));
+
+    // Negative saturation, decayed
+    pq_tb[3].l1 = layer_cfg(8'hFF, 1'b0, 1'b0, 1'b0, 1'b0, 1024);
+    index = '{6, 7, 8, 9, 10, 11};
+    run_step(3, 1'b0, index, value);
+    check(m1[0] == -32640, $sformatf("negative saturation decayed to %0d", m1[0]));
+
+    // Zero reset from a saturated membrane
+    pq_tb[3].l1 = layer_cfg(8'hC0, 1'b0, 1'b1, 1'b0, 1'b0, 1024);
+    index = '{0, 1, 2, 3, 4, 5};
+    run_step(3, 1'b0, index, value);
+    check(m1[0] == 0, $sformatf("zero reset gives %0d", m1[0]));
+    index.delete();
+    value.delete();
+    run_step(3, 1'b1, index, value);
+    repeat (12) @(posedge clk);
+    check_state_zero("saturation");
+  endtask
+
+  task automatic test_secded();
+    int before_sec;
+    int before_ded;
+    int core;
+    core = RoCore;
+    before_sec = cnt_sec[core];
+    before_ded = cnt_ded[core];
+
+    // One data bit and one check bit in different rows, two bits in a third
+    g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[10][13] ^= 1'b1;
+    g_core[RoCore].u_core.u_syn.u_ram_check.g_behav.mem[11][3] ^= 1'b1;
+    g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[12][0] ^= 1'b1;
+    g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[12][40] ^= 1'b1;
+    g_core[0].u_core.u_syn.u_ram_data1.g_behav.mem[W2Base][5] ^= 1'b1;
+    g_core[0].u_core.u_syn.u_ram_data1.g_behav.mem[W2Base][7] ^= 1'b1;
+    ded_half[RoCore][12][0] = 1'b1;
+    ded_half[0][W2Base][1]  = 1'b1;
+
+    run_step(0, 1'b0, '{10, 11, 12, 3}, '{200, 150, 255, 90});
+    run_step(0, 1'b0, '{12}, '{255});
+    repeat (12) @(posedge clk);
+    check(cnt_sec[core] - before_sec == 2, $sformatf(
+          "corrected reads %0d, expected 2", cnt_sec[core] - before_sec));
+    check(cnt_ded[core] - before_ded == 2, $sformatf(
+          "uncorrectable reads %0d, expected 2", cnt_ded[core] - before_ded));
+    // Core 0 reads its damaged layer 2 row whenever layer 1 neuron 0 fires
+    run_window(0, 3, 40);
+  endtask
+
+  task automatic test_scrub();
+    int rows;
+    int before_sec;
+    int before_ded;
+    logic [63:0] data;
+    logic [15:0] check_bits;
+    rows = rows_of(RoCore);
+    before_sec = cnt_scrub_sec[RoCore];
+    before_ded = cnt_scrub_ded[RoCore];
+    paused = 1'b1;
+    scrub_en = 1'b1;
+    repeat (4 * rows + 20) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (10) @(posedge clk);
+    // Rows 10 and 11 are written back, row 12 is left as it is
+    check(cnt_scrub_sec[RoCore] - before_sec == 2, $sformatf(
+          "scrub corrections %0d, expected 2", cnt_scrub_sec[RoCore] - before_sec));
+    check(cnt_scrub_ded[RoCore] - before_ded >= 1, "scrub saw the double error");
+    for (int r = 10; r < 12; r++) begin
+      data = g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[r];
+      check_bits = g_core[RoCore].u_core.u_syn.u_ram_check.g_behav.mem[r];
+      check(data == wrow[RoCore][r][63:0] && check_bits[7:0] == ecc(wrow[RoCore][r][63:0]),
+            $sformatf("row %0d rewritten by the scrubber", r));
+    end
+    data = g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[12];
+    check(data == (wrow[RoCore][12][63:0] ^ 64'h0000_0100_0000_0001),
+          "double error row left unwritten");
+    paused = 1'b0;
+  endtask
+
+  task automatic test_scrub_cancel();
+    int row;
+    int before_sec;
+    int waited;
+    logic [127:0] fresh;
+    logic [63:0] data;
+    logic [15:0] check_bits;
+    row = 9;
+    paused = 1'b1;
+    g_core[0].u_core.u_syn.u_ram_data0.g_behav.mem[row][33] ^= 1'b1;
+    before_sec = cnt_scrub_sec[0];
+    scrub_en = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(g_core[0].u_core.chk_scrub_busy && g_core[0].u_core.chk_scrub_row == 9'(row)) &&
+               waited < 8 * MaxRows);
+    fresh = random_row();
+    load_row(0, row, fresh);
+    repeat (20) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (10) @(posedge clk);
+    check(cnt_scrub_sec[0] == before_sec, "cancelled write-back not counted");
+    data = g_core[0].u_core.u_syn.u_ram_data0.g_behav.mem[row];
+    check_bits = g_core[0].u_core.u_syn.u_ram_check.g_behav.mem[row];
+    check(data == fresh[63:0] && check_bits == {ecc(fresh[127:64]), ecc(fresh[63:0])},
+          "loaded row kept after the cancelled write-back");
+    paused = 1'b0;
+  endtask
+
+  task automatic test_parity();
+    int base;
+    int core;
+    int lane;
+    core = NumCores - 1;
+    lane = CoreLanes - 1;
+    base = cnt_parity[core];
+    run_step(0, 1'b0, '{1, 2}, '{100, 200});
+    repeat (12) @(posedge clk);
+    g_core[NumCores-1].u_core.u_neuron.u_membrane.mem[0][17*(CoreLanes-1)+4] ^= 1'b1;
+    m1[core*CoreLanes+lane] ^= 16;
+    run_step(0, 1'b0, '{3}, '{50});
+    run_step(0, 1'b1, '{4}, '{60});
+    repeat (12) @(posedge clk);
+    check(cnt_parity[core] - base == 1, $sformatf(
+          "parity errors %0d, expected 1", cnt_parity[core] - base));
+    for (int c = 0; c < NumCores - 1; c++) check(cnt_parity[c] == 0, "no parity error elsewhere");
+  endtask
+
+  // Every stored bit position is hit in some core and row of layer 1 weights.
+  task automatic test_sec_sweep();
+    int before_sec  [NumCores];
+    int before_scrub[NumCores];
+    paused = 1'b1;
+    for (int c = 0; c < NumCores; c++) begin
+      before_sec[c] = cnt_sec[c];
+      before_scrub[c] = cnt_scrub_sec[c];
+      exp_sec[c] = 0;
+      for (int r = 0; r < NumInputs; r++) begin
+        flip_bit(c, r, (r * 37 + c * 13) % 144);
+        single_flip[c][r] = 1'b1;
+      end
+    end
+    paused = 1'b0;
+    run_window(0, 4, NumInputs);
+    run_window(1, 3, NumInputs);
+    for (int c = 0; c < NumCores; c++) begin
+      check(cnt_sec[c] - before_sec[c] == exp_sec[c] && exp_sec[c] > 0, $sformatf(
+            "core %0d corrected reads %0d expected %0d", c, cnt_sec[c] - before_sec[c], exp_sec[c]
+            ));
+    end
+
+    // A full walk writes every damaged row back once
+    paused   = 1'b1;
+    scrub_en = 1'b1;
+    repeat (4 * MaxRows + 2 * NumInputs) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (10) @(posedge clk);
+    ->verify_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      check(cnt_scrub_sec[c] - before_scrub[c] == NumInputs, $sformatf(
+            "core %0d scrub corrections %0d expected %0d",
+            c,
+            cnt_scrub_sec[c] - before_scrub[c],
+            NumInputs
+            ));
+      check(raw_bad[c] == 0, $sformatf("core %0d rows differing after the walk: %0d", c, raw_bad[c]
+            ));
+      for (int r = 0; r < NumInputs; r++) single_flip[c][r] = 1'b0;
+    end
+    paused = 1'b0;
+  endtask
+
+  // Reset in the middle of a step, a table read in the first cycle after it, then a window.
+  task automatic test_reset();
+    int waited;
+    logic [127:0] data;
+    fork
+      random_step(0, 1'b0, 48);
+    join_none
+    repeat (30) @(posedge clk);
+    disable fork;
+    ev_valid   <= 1'b0;
+    fire_valid <= 1'b0;
+    rst_n      <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      exp_fire[c].delete();
+      exp_wb[c].delete();
+      exp_spk[c].delete();
+    end
+    exp_ro.delete();
+    foreach (m1[n]) m1[n] = 0;
+    foreach (m2[n]) begin
+      m2[n] = 0;
+      carry[n] = 0;
+    end
+    foreach (mro[n]) mro[n] = 0;
+
+    paused    <= 1'b1;
+    rst_n     <= 1'b1;
+    init_busy <= 1'b1;
+    tbl_req   <= 1'b1;
+    tbl_we    <= 1'b0;
+    tbl_sel   <= TblWeight;
+    tbl_index <= 12'(RoCore * 512 + 5);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (tbl.ack[NumPorts+RoCore] == 1'b0 && waited < 64);
+    data = tbl.rdata[NumPorts+RoCore];
+    tbl_req <= 1'b0;
+    check(waited == 4 && data == wrow[RoCore][5], $sformatf(
+          "read in the first cycle after reset took %0d cycles", waited));
+    repeat (InitCycles) @(posedge clk);
+    init_busy <= 1'b0;
+    paused    <= 1'b0;
+    run_window(1, 3, 32);
+    check_state_zero("window after reset");
+  endtask
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  initial begin
+    logic [127:0] data;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    foreach (m1[n]) m1[n] = 0;
+    foreach (m2[n]) begin
+      m2[n] = 0;
+      carry[n] = 0;
+    end
+    foreach (mro[n]) mro[n] = 0;
+    foreach (pq_tb[i]) pq_tb[i] = '0;
+
+    // Reset and init
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    init_busy <= 1'b1;
+    repeat (InitCycles) @(posedge clk);
+    init_busy <= 1'b0;
+
+    // Model load and read-back
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < rows_of(c); r++) load_row(c, r, random_row());
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      bit same;
+      same = 1'b1;
+      for (int r = 0; r < rows_of(c); r += 7) begin
+        tbl_access(1'b0, TblWeight, c * 512 + r, '0, data);
+        same &= data == wrow[c][r];
+      end
+      check(same, $sformatf("weight read-back of core %0d", c));
+    end
+    for (int n = 0; n < L1Neurons; n++)
+    load_neuron(0, n, $urandom_range(3000, 200), $urandom_range(255, 0));
+    for (int n = 0; n < L2Neurons; n++)
+    load_neuron(1, n, $urandom_range(3000, 200), $urandom_range(255, 0));
+    for (int n = 0; n < Classes; n++)
+    load_neuron(2, n, $urandom_range(3000, 200), $urandom_range(255, 0));
+    begin
+      bit same;
+      same = 1'b1;
+      for (int n = 0; n < L1Neurons; n += 3) begin
+        tbl_access(1'b0, TblNeuron, n, '0, data);
+        same &= data == 128'(thr_tbl[0][n] | (decay_tbl[0][n] << 16));
+      end
+      tbl_access(1'b0, TblNeuron, 2 * 256 + Classes - 1, '0, data);
+      same &= data == 128'(thr_tbl[2][Classes-1] | (decay_tbl[2][Classes-1] << 16));
+      check(same, "neuron table read-back");
+    end
+
+    // Parameter sets
+    pq_tb[0].l1 = layer_cfg(8'hC0, 1'b0, 1'b0, 1'b0, 1'b0, 1024);
+    pq_tb[0].l2 = layer_cfg(8'hD0, 1'b0, 1'b0, 1'b0, 1'b0, 900);
+    pq_tb[0].ro = layer_cfg(8'hE0, 1'b0, 1'b0, 1'b0, 1'b0, 1024);
+    pq_tb[0].recur_en = 1'b1;
+    pq_tb[0].ro_spike_mode = 1'b0;
+    pq_tb[1].l1 = layer_cfg(8'h80, 1'b0, 1'b1, 1'b1, 1'b1, 1024);
+    pq_tb[1].l2 = layer_cfg(8'h90, 1'b0, 1'b1, 1'b1, 1'b1, 1024);
+    pq_tb[1].ro = layer_cfg(8'hA0, 1'b0, 1'b1, 1'b1, 1'b1, 1024);
+    pq_tb[1].recur_en = 1'b1;
+    pq_tb[1].ro_spike_mode = 1'b1;
+    pq_tb[2].l1 = layer_cfg(8'h00, 1'b1, 1'b0, 1'b0, 1'b0, 2000);
+    pq_tb[2].l2 = layer_cfg(8'h00, 1'b1, 1'b0, 1'b0, 1'b1, 700);
+    pq_tb[2].ro = layer_cfg(8'h00, 1'b1, 1'b0, 1'b0, 1'b0, 1024);
+    pq_tb[2].recur_en = 1'b0;
+    pq_tb[2].ro_spike_mode = 1'b1;
+
+    // Random windows: scalar subtract, per-neuron zero reset, IF
+    paused = 1'b0;
+    run_window(0, 6, 48);
+    check_state_zero("scalar window");
+    run_window(1, 5, NumInputs);
+    check_state_zero("per-neuron window");
+    run_window(2, 5, 24);
+    check_state_zero("IF window");
+    run_window(0, 4, NumInputs);
+
+    test_secded();
+    test_scrub();
+    test_scrub_cancel();
+    test_parity();
+
+    // Reload the rows the directed cases changed, then finish with mixed windows
+    paused = 1'b1;
+    for (int r = 0; r < 24; r++) begin
+      for (int c = 0; c < NumCores; c++) load_row(c, r, random_row());
+    end
+    load_row(0, W2Base, random_row());
+    paused = 1'b0;
+    test_rounding();
+    test_saturation();
+    paused = 1'b1;
+    for (int r = 0; r < 12; r++) begin
+      for (int c = 0; c < NumCores; c++) load_row(c, r, random_row());
+    end
+    paused = 1'b0;
+    for (int w = 0; w < 6; w++) run_window(w % 3, $urandom_range(6, 1), 32);
+    test_sec_sweep();
+    test_reset();
+
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      check(exp_fire[c].size() == 0 && exp_wb[c].size() == 0, $sformatf(
+            "core %0d: every compare and write-back seen", c));
+    end
+    check(exp_ro.size() == 0, "every readout row seen");
+    $display("%0d cycles, %0d layer 1 spikes, %0d layer 2 spikes", cycles, spikes1, spikes2);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    check(0, "watchdog");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

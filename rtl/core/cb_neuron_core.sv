@@ -1,0 +1,409 @@
+// Neuron lanes of one core: accumulate, fire compare, reset, decay and membrane store.
+module cb_neuron_core
+  import cb_pkg::*;
+#(
+    parameter int Core = 0,
+    parameter int NumCores = NumCoresFull,
+    parameter int CoreLanes = CoreLanesFull,
+    localparam int LaneW = $clog2(CoreLanes)
+) (
+    input logic    clk,
+    input logic    rst_n,
+    cb_cfg_if.unit cfg,
+    cb_evbus_if.core bus,
+    cb_wgt_if.core wgt,
+
+    // NEURON TABLE
+    input  logic              nrn_req,
+    input  logic              nrn_we,
+    input  logic              nrn_slot,
+    input  logic [ LaneW-1:0] nrn_lane,
+    input  logic [  ThrW-1:0] nrn_thr,
+    input  logic [DecayW-1:0] nrn_decay,
+    output logic              nrn_ack,
+    output logic [  ThrW-1:0] nrn_rd_thr,
+    output logic [DecayW-1:0] nrn_rd_decay,
+
+    // READOUT, cycle after the readout compare
+    output logic                           ro_valid,
+    output logic [CoreLanes-1:0][MemW-1:0] ro_v,
+    output logic [CoreLanes-1:0]           ro_spike,
+
+    output logic parity_error,
+
+    // VERIFICATION HOOKS
+    output logic                             mon_wb_valid,
+    output layer_e                           mon_wb_layer,
+    output logic   [CoreLanes-1:0][MemW-1:0] mon_wb_row,
+    output logic                             mon_fire_valid,
+    output layer_e                           mon_fire_layer,
+    output logic   [CoreLanes-1:0]           mon_fire_spikes,
+
+    // CHECKER VIEW
+    output logic chk_acc_valid,
+    output logic chk_carry_zero
+);
+
+  localparam int RoCore = NumCores / 2;
+  localparam bit HostsL2 = Core < RoCore;
+  localparam bit HostsRo = Core == RoCore;
+  localparam int Slots = (HostsL2 || HostsRo) ? 2 : 1;
+  localparam int SlotW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int SumW = AccW + 2;
+  localparam int ProdW = 16;
+
+  typedef struct packed {
+    logic            parity;
+    logic [MemW-1:0] value;
+  } mem_word_t;
+
+  typedef struct packed {
+    logic [DecayW-1:0] decay;
+    logic [ThrW-1:0]   thr;
+  } nrn_param_t;
+
+  function automatic layer_cfg_t select_cfg(input layer_cfg_t l1, input layer_cfg_t l2,
+                                            input layer_cfg_t ro, input layer_e layer);
+    unique case (layer)
+      LayerL2: return l2;
+      LayerRo: return ro;
+      default: return l1;
+    endcase
+  endfunction
+
+  function automatic layer_e phase_layer(input phase_e phase);
+    unique case (phase)
+      PhaseL2: return LayerL2;
+      PhaseRo: return LayerRo;
+      default: return LayerL1;
+    endcase
+  endfunction
+
+  function automatic logic hosted(input layer_e layer);
+    unique case (layer)
+      LayerL1: return 1'b1;
+      LayerL2: return HostsL2;
+      LayerRo: return HostsRo;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [SlotW-1:0] layer_slot(input layer_e layer);
+    return SlotW'(layer != LayerL1 && Slots > 1);
+  endfunction
+
+  // ==========================================================================
+  // PRODUCT, event cycle t+2
+  // ==========================================================================
+  // The product is taken on the raw weight. A corrected bit k changes the weight by +-2^k
+  // (the sign bit the other way), so the correction is the multiplicand shifted by k, kept
+  // in ones' complement with its carry in. Spike weights use 256 as multiplicand, which makes
+  // the rounding in the next stage leave w << 6 exact.
+  localparam int CorrW = ProdW + 2;
+  localparam int MultW = ValW + 1;
+
+  logic [CoreLanes-1:0][ProdW-1:0] prod_q;
+  logic [CoreLanes-1:0][CorrW-1:0] corr_q;
+  logic [CoreLanes-1:0] corr_neg_q;
+  logic [MultW-1:0] multiplicand;
+  logic p3_valid_q;
+  logic p3_carry_q;
+
+  assign multiplicand = wgt.spike ? MultW'(256) : MultW'(wgt.value);
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < CoreLanes; l++) begin
+      logic signed [ProdW-1:0] weight;
+      logic signed [ProdW-1:0] factor;
+      logic [CorrW-1:0] magnitude;
+      logic negative;
+      weight = ProdW'($signed(wgt.weight[l]));
+      factor = ProdW'(multiplicand);
+      magnitude = '0;
+      for (int k = 0; k < WgtW; k++) begin
+        if (wgt.flip[l][k]) magnitude |= CorrW'(multiplicand) << k;
+      end
+      negative = |(wgt.flip[l] & wgt.weight[l] & 8'h7f) | |(wgt.flip[l] & ~wgt.weight[l] & 8'h80);
+      prod_q[l] <= wgt.drop[l] ? '0 : weight * factor;
+      corr_q[l] <= (wgt.drop[l] || wgt.flip[l] == '0) ? '0 : (negative ? ~magnitude : magnitude);
+      corr_neg_q[l] <= ~wgt.drop[l] & (wgt.flip[l] != '0) & negative;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+      p3_carry_q <= 1'b0;
+    end else begin
+      p3_valid_q <= wgt.valid;
+      p3_carry_q <= wgt.carry;
+    end
+  end
+
+  // ==========================================================================
+  // ACCUMULATE, event cycle t+3
+  // ==========================================================================
+  logic [CoreLanes-1:0][AccW-1:0] acc_q;
+  logic [CoreLanes-1:0][AccW-1:0] carry_q;
+  logic [CoreLanes-1:0][AccW-1:0] contribution;
+  logic [CoreLanes-1:0] round_up;
+  logic fire_now;
+  layer_e fire_layer;
+
+  assign fire_layer = phase_layer(bus.fire_phase);
+  assign fire_now   = bus.fire_valid & hosted(fire_layer);
+
+  // Contribution round_half_even((product + correction) / 4). Only the two low bits are added
+  // ahead of the accumulator, and their carry and the rounding enter its adder directly.
+  always_comb begin
+    for (int l = 0; l < CoreLanes; l++) begin
+      logic [2:0] low;
+      logic quotient_lsb;
+      low = {1'b0, prod_q[l][1:0]} + {1'b0, corr_q[l][1:0]} + {2'b0, corr_neg_q[l]};
+      quotient_lsb = prod_q[l][2] ^ corr_q[l][2] ^ low[2];
+      round_up[l] = low[1] & (low[0] | quotient_lsb);
+      contribution[l] = AccW'($signed(prod_q[l][ProdW-1:2])) +
+          AccW'($signed(corr_q[l][CorrW-1:2])) + AccW'(low[2]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q   <= '0;
+      carry_q <= '0;
+    end else begin
+      for (int l = 0; l < CoreLanes; l++) begin
+        if (fire_now) acc_q[l] <= '0;
+        else if (p3_valid_q && !p3_carry_q) begin
+          acc_q[l] <= acc_q[l] + contribution[l] + AccW'(round_up[l]);
+        end
+        if (HostsL2) begin
+          if (fire_now && fire_layer == LayerL2) carry_q[l] <= '0;
+          else if (p3_valid_q && p3_carry_q) begin
+            carry_q[l] <= carry_q[l] + contribution[l] + AccW'(round_up[l]);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MEMBRANE AND PARAMETER STORE
+  // ==========================================================================
+  mem_word_t [CoreLanes-1:0] mem_rd_row;
+  mem_word_t [CoreLanes-1:0] mem_wr_row;
+  logic mem_wr_en;
+  logic [SlotW-1:0] mem_wr_slot;
+  logic [SlotW-1:0] init_slot_q;
+  logic wb_valid;
+  layer_e wb_layer;
+  logic [CoreLanes-1:0][MemW-1:0] wb_row;
+
+  always_comb begin
+    for (int l = 0; l < CoreLanes; l++) begin
+      mem_wr_row[l].value  = cfg.init_busy ? '0 : wb_row[l];
+      mem_wr_row[l].parity = cfg.init_busy ? 1'b0 : ^wb_row[l];
+    end
+  end
+
+  assign mem_wr_en   = cfg.init_busy | wb_valid;
+  assign mem_wr_slot = cfg.init_busy ? init_slot_q : layer_slot(wb_layer);
+
+  // Init clears every row, one per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_slot_q <= '0;
+    else if (cfg.init_busy) init_slot_q <= (Slots > 1) ? ~init_slot_q : '0;
+  end
+
+  cb_ram_ff #(
+      .Depth(Slots),
+      .Width(CoreLanes * $bits(mem_word_t))
+  ) u_membrane (
+      .clk    (clk),
+      .wr_en  (mem_wr_en),
+      .wr_addr(mem_wr_slot),
+      .wr_data(mem_wr_row),
+      .rd_addr(layer_slot(fire_layer)),
+      .rd_data(mem_rd_row)
+  );
+
+  nrn_param_t [CoreLanes-1:0] param_row;
+  nrn_param_t [CoreLanes-1:0] param_wr_row;
+  logic [SlotW-1:0] param_rd_slot;
+  logic nrn_go;
+  logic f1_valid_q;
+  layer_e f1_layer_q;
+
+  // Table accesses arrive only while paused and yield to the compare and reset stages.
+  assign nrn_go = nrn_req & ~nrn_ack & ~fire_now & ~f1_valid_q;
+
+  always_comb begin
+    if (nrn_go) param_rd_slot = nrn_slot;
+    else if (fire_now) param_rd_slot = layer_slot(fire_layer);
+    else param_rd_slot = layer_slot(f1_layer_q);
+  end
+
+  always_comb begin
+    param_wr_row = param_row;
+    param_wr_row[nrn_lane].thr = nrn_thr;
+    param_wr_row[nrn_lane].decay = nrn_decay;
+  end
+
+  cb_ram_ff #(
+      .Depth(Slots),
+      .Width(CoreLanes * $bits(nrn_param_t))
+  ) u_params (
+      .clk    (clk),
+      .wr_en  (nrn_go & nrn_we),
+      .wr_addr(nrn_slot),
+      .wr_data(param_wr_row),
+      .rd_addr(param_rd_slot),
+      .rd_data(param_row)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) nrn_ack <= 1'b0;
+    else nrn_ack <= nrn_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (nrn_go) begin
+      nrn_rd_thr   <= param_row[nrn_lane].thr;
+      nrn_rd_decay <= param_row[nrn_lane].decay;
+    end
+  end
+
+  // ==========================================================================
+  // FIRE COMPARE
+  // ==========================================================================
+  // Only the threshold fields are used at the compare.
+  /* verilator lint_off UNUSEDSIGNAL */
+  layer_cfg_t fire_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CoreLanes-1:0] fire_spike;
+  logic [CoreLanes-1:0][MemW-1:0] fire_v;
+  logic [CoreLanes-1:0] lane_parity_error;
+  logic count_mode;
+
+  assign fire_cfg = select_cfg(
+      cfg.pq[bus.fire_pq].l1, cfg.pq[bus.fire_pq].l2, cfg.pq[bus.fire_pq].ro, fire_layer
+  );
+  assign count_mode = fire_layer != LayerRo || cfg.pq[bus.fire_pq].ro_spike_mode;
+
+  // The spike test takes the sign of the unsaturated sum minus the threshold, which agrees
+  // with sat16(sum) >= thr because thresholds are positive and below the saturation limit.
+  // The margin is formed from the operands, not from the sum, so both are single additions.
+  always_comb begin
+    for (int l = 0; l < CoreLanes; l++) begin
+      logic signed [SumW-1:0] membrane;
+      logic signed [SumW-1:0] accumulated;
+      logic signed [SumW-1:0] recurrent;
+      logic signed [SumW-1:0] sum;
+      logic signed [SumW-1:0] margin;
+      logic [ThrW-1:0] thr;
+      thr = fire_cfg.per_neuron_thr ? param_row[l].thr : fire_cfg.thr;
+      membrane = SumW'($signed(mem_rd_row[l].value));
+      accumulated = SumW'($signed(acc_q[l]));
+      recurrent = (HostsL2 && fire_layer == LayerL2) ? SumW'($signed(carry_q[l])) : '0;
+      sum = membrane + accumulated + recurrent;
+      margin = membrane + accumulated + recurrent - SumW'(thr);
+      fire_v[l] = sat16(sum);
+      fire_spike[l] = count_mode & ~margin[SumW-1];
+      lane_parity_error[l] = ^mem_rd_row[l];
+    end
+  end
+
+  logic [CoreLanes-1:0][MemW-1:0] v_q;
+  logic [CoreLanes-1:0] spike_q;
+  logic [CoreLanes-1:0] spk_q;
+  logic [PqW-1:0] f1_pq_q;
+  logic f1_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_q   <= 1'b0;
+      f1_layer_q   <= LayerL1;
+      f1_pq_q      <= '0;
+      f1_last_q    <= 1'b0;
+      spk_q        <= '0;
+      ro_valid     <= 1'b0;
+      parity_error <= 1'b0;
+    end else begin
+      f1_valid_q   <= fire_now;
+      ro_valid     <= fire_now & (fire_layer == LayerRo);
+      parity_error <= fire_now & |lane_parity_error;
+      if (fire_now) begin
+        f1_layer_q <= fire_layer;
+        f1_pq_q    <= bus.fire_pq;
+        f1_last_q  <= bus.fire_last;
+      end
+      if (bus.fire_valid) spk_q <= fire_now ? fire_spike : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_now) begin
+      v_q     <= fire_v;
+      spike_q <= fire_spike;
+    end
+  end
+
+  assign bus.spk_bits[Core] = spk_q;
+  assign ro_v = v_q;
+  assign ro_spike = spike_q;
+
+  // ==========================================================================
+  // RESET
+  // ==========================================================================
+  layer_cfg_t reset_cfg;
+  logic [CoreLanes-1:0][MemW-1:0] reset_v;
+  logic [CoreLanes-1:0][DecayW-1:0] reset_beta;
+
+  assign reset_cfg = select_cfg(
+      cfg.pq[f1_pq_q].l1, cfg.pq[f1_pq_q].l2, cfg.pq[f1_pq_q].ro, f1_layer_q
+  );
+
+  always_comb begin
+    for (int l = 0; l < CoreLanes; l++) begin
+      logic [ThrW-1:0] thr;
+      thr = reset_cfg.per_neuron_thr ? param_row[l].thr : reset_cfg.thr;
+      if (!spike_q[l]) reset_v[l] = v_q[l];
+      else if (reset_cfg.reset_zero) reset_v[l] = '0;
+      else reset_v[l] = sat16(SumW'($signed(v_q[l])) - SumW'(thr));
+      reset_beta[l] = reset_cfg.per_neuron_decay ? param_row[l].decay : reset_cfg.decay;
+    end
+  end
+
+  // ==========================================================================
+  // DECAY AND WRITE-BACK
+  // ==========================================================================
+  cb_decay_unit #(
+      .CoreLanes(CoreLanes)
+  ) u_decay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (f1_valid_q),
+      .layer     (f1_layer_q),
+      .if_mode   (reset_cfg.if_mode),
+      .last      (f1_last_q),
+      .value     (reset_v),
+      .beta      (reset_beta),
+      .done      (wb_valid),
+      .done_layer(wb_layer),
+      .result    (wb_row)
+  );
+
+  // ==========================================================================
+  // HOOKS
+  // ==========================================================================
+  assign mon_wb_valid = wb_valid & ~cfg.init_busy;
+  assign mon_wb_layer = wb_layer;
+  assign mon_wb_row = wb_row;
+  assign mon_fire_valid = fire_now;
+  assign mon_fire_layer = fire_layer;
+  assign mon_fire_spikes = fire_spike;
+
+  assign chk_acc_valid = p3_valid_q;
+  assign chk_carry_zero = carry_q == '0;
+
+endmodule

@@ -1,0 +1,145 @@
+// Assertions on the weight pipeline, macro sharing, scrub write-back and recurrent carry.
+module cb_core_chk
+  import cb_pkg::*;
+#(
+    parameter int Core = 0,
+    parameter int NumCores = NumCoresFull,
+    parameter int NumTargets = NumPortsFull + NumCoresFull,
+    parameter int Target = 0
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    paused,
+    input logic                    tbl_req,
+    input logic                    tbl_we,
+    input logic   [NumTargets-1:0] tbl_ack,
+    input logic                    fire_valid,
+    input phase_e                  fire_phase,
+    input logic                    fire_last,
+    input logic                    dp_access,
+    input logic                    tbl_access,
+    input logic                    tbl_write,
+    input logic                    scrub_access,
+    input logic                    scrub_write,
+    input logic                    scrub_busy,
+    input logic   [     SynAw-1:0] scrub_row,
+    input logic   [     SynAw-1:0] tbl_row,
+    input logic                    wgt_valid,
+    input logic                    acc_valid,
+    input logic                    fire_hosted,
+    input logic                    wb_valid,
+    input logic                    carry_zero
+);
+
+  localparam bit HostsL2 = Core < NumCores / 2;
+  localparam int CompareGap = 5;  // decay unit and reset stage are free again after five cycles
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // WEIGHT PIPELINE
+  // ==========================================================================
+  a_read_to_weight :
+  assert property (dp_access |-> ##2 wgt_valid);
+  a_weight_from_read :
+  assert property (wgt_valid |-> $past(dp_access, 2));
+  a_weight_to_acc :
+  assert property (wgt_valid |=> acc_valid);
+  a_acc_not_at_compare :
+  assert property (fire_hosted |-> !acc_valid);
+  a_fire_to_writeback :
+  assert property (fire_hosted |-> ##7 wb_valid);
+  a_writeback_from_fire :
+  assert property (wb_valid |-> $past(fire_hosted, 7));
+  a_compare_gap :
+  assert property (fire_valid |=> !fire_valid [* CompareGap - 1]);
+
+  // ==========================================================================
+  // MACRO SHARING
+  // ==========================================================================
+  a_scrub_exclusive :
+  assert property (scrub_access |-> !dp_access && !tbl_access);
+  a_tbl_exclusive :
+  assert property (tbl_access |-> !dp_access);
+  a_load_while_paused :
+  assert property (tbl_write |-> paused);
+
+  // ==========================================================================
+  // TABLE HANDSHAKE
+  // ==========================================================================
+  a_ack_with_req :
+  assert property (tbl_ack[Target] |-> tbl_req);
+  a_ack_pulse :
+  assert property (tbl_ack[Target] |=> !tbl_ack[Target]);
+  a_write_needs_pause :
+  assert property (tbl_ack[Target] && tbl_we |-> paused);
+
+  // ==========================================================================
+  // SCRUB WRITE-BACK CANCEL
+  // ==========================================================================
+  logic cancelled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cancelled_q <= 1'b0;
+    else if (!scrub_busy) cancelled_q <= 1'b0;
+    else if (tbl_write && tbl_row == scrub_row) cancelled_q <= 1'b1;
+  end
+
+  a_cancelled_no_writeback :
+  assert property (scrub_write |-> !cancelled_q);
+  a_writeback_while_busy :
+  assert property (scrub_write |-> scrub_busy);
+
+  // ==========================================================================
+  // RECURRENT CARRY
+  // ==========================================================================
+  // Set by the window's last readout compare, cleared by the next layer 2 compare.
+  logic window_first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) window_first_q <= 1'b1;
+    else if (fire_valid && fire_phase == PhaseRo && fire_last) window_first_q <= 1'b1;
+    else if (fire_valid && fire_phase == PhaseL2) window_first_q <= 1'b0;
+  end
+
+  a_carry_zero_first :
+  assert property (fire_valid && fire_phase == PhaseL2 && window_first_q |-> carry_zero);
+
+  if (!HostsL2) begin : g_no_carry
+    a_carry_unused :
+    assert property (carry_zero);
+  end
+
+endmodule
+
+bind cb_core_slice cb_core_chk #(
+    .Core      (Core),
+    .NumCores  (NumCores),
+    .NumTargets(NumTargets),
+    .Target    (Target)
+) u_core_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .paused      (cfg.paused),
+    .tbl_req     (tbl.req),
+    .tbl_we      (tbl.we),
+    .tbl_ack     (tbl.ack),
+    .fire_valid  (bus.fire_valid),
+    .fire_phase  (bus.fire_phase),
+    .fire_last   (bus.fire_last),
+    .dp_access   (chk_dp_access),
+    .tbl_access  (chk_tbl_access),
+    .tbl_write   (chk_tbl_write),
+    .scrub_access(chk_scrub_access),
+    .scrub_write (chk_scrub_write),
+    .scrub_busy  (chk_scrub_busy),
+    .scrub_row   (chk_scrub_row),
+    .tbl_row     (chk_tbl_row),
+    .wgt_valid   (wgt.valid),
+    .acc_valid   (chk_acc_valid),
+    .fire_hosted (mon_fire_valid),
+    .wb_valid    (mon_wb_valid),
+    .carry_zero  (chk_carry_zero)
+);
