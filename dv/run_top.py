@@ -17,6 +17,7 @@ TB_FILES = [
     "dv/tb/tb_cb_snn.sv",
 ]
 MODEL = "dv/model/cb_model.py"
+COVER_FILE = "dv/tb/cb_tb_cover.sv"
 
 # name, seed, watchdog cycles
 TESTS = [
@@ -68,6 +69,14 @@ TESTS = [
     ("random_showers", 101, 200000),
     ("random_showers", 102, 200000),
     ("trained_showers", 111, 200000),
+    ("lane_intake_four_ports", 121, 200000),
+    ("three_live_windows", 122, 200000),
+    ("paused_waits_for_record", 123, 200000),
+    ("param_entry_shared_then_freed", 124, 200000),
+    ("param_set_split_by_start", 125, 200000),
+    ("shed_cut_equal_nibble", 126, 200000),
+    ("occupancy_short_windows", 127, 200000),
+    ("membrane_parity_poison", 128, 200000),
 ]
 
 # The small configuration runs the tests that do not depend on the full channel count
@@ -79,7 +88,7 @@ TWINS = [("arrival_jitter_early", "arrival_jitter_late")]
 TWIN_KINDS = ("STEP", "MEM", "SPK", "RO", "REC", "TRIG")
 
 
-def build(cfg_dir, small, jobs, filelist):
+def build(cfg_dir, small, jobs, filelist, coverage=False):
     obj = os.path.join(cfg_dir, "obj")
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
@@ -87,6 +96,8 @@ def build(cfg_dir, small, jobs, filelist):
         "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
         "-f", filelist,
     ] + TB_FILES
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user", COVER_FILE]
     if small:
         cmd += ["-GNumPorts=2", "-GChPerPort=8", "-GNumCores=2", "-GCoreLanes=4"]
     os.makedirs(cfg_dir, exist_ok=True)
@@ -121,15 +132,17 @@ def verdict(text):
     return False
 
 
-def run_test(binary, cfg_dir, name, seed, watchdog, extra, small):
+def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False):
     test_dir = os.path.join(cfg_dir, f"{name}_s{seed}")
     os.makedirs(test_dir, exist_ok=True)
-    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log"):
+    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log", "coverage.dat"):
         path = os.path.join(test_dir, stale)
         if os.path.exists(path):
             os.remove(path)
 
-    sim(binary, test_dir, name, seed, watchdog, 1, extra)
+    # Only pass 2 keeps its coverage, so every test counts once
+    cover = ["+verilator+coverage+file+" + os.devnull] if coverage else []
+    sim(binary, test_dir, name, seed, watchdog, 1, extra + cover)
     if not os.path.exists(os.path.join(test_dir, "stim.log")):
         return False, "pass 1 wrote no stim.log"
 
@@ -144,7 +157,9 @@ def run_test(binary, cfg_dir, name, seed, watchdog, extra, small):
     if not os.path.exists(os.path.join(test_dir, "expect.log")):
         return False, "model wrote no expect.log"
 
-    text = sim(binary, test_dir, name, seed, watchdog, 2, extra)
+    if coverage:
+        cover = ["+verilator+coverage+file+" + os.path.join(test_dir, "coverage.dat")]
+    text = sim(binary, test_dir, name, seed, watchdog, 2, extra + cover)
     if verdict(text):
         return True, ""
     first = [l for l in text.splitlines() if l.startswith(("ERROR", "MISMATCH", "RESULT"))]
@@ -167,6 +182,9 @@ def main():
     parser.add_argument("--filelist", default="rtl/cb_snn.f", help="RTL file list")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="line and user coverage, one coverage.dat per test")
+    parser.add_argument("--build", default="build/tb", help="build folder, relative to the root")
     args = parser.parse_args()
 
     tests = [t for t in TESTS if t[0] in SMALL_TESTS] if args.small else TESTS
@@ -181,9 +199,9 @@ def main():
             print(name, seed)
         return 0
 
-    cfg_dir = os.path.join(ROOT, "build", "tb", "small" if args.small else "full")
+    cfg_dir = os.path.join(ROOT, args.build, "small" if args.small else "full")
     extra = [f"+load={os.path.abspath(args.load)}"] if args.load else []
-    built, binary = build(cfg_dir, args.small, args.jobs, args.filelist)
+    built, binary = build(cfg_dir, args.small, args.jobs, args.filelist, args.coverage)
     results = {}
     if not built:
         print(f"build failed, see {os.path.relpath(cfg_dir, ROOT)}/build.log")
@@ -192,7 +210,8 @@ def main():
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {
-                pool.submit(run_test, binary, cfg_dir, name, seed, watchdog, extra, args.small):
+                pool.submit(run_test, binary, cfg_dir, name, seed, watchdog, extra, args.small,
+                            args.coverage):
                 (name, seed)
                 for name, seed, watchdog in tests
             }
@@ -218,6 +237,13 @@ def main():
         print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
         passed += ok
         failed += not ok
+    for name, seed, _ in tests:
+        log_path = os.path.join(cfg_dir, f"{name}_s{seed}", "pass2.log")
+        if os.path.exists(log_path):
+            with open(log_path) as log:
+                for line in log:
+                    if line.startswith("TARGET "):
+                        print(f"{name}: {line[7:].strip()}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

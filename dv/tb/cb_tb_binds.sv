@@ -40,4 +40,11 @@ module cb_tb_binds;
       .Depth(Depth),
       .Width(Width)
   ) u_tb_probe ();
+
+  bind cb_ram_ff cb_tb_ff_probe #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_tb_ff_probe (
+      .clk(clk)
+  );
 endmodule

@@ -99,3 +99,51 @@ module cb_tb_ram_probe #(
     cb_tb_pkg::mem_probes[path()] = handle;
   end
 endmodule
+
+// Registers every flip-flop RAM, so a test can flip a stored membrane bit.
+module cb_tb_ff_probe #(
+    parameter int Depth = 16,
+    parameter int Width = 32
+) (
+    input logic clk
+);
+  int flip_addr;
+  int flip_bit;
+  int flips_asked;
+  int flips_done;
+
+  // The RAM writes its array with nonblocking assignments only, so the flip is one as well
+  always @(posedge clk) begin
+    if (flips_asked != flips_done) begin
+      cb_ram_ff.mem[flip_addr][flip_bit] <= ~cb_ram_ff.mem[flip_addr][flip_bit];
+      flips_done = flips_asked;
+    end
+  end
+
+  class ff_handle extends cb_tb_pkg::cb_mem_handle;
+    virtual function int width();
+      return Width;
+    endfunction
+
+    virtual function int depth();
+      return Depth;
+    endfunction
+
+    // Takes effect at the next rising edge
+    virtual function void flip(int addr, int bit_index);
+      flip_addr = addr;
+      flip_bit  = bit_index;
+      flips_asked++;
+    endfunction
+  endclass
+
+  function automatic string path();
+    return $sformatf("%m");
+  endfunction
+
+  initial begin
+    ff_handle handle;
+    handle = new();
+    cb_tb_pkg::ff_probes[path()] = handle;
+  end
+endmodule

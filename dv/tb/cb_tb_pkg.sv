@@ -290,6 +290,7 @@ package cb_tb_pkg;
   endclass
 
   cb_mem_handle mem_probes[string];
+  cb_mem_handle ff_probes[string];  // flip-flop RAMs, membranes among them
 
   // ==========================================================================
   // HIT WORDS
@@ -748,6 +749,10 @@ package cb_tb_pkg;
     int errors;
     int compared;
 
+    // Results the model cannot predict, checked by the test itself
+    bit [63:0] rec_ignore[int];  // record bits, by record number
+    bit cnt_ignore[string];
+
     int stream_errors[string];
     int stream_items[string];
 
@@ -856,14 +861,22 @@ package cb_tb_pkg;
 
       // Records in order
       for (int i = 0; i < exp_rec.size() || i < obs_rec.size(); i++) begin
+        bit same = 0;
         compared++;
-        count("REC", i < obs_rec.size() && i < exp_rec.size() && norm_hex(obs_rec[i]
-              ) == exp_rec[i]);
+        if (i < obs_rec.size() && i < exp_rec.size()) begin
+          bit [63:0] seen;
+          bit [63:0] wanted;
+          bit [63:0] ignore = rec_ignore.exists(i) ? rec_ignore[i] : '0;
+          void'($sscanf(obs_rec[i], "%h", seen));
+          void'($sscanf(exp_rec[i], "%h", wanted));
+          same = ((seen ^ wanted) & ~ignore) == 0;
+        end
+        count("REC", same);
         if (i >= obs_rec.size())
           fail($sformatf("REC %0d expected %s, not delivered", i, exp_rec[i]));
         else if (i >= exp_rec.size())
           fail($sformatf("REC %0d seen %s, not expected", i, obs_rec[i]));
-        else if (norm_hex(obs_rec[i]) != exp_rec[i])
+        else if (!same)
           fail($sformatf("REC %0d expected %s, seen %s", i, exp_rec[i], norm_hex(obs_rec[i])));
       end
 
@@ -881,6 +894,7 @@ package cb_tb_pkg;
 
       // Counters
       foreach (exp_cnt[name]) begin
+        if (cnt_ignore.exists(name)) continue;
         compared++;
         count("CNT", obs_cnt.exists(name) && obs_cnt[name] == exp_cnt[name]);
         if (!obs_cnt.exists(name))

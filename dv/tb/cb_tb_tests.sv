@@ -55,6 +55,14 @@ package cb_tb_tests_pkg;
     int flips_logged;
     string expect_nonzero[$];  // counters the scenario must exercise
     bit expect_poisoned;  // every record after the first flip carries the poisoned flag
+    bit measure_ready;
+    int ready_limit = 8;  // longest hit_ready low stretch after init, in cycles
+    int ready_low_run[NumPortsFull];
+    int ready_low_max[NumPortsFull];
+
+    // Results the model does not predict
+    bit [63:0] rec_ignore[int];
+    bit cnt_ignore[string];
 
     function new(virtual cb_tb_pins_if vif);
       this.vif = vif;
@@ -74,6 +82,21 @@ package cb_tb_tests_pkg;
 
     task wait_until(int cycle);
       while (vif.next_cycle < cycle) @(negedge vif.clk);
+    endtask
+
+    // At a falling edge hit_ready holds the value sampled in the coming cycle
+    task watch_ready();
+      forever begin
+        @(negedge vif.clk);
+        for (int p = 0; p < num_ports; p++) begin
+          if (!vif.rst_n || vif.next_cycle <= InitCycles || vif.hit_ready[p]) begin
+            ready_low_run[p] = 0;
+          end else begin
+            ready_low_run[p]++;
+            if (ready_low_run[p] > ready_low_max[p]) ready_low_max[p] = ready_low_run[p];
+          end
+        end
+      end
     endtask
 
     // Ends at the falling edge before cycle 0, so the caller can drive cycle 0.
@@ -393,6 +416,16 @@ package cb_tb_tests_pkg;
         check(shed_steps == 0, "a single dense step amid nominal traffic was shed");
       end
       if (measure_trigger) measure_trigger_delay();
+      if (measure_ready) begin
+        string text = "";
+        for (int p = 0; p < num_ports; p++) begin
+          text = {text, $sformatf(" port %0d %0d", p, ready_low_max[p])};
+          check(ready_low_max[p] <= ready_limit, $sformatf(
+                "hit_ready[%0d] low for %0d cycles in a row", p, ready_low_max[p]));
+        end
+        $display("TARGET longest hit_ready low stretch after init:%s cycles, limit %0d", text,
+                 ready_limit);
+      end
       foreach (expect_nonzero[i]) begin
         check(obs_cnt.exists(expect_nonzero[i]) && obs_cnt[expect_nonzero[i]] != 0, $sformatf(
               "counter %s stayed at zero", expect_nonzero[i]));
@@ -462,10 +495,13 @@ package cb_tb_tests_pkg;
       foreach (obs_cnt[name]) out.push_back($sformatf("CNT %s %0d", name, obs_cnt[name]));
       void'(write_lines(obs_path, out));
       measure_targets();
+      if (!apb.aborted) end_checks(obs_lines);
 
       errors = tb_errors;
       if (pass == 2) begin
         board = new();
+        board.rec_ignore = rec_ignore;
+        board.cnt_ignore = cnt_ignore;
         void'(board.load(expect_path));
         board.compare(obs_lines);
         board.summary();
@@ -557,6 +593,7 @@ package cb_tb_tests_pkg;
       fork
         timing.run();
         sink.run();
+        watch_ready();
       join_none
 
       do_reset(8);
@@ -613,6 +650,14 @@ package cb_tb_tests_pkg;
         "tag_survives_reset": test_tag_survives_reset();
         "random_showers": test_random_showers();
         "trained_showers": test_trained_showers();
+        "lane_intake_four_ports": test_lane_intake();
+        "three_live_windows": test_three_live_windows();
+        "paused_waits_for_record": test_paused_waits_for_record();
+        "param_entry_shared_then_freed": test_param_entry_freeing();
+        "param_set_split_by_start": test_param_set_split();
+        "shed_cut_equal_nibble": test_shed_cut_equal_nibble();
+        "occupancy_short_windows": test_occupancy_short_windows();
+        "membrane_parity_poison": test_membrane_parity();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -1381,11 +1426,14 @@ package cb_tb_tests_pkg;
       bring_up(8);
       showers(3);
       wait_until(win_t0[2] + 3 * period);
+      check(timing.pulses % 2 == 1, $sformatf(
+            "reset after %0d window_start pulses, an odd count is needed", timing.pulses));
       do_reset(3);
       stim_end = 0;
       bring_up(8);
       check(timing.tag != 0, "tag restarted at zero");
       showers(2);
+      expect_nonzero = '{"BINNED"};
     endtask
 
     // ========================================================================
@@ -1430,6 +1478,459 @@ package cb_tb_tests_pkg;
       run_engine();
       shower.noise_permille = 10;
       showers(8);
+    endtask
+
+    // ========================================================================
+    // CORNER CASES
+    // ========================================================================
+    // Opens a window of the programmed LENGTH at the next free cycle; the caller queues its hits
+    function int open_window(output int t0);
+      t0 = next_window;
+      if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
+      win_t0.push_back(t0);
+      win_period.push_back(period);
+      win_last.push_back(length - 1);
+      next_window = t0 + length * period;
+      if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
+      return timing.window_start(t0);
+    endfunction
+
+    function int step_index(int gsn);
+      foreach (hooks.step_gsn[i]) if (hooks.step_gsn[i] == gsn) return i;
+      return -1;
+    endfunction
+
+    task wait_records(int count, int limit = 20000);
+      int waited = 0;
+      while (obs_rec.size() < count && waited < limit) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      check(obs_rec.size() >= count, $sformatf("record %0d not delivered", count - 1));
+    endtask
+
+    task expect_pq_used(int used, string what);
+      bit [31:0] status;
+      apb.get(RegStatus, status);
+      check(int'(status[18:16]) == used, $sformatf(
+            "PQ_USED %0d %s, expected %0d", status[18:16], what, used));
+    endtask
+
+    // Lane 0 takes all four ports: input i gathers channel i of every port
+    task test_lane_intake();
+      for (int p = 0; p < num_ports; p++) begin
+        for (int i = 0; i < 48; i++) chan_input[p*ch_per_port+i] = i;
+      end
+      bring_up(24);
+
+      // Without decay each step stands alone. Inputs 0 to 31 (four hits of 10) fire layer 1
+      // neurons 0 to 15 and inputs 32 to 47 (four hits of 7) stay below threshold, so every
+      // step is (48, 16, 8).
+      apb.set(RegL1Cfg, layer_cfg('h00));
+      commit();
+      intake_window();
+      measure_nominal = 1;
+      measure_ready   = 1;
+    endtask
+
+    // 48 hits per port and step, one every other cycle
+    function void intake_window();
+      int t0;
+      int tag = open_window(t0);
+      for (int s = 0; s < length; s++) begin
+        for (int p = 0; p < num_ports; p++) begin
+          int order[$];
+          for (int i = 0; i < 48; i++) order.push_back(i);
+          order.shuffle();
+          foreach (order[k]) begin
+            int amp = (order[k] < 32) ? 18 : 15;
+            dig[p].push(t0 + s * period + 1 + 2 * k + p % 2,
+                        hit_word(tag, p * ch_per_port + order[k], s, amp));
+          end
+        end
+      end
+    endfunction
+
+    int straggler_t0;
+    bit [31:0] straggler_word;
+
+    // One-step windows A, B and C back to back with HIT_LATENCY above the period. A straggler
+    // of A reaches port 0 at T0(A) + 200 while C's first hits arrive on the other ports.
+    task test_three_live_windows();
+      int t0[3];
+      int tags[3];
+      hit_latency   = 150;
+      release_delay = 448;
+      bring_up(1);
+      for (int w = 0; w < 3; w++) tags[w] = open_window(t0[w]);
+      straggler_t0 = t0[0];
+
+      // Prompt hits of A and B
+      for (int k = 0; k < 8; k++) begin
+        dig[0].push(t0[0] + 4 + 6 * k, hit_word(tags[0], 8 + k, 0, 100 + 12 * k));
+        dig[1].push(t0[0] + 10 + 6 * k, hit_word(tags[0], 70 + k, 0, 150));
+        dig[2].push(t0[1] + 6 + 6 * k, hit_word(tags[1], 140 + k, 0, 160));
+      end
+      for (int k = 0; k < 12; k++) begin
+        dig[1].push(t0[1] + 4 + 5 * k, hit_word(tags[1], 90 + k, 0, 120 + 8 * k));
+      end
+
+      // Port 0 carries the straggler, then B, then C, as ports deliver in window order
+      straggler_word = hit_word(tags[0], 20, 0, 170);
+      dig[0].push(t0[0] + 200, straggler_word);
+      for (int k = 0; k < 4; k++) begin
+        dig[0].push(t0[0] + 204 + 4 * k, hit_word(tags[1], 30 + k, 0, 140));
+      end
+      for (int k = 0; k < 8; k++) begin
+        dig[0].push(t0[0] + 224 + 3 * k, hit_word(tags[2], 40 + k, 0, 150));
+      end
+
+      // C from its second cycle on, since a hit in T0 cannot see its own window yet
+      for (int k = 0; k < 16; k++) begin
+        dig[3].push(t0[2] + 2 + 2 * k, hit_word(tags[2], 200 + k, 0, 90 + 8 * k));
+      end
+      for (int k = 0; k < 8; k++) begin
+        dig[2].push(t0[2] + 4 + 3 * k, hit_word(tags[2], 160 + k, 0, 130));
+        dig[1].push(t0[2] + 6 + 3 * k, hit_word(tags[2], 110 + k, 0, 110));
+      end
+    endtask
+
+    // Table commands are refused after the window has ended until its record is out
+    task test_paused_waits_for_record();
+      int weight_index = 1 * 512 + 40;  // input 40 in core 1, neuron 20 on lane 4
+      bit [31:0] original[4] = '{0, 32'h0000_0040, 0, 0};
+      bit [31:0] words[4] = '{0, 32'h0000_7F00, 0, 0};
+      bit [31:0] channel[4] = '{0, 0, 0, 0};
+      bit [31:0] back[4];
+      bit err;
+      bring_up(1);
+      shower.kind   = ShowerNarrow;
+      shower.centre = 40;
+      shower.peak   = 200;
+      void'(window());
+      wait_window_started();
+      pause_engine();
+
+      // Window over in real time, its only step still waiting for release
+      wait_until(win_t0[0] + period + 8);
+      apb.read_expect(RegStatus, 0, 1 << StatPaused | 1 << StatWindowOpen,
+                      .what("window over, record pending"));
+      apb.table_write(TblWeight, weight_index, words, 4, err);
+      check(err, "weight write accepted before the record");
+      channel[0] = channel_word(8, 6, 41, 1, 0);
+      apb.table_write(TblChannel, 41, channel, 1, err);
+      check(err, "channel write accepted before the record");
+      check(step_index(0) < 0 && obs_rec.size() == 0,
+            "the step ended before both writes were tried");
+
+      // Accepted once the record is out, and the refused writes left nothing behind
+      wait_records(1);
+      wait_cycles(2);
+      apb.read_expect(RegStatus, 1 << StatPaused, 1 << StatPaused, .what("after the record"));
+      apb.table_read(TblWeight, weight_index, back, err);
+      check(back == original, "refused weight write took effect");
+      apb.table_read(TblChannel, 41, back, err);
+      check(back[0][25:0] == channel_word(8, 6, 41, 1, 1) & 32'h03FF_FFFF,
+            "refused channel write took effect");
+      apb.table_write(TblWeight, weight_index, words, 4, err);
+      check(!err, "weight write refused after the record");
+      apb.table_write(TblChannel, 41, channel, 1, err);
+      check(!err, "channel write refused after the record");
+      apb.table_read(TblWeight, weight_index, back, err);
+      check(back == words, "weight row does not read back");
+      apb.table_read(TblChannel, 41, back, err);
+      check(back[0][25:0] == channel[0][25:0], "channel word does not read back");
+
+      // The next window sees the new row and the disabled channel
+      run_engine();
+      void'(window());
+      expect_nonzero = '{"MASKED"};
+    endtask
+
+    // B shares A's entry after A's record; C commits new thresholds while B's steps still wait
+    task test_param_entry_freeing();
+      bring_up(4);
+      shower.kind = ShowerWide;
+      shower.peak = 200;
+      shower.centre = 70;
+      void'(window());
+      wait_records(1);
+      wait_cycles(200);
+      expect_pq_used(1, "after A's record");
+
+      next_window = vif.next_cycle + 8;
+      shower.centre = 150;
+      void'(window());
+      wait_window_started();
+      expect_pq_used(1, "with B sharing A's entry");
+      apb.set(RegL1Thr, 400);
+      apb.set(RegL2Thr, 500);
+      commit();
+      shower.centre = 100;
+      void'(window());
+      wait_window_started();
+      wait_cycles(2);
+      check(obs_rec.size() == 1, "B's record out before C started");
+      expect_pq_used(2, "with B pending and C started");
+
+      // Later windows, one more commit among them
+      shower.centre = 200;
+      void'(window());
+      wait_window_started();
+      apb.set(RegL1Thr, 1024);
+      commit();
+      shower.kind = ShowerNarrow;
+      shower.centre = 30;
+      void'(window());
+      shower.centre = 120;
+      void'(window());
+    endtask
+
+    // Two of three thresholds written, a window starts, then the third and COMMIT
+    task test_param_set_split();
+      bring_up(8);
+      apb.set(RegRoCfg, layer_cfg('hC0) | 1 << CfgSpikeMode);
+      commit();
+      shower.kind = ShowerWide;
+      shower.peak = 220;
+      shower.centre = 60;
+      void'(window());
+      wait_window_started();
+      apb.set(RegL1Thr, 500);
+      apb.set(RegL2Thr, 600);
+      shower.centre = 120;
+      void'(window());
+      wait_window_started();
+      apb.read_expect(RegStatus, 0, 1 << StatCommitPending, .what("before the third threshold"));
+      apb.set(RegRoThr, 300);
+      commit();
+      apb.read_expect(RegStatus, 1 << StatCommitPending, 1 << StatCommitPending,
+                      .what("after COMMIT"));
+      void'(window());
+      shower.centre = 180;
+      void'(window());
+    endtask
+
+    // Three dense steps put more than eight released steps behind the sequencer, so the steps
+    // after them run in shed mode. Their 40-input cut falls among values 48 to 63, which share
+    // the upper nibble, and splits the pair of 55s on channels 14 and 15.
+    function void cut_step_hits(int step, bit dense, ref hit_t hits[$]);
+      if (dense) begin
+        for (int ch = 0; ch < num_channels(); ch++) cb_shower_gen::add_hit(hits, step, ch, 230);
+        return;
+      end
+      for (int ch = 0; ch < 32; ch++) cb_shower_gen::add_hit(hits, step, ch, 8 + 48 + ch / 2);
+      for (int ch = 200; ch < 223; ch++) cb_shower_gen::add_hit(hits, step, ch, 200);
+    endfunction
+
+    task test_shed_cut_equal_nibble();
+      bring_up(16);
+      for (int w = 0; w < 2; w++) begin
+        int t0;
+        int tag = open_window(t0);
+        for (int s = 0; s < length; s++) begin
+          hit_t hits[$];
+          cut_step_hits(s, w == 0 && s < 3, hits);
+          queue_hits(hits, tag, t0 + s * period);
+        end
+      end
+      expect_nonzero = '{"SHED_STEPS", "SHED"};
+    endtask
+
+    // Eight channels fire with a fixed amplitude through four 16-step windows, then stop.
+    // Stuck detection is off, so only the occupancy history can mask them.
+    task test_occupancy_short_windows();
+      int stuck_channels[8] = '{5, 17, 70, 99, 130, 161, 200, 250};
+      shower_e kinds[3] = '{ShowerNarrow, ShowerWide, ShowerDouble};
+      int firing_steps = 64;
+      int onset;
+      int masked_at = -1;
+      int released_at = -1;
+      bring_up(16);
+      apb.set(RegMaskCfg, 48 | 40 << 8 | 0 << 16);
+      apb.set(RegReleaseSteps, 32);
+      foreach (stuck_channels[i]) shower.stuck.push_back(stuck_channels[i]);
+      for (int w = 0; w < 7; w++) begin
+        if (w * length == firing_steps) shower.stuck.delete();
+        shower.kind = kinds[w%3];
+        shower.centre = 30 + 37 * w;
+        void'(window());
+      end
+      onset = win_t0[0];
+
+      // Masks polled once per step
+      for (int s = 0; s < 7 * length && released_at < 0 && !apb.aborted; s++) begin
+        bit [31:0] mask[8];
+        int masked = 0;
+        wait_until(onset + s * period + period / 2);
+        for (int k = 0; k < 8; k++) apb.get(RegMaskStatus + 16'(4 * k), mask[k]);
+        foreach (stuck_channels[i]) masked += mask[stuck_channels[i]/32][stuck_channels[i]%32];
+        if (masked_at < 0 && masked == 8) masked_at = s;
+        if (masked_at >= 0 && s >= firing_steps && masked == 0) released_at = s;
+      end
+      $display("TARGET steps until eight channels are masked in 16-step windows: %0d, limit 64",
+               masked_at);
+      $display("TARGET steps after they stop until all eight are released: %0d",
+               released_at < 0 ? -1 : released_at - firing_steps);
+      check(masked_at >= 0 && masked_at <= 64, "eight stuck channels not masked within 64 steps");
+      check(released_at >= 0, "stuck channels not released after they stopped");
+      expect_nonzero = '{"MASKED"};
+    endtask
+
+    // Core 7 holds layer 1 neurons 112 to 127, fed by channels 224 to 255 only. The showers stay
+    // clear of them, so its membranes stay at zero and a flipped low bit cannot change a spike
+    // or a stored value (decay 0x80 rounds a single LSB back to zero).
+    task test_membrane_parity();
+      int target;
+      int k;
+      bring_up(12);
+      apb.set(RegL1Cfg, layer_cfg('h80));
+      commit();
+      shower.kind = ShowerNarrow;
+      shower.noise_permille = 0;
+      shower.peak = 200;
+      for (int w = 0; w < 3; w++) begin
+        shower.centre = 50 + 40 * w;
+        void'(window());
+      end
+
+      // After step 5 of window 1 has ended and before step 6 reads the row
+      target = length + 5;
+      k = step_index(target);
+      while (k < 0) begin
+        @(negedge vif.clk);
+        k = step_index(target);
+      end
+      wait_until(hooks.step_start[k] + hooks.step_cycles[k] + 1);
+      void'(flip_membrane_bit(7, 0, 0));
+
+      // The model has no membrane parity errors: the poisoned flag of window 1 and
+      // PARITY_ERRORS are checked by the test, every other field against the model.
+      rec_ignore[1] = 64'h1 << 61;
+      cnt_ignore["PARITY_ERRORS"] = 1;
+    endtask
+
+    function bit flip_membrane_bit(int core, int slot, int bit_index);
+      string key_core = $sformatf("g_core[%0d].", core);
+      string key_ram = "u_membrane";
+      foreach (ff_probes[k]) begin
+        bit in_core = 0;
+        bit is_membrane = 0;
+        for (int i = 0; i + key_core.len() <= k.len(); i++) begin
+          if (k.substr(i, i + key_core.len() - 1) == key_core) in_core = 1;
+        end
+        for (int i = 0; i + key_ram.len() <= k.len(); i++) begin
+          if (k.substr(i, i + key_ram.len() - 1) == key_ram) is_membrane = 1;
+        end
+        if (!in_core || !is_membrane) continue;
+        $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", k,
+                 ff_probes[k].depth(), ff_probes[k].width(), slot, bit_index, vif.cycle_now);
+        stim($sformatf("# membrane flip %0d core %0d slot %0d bit %0d", vif.cycle_now, core, slot,
+                       bit_index));
+        ff_probes[k].flip(slot, bit_index);
+        return 1;
+      end
+      tb_error($sformatf("membrane store of core %0d not found", core));
+      return 0;
+    endfunction
+
+    // ========================================================================
+    // CHECKS AFTER THE COUNTERS
+    // ========================================================================
+    function int decayed(int beta, int value);
+      int product = beta * value;
+      int result = product / 256;
+      int rest = product % 256;
+      if (rest > 128 || (rest == 128 && result % 2 == 1)) result++;
+      return result;
+    endfunction
+
+    function bit row_holds(string row, string word);
+      string tokens[$];
+      split(row, tokens);
+      foreach (tokens[i]) if (tokens[i] == word) return 1;
+      return 0;
+    endfunction
+
+    // A spike at threshold 32767 needs a saturated membrane. At threshold 1 a saturated
+    // membrane stores the decayed value of 32766.
+    function void check_saturation(ref string obs_lines[string]);
+      string layer_name[2] = '{"L1", "L2"};
+      int beta[2] = '{'hFF, 'hC0};
+      int window_steps = 10;
+      for (int l = 0; l < 2; l++) begin
+        bit top = 0;
+        bit bottom = 0;
+        string kept = $sformatf("%04h", decayed(beta[l], 32766));
+        for (int g = 0; g < window_steps - 1; g++) begin
+          string key = $sformatf("SPK %s %0d", layer_name[l], g);
+          if (obs_lines.exists(key) && norm_hex(obs_lines[key]) != "0") top = 1;
+        end
+        for (int g = window_steps; g < 2 * window_steps - 1; g++) begin
+          string key = $sformatf("MEM %s %0d", layer_name[l], g);
+          if (obs_lines.exists(key) && row_holds(obs_lines[key], kept)) bottom = 1;
+        end
+        check(top, $sformatf("%s never fired at threshold 32767", layer_name[l]));
+        check(bottom, $sformatf("%s never stored %s after a saturated step at threshold 1",
+                                layer_name[l], kept));
+      end
+    endfunction
+
+    task end_checks(ref string obs_lines[string]);
+      case (test_name)
+        "lane_intake_four_ports": begin
+          string quiet[4] = '{"RELEASE_MISS", "POOL_STALL", "STEP_OVERRUN", "SHED_STEPS"};
+          foreach (quiet[i]) begin
+            check(obs_cnt[quiet[i]] == 0, $sformatf("%s %0d", quiet[i], obs_cnt[quiet[i]]));
+          end
+          check(obs_cnt["ACCEPTED"] == length * 4 * 48 && obs_cnt["BINNED"] == obs_cnt["ACCEPTED"],
+                $sformatf("ACCEPTED %0d BINNED %0d, expected %0d each", obs_cnt["ACCEPTED"],
+                          obs_cnt["BINNED"], length * 4 * 48));
+        end
+        "three_live_windows": begin
+          int accepted_at = -1;
+          string tokens[$];
+          foreach (stim_lines[i]) begin
+            split(stim_lines[i], tokens);
+            if (tokens[0] == "HIT" && tokens[2] == "0" && tokens[3].atohex() == straggler_word)
+              accepted_at = tokens[1].atoi();
+          end
+          $display("STRAGGLER of A accepted in cycle T0(A) + %0d, sealed from T0(A) + %0d",
+                   accepted_at - straggler_t0, period + hit_latency);
+          check(accepted_at >= straggler_t0 + 200 && accepted_at < straggler_t0 + period +
+                hit_latency, "straggler of A not accepted inside its allowance");
+          check(obs_cnt["WIN_OPENED"] == 3 && obs_cnt["WIN_REFUSED"] == 0, $sformatf(
+                "WIN_OPENED %0d WIN_REFUSED %0d", obs_cnt["WIN_OPENED"], obs_cnt["WIN_REFUSED"]));
+          check(obs_cnt["REJ_TIMESTAMP"] == 0 && obs_cnt["BINNED"] == obs_cnt["ACCEPTED"],
+                $sformatf("REJ_TIMESTAMP %0d, BINNED %0d of %0d", obs_cnt["REJ_TIMESTAMP"],
+                          obs_cnt["BINNED"], obs_cnt["ACCEPTED"]));
+          check(obs_rec.size() == 3, $sformatf("%0d records, expected 3", obs_rec.size()));
+        end
+        "param_entry_shared_then_freed": expect_pq_used(1, "at rest");
+        "shed_cut_equal_nibble": begin
+          bit cut = 0;
+          foreach (hooks.step_gsn[i]) begin
+            if (hooks.step_gsn[i] >= 3 && hooks.step_shed[i] && hooks.step_counts[i][0] == 40)
+              cut = 1;
+          end
+          check(cut, "no shed step cut the value 48 to 63 inputs at 40");
+        end
+        "membrane_parity_poison": begin
+          bit [31:0] irq_status;
+          check(obs_rec.size() == 3, $sformatf("%0d records, expected 3", obs_rec.size()));
+          foreach (obs_rec[i]) begin
+            bit [63:0] rec;
+            void'($sscanf(obs_rec[i], "%h", rec));
+            check(rec[61] == (i == 1), $sformatf("record %0d poisoned flag %0d", i, rec[61]));
+          end
+          check(obs_cnt["PARITY_ERRORS"] == 1, $sformatf(
+                "PARITY_ERRORS %0d, expected 1", obs_cnt["PARITY_ERRORS"]));
+          apb.get(RegIrqStatus, irq_status);
+          check(irq_status[IrqParity], "interrupt status PARITY not set");
+        end
+        "saturated_subtract": check_saturation(obs_lines);
+        default: ;
+      endcase
     endtask
   endclass
 
