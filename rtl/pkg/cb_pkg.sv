@@ -47,7 +47,6 @@ package cb_pkg;
   localparam int TrigQueueDepth = 32;
   localparam int HistSteps = 64;  // sliding rate window
 
-  localparam int SynRowW = 144;  // two (72,64) SECDED words
   localparam int SynAw = 9;  // up to 512 rows per core
 
   localparam int MaxLanes = 4;  // descriptor fields are sized for four pooling lanes
