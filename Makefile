@@ -9,7 +9,7 @@ SVA_SRC := $(shell cat $(SVA_F))
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-unit test-model test-top formal synth pnr quant clean
+.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth pnr quant clean
 
 all: lint elab test
 
@@ -41,6 +41,13 @@ test-top:
 
 quant:
 	python3 dv/model/cb_quant_check.py
+
+# COVERAGE AND MUTANTS
+coverage:
+	python3 dv/run_coverage.py --build $(BUILD)/cov
+
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mut
 
 # FORMAL
 formal:

@@ -1,0 +1,466 @@
+// Test plan cover points over the engine pins and the step and readout hooks.
+module cb_tb_cover
+  import cb_pkg::*;
+#(
+    parameter int NumPorts = NumPortsFull,
+    parameter int CoreLanes = CoreLanesFull
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [NumPorts-1:0]              hit_valid,
+    input logic [NumPorts-1:0]              hit_ready,
+    input logic [NumPorts-1:0][       31:0] hit_data,
+    input logic                             window_start,
+    input logic [    TagW-1:0]              window_tag,
+    input logic                             eos,
+    input logic                             psel,
+    input logic                             penable,
+    input logic                             pwrite,
+    input logic [        15:0]              paddr,
+    input logic [        31:0]              pwdata,
+    input logic [        31:0]              prdata,
+    input logic                             pready,
+    input logic                             pslverr,
+    input logic                             trigger,
+    input logic [    RecW-1:0]              m_axis_tdata,
+    input logic                             m_axis_tvalid,
+    input logic                             m_axis_tready,
+    input logic                             mon_step_valid,
+    input logic                             mon_step_shed,
+    input logic [         8:0]              mon_n_in,
+    input logic [         7:0]              mon_n_s1,
+    input logic [         6:0]              mon_n_s2,
+    input logic                             mon_ro_valid,
+    input logic [CoreLanes-1:0][  MemW-1:0] mon_ro_values
+);
+
+  // ==========================================================================
+  // APB AND RECORD EVENTS
+  // ==========================================================================
+  logic apb_done;
+  logic apb_write;
+  logic apb_read;
+  logic record_taken;
+
+  assign apb_done = psel && penable && pready;
+  assign apb_write = apb_done && pwrite && !pslverr;
+  assign apb_read = apb_done && !pwrite && !pslverr;
+  assign record_taken = m_axis_tvalid && m_axis_tready;
+
+  function automatic logic read_nonzero(logic [15:0] address);
+    return apb_read && paddr == address && prdata != '0;
+  endfunction
+
+  // ==========================================================================
+  // SOFTWARE VIEW
+  // ==========================================================================
+  int   now;
+  logic pause;
+  logic scrub_en;
+  logic commit_pending;
+  int   length_shadow;
+  int   period_shadow;
+  int   latency_shadow;
+  int   rule_shadow;
+  int   cap_in_shadow;
+  int   cap_s1_shadow;
+  int   cap_s2_shadow;
+  int   mask_on;
+  int   stuck_steps;
+  int   pq_used_seen;
+  logic [7:0][31:0] mask_seen;
+  logic [7:0][31:0] stuck_seen;
+  logic mask_released;
+  logic stuck_cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now            <= 0;
+      pause          <= 1'b1;
+      scrub_en       <= 1'b0;
+      length_shadow  <= 256;
+      period_shadow  <= 96;
+      latency_shadow <= 96;
+      rule_shadow    <= 0;
+      cap_in_shadow  <= 40;
+      cap_s1_shadow  <= 16;
+      cap_s2_shadow  <= 8;
+      mask_on        <= 48;
+      stuck_steps    <= 32;
+      pq_used_seen   <= 0;
+      mask_seen      <= '0;
+      stuck_seen     <= '0;
+      mask_released  <= 1'b0;
+      stuck_cleared  <= 1'b0;
+    end else begin
+      now <= now + 1;
+      mask_released <= 1'b0;
+      stuck_cleared <= 1'b0;
+
+      if (apb_write) begin
+        case (paddr)
+          16'h004: begin
+            pause    <= pwdata[0];
+            scrub_en <= pwdata[1];
+          end
+          16'h010: length_shadow <= int'(pwdata[8:0]);
+          16'h014: period_shadow <= int'(pwdata[9:0]);
+          16'h018: latency_shadow <= int'(pwdata[9:0]);
+          16'h030: rule_shadow <= int'(pwdata[14:13]);
+          16'h048: cap_in_shadow <= int'(pwdata[8:0]);
+          16'h04C: cap_s1_shadow <= int'(pwdata[7:0]);
+          16'h050: cap_s2_shadow <= int'(pwdata[6:0]);
+          16'h060: begin
+            mask_on     <= int'(pwdata[6:0]);
+            stuck_steps <= int'(pwdata[23:16]);
+          end
+          default: ;
+        endcase
+      end
+
+      // Masks released or cleared between two reads of one status word
+      if (apb_read && paddr[15:5] == 11'h010) begin
+        mask_released <= (mask_seen[paddr[4:2]] & ~prdata) != '0;
+        mask_seen[paddr[4:2]] <= prdata;
+      end
+      if (apb_read && paddr[15:5] == 11'h011) begin
+        stuck_cleared <= (stuck_seen[paddr[4:2]] & ~prdata) != '0;
+        stuck_seen[paddr[4:2]] <= prdata;
+      end
+      if (apb_read && paddr == 16'h008) pq_used_seen <= int'(prdata[18:16]);
+    end
+  end
+
+  // ==========================================================================
+  // WINDOW TRACKER
+  // ==========================================================================
+  // Starts refused for a live tag or a full parameter queue are taken as accepted here, so the
+  // tracker can lose step with the engine after such a start until the next one is accepted.
+  logic start_refused;
+  logic start_accepted;
+  logic open;
+  logic [TagW-1:0] tag;
+  int   t0;
+  int   period;
+  int   latency;
+  int   length;
+  int   last_step;
+  int   step;
+  int   step_cycle;
+  int   rule;
+  int   cap_in;
+  int   cap_s1;
+  int   cap_s2;
+  int   tseal_last;
+
+  assign start_refused = window_start && (open || pause || now < InitCycles ||
+                                          (window_tag == tag && now < tseal_last) ||
+                                          (commit_pending && pq_used_seen == PqDepth));
+  assign start_accepted = window_start && !start_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open           <= 1'b0;
+      tag            <= '0;
+      t0             <= 0;
+      period         <= 96;
+      latency        <= 96;
+      length         <= 256;
+      last_step      <= 0;
+      step           <= 0;
+      step_cycle     <= 0;
+      rule           <= 0;
+      cap_in         <= 40;
+      cap_s1         <= 16;
+      cap_s2         <= 8;
+      tseal_last     <= 0;
+    end else begin
+      if (start_accepted) begin
+        open       <= 1'b1;
+        tag        <= window_tag;
+        t0         <= now;
+        step       <= 0;
+        step_cycle <= 0;
+        if (commit_pending) begin
+          period    <= period_shadow;
+          latency   <= latency_shadow;
+          length    <= length_shadow;
+          last_step <= eos ? 0 : length_shadow - 1;
+          rule      <= rule_shadow;
+          cap_in    <= cap_in_shadow;
+          cap_s1    <= cap_s1_shadow;
+          cap_s2    <= cap_s2_shadow;
+        end else begin
+          last_step <= eos ? 0 : length - 1;
+        end
+      end else if (open) begin
+        automatic int closing = eos && step < last_step ? step : last_step;
+        last_step <= closing;
+        if (step_cycle == period - 1) begin
+          step_cycle <= 0;
+          if (step == closing) begin
+            open       <= 1'b0;
+            tseal_last <= now + 1 + latency;
+          end else begin
+            step <= step + 1;
+          end
+        end else begin
+          step_cycle <= step_cycle + 1;
+        end
+      end
+    end
+  end
+
+  // Commit pending as the start sees it, before a COMMIT write of the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_pending <= 1'b1;
+    else if (apb_write && paddr == 16'h00C && pwdata[0]) commit_pending <= 1'b1;
+    else if (start_accepted) commit_pending <= 1'b0;
+  end
+
+  // ==========================================================================
+  // HITS AGAINST THE CYCLE RULES
+  // ==========================================================================
+  logic [NumPorts-1:0] hit_taken;
+  logic [NumPorts-1:0] own_window;
+  int                  hit_step     [NumPorts];
+  int                  last_hit_step[NumPorts];
+  logic [NumPorts-1:0] port_seen;
+  logic any_t0_same;
+  logic any_t0_next;
+  logic any_step_first;
+  logic any_step_before;
+  logic any_seal_on_time;
+  logic any_seal_late;
+  logic any_seal_by_hit;
+  logic any_seal_several;
+  logic any_seal_by_timer;
+  logic any_seal_update_hit;
+  logic any_first_cycle_hit;
+  logic ws_q;
+  logic [TagW-1:0] ws_tag_q;
+  int   elapsed;
+
+  assign elapsed = now - t0;
+
+  always_comb begin
+    any_t0_same         = 1'b0;
+    any_t0_next         = 1'b0;
+    any_step_first      = 1'b0;
+    any_step_before     = 1'b0;
+    any_seal_on_time    = 1'b0;
+    any_seal_late       = 1'b0;
+    any_seal_by_hit     = 1'b0;
+    any_seal_several    = 1'b0;
+    any_seal_by_timer   = 1'b0;
+    any_seal_update_hit = 1'b0;
+    any_first_cycle_hit = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic int seal = (hit_step[p] + 1) * period + latency;
+      automatic int open_seal = (last_hit_step[p] + 1) * period + latency;
+      hit_taken[p]  = hit_valid[p] && hit_ready[p];
+      hit_step[p]   = int'(hit_data[p][17:8]);
+      own_window[p] = hit_data[p][30:26] == tag && !start_accepted;
+      if (hit_taken[p]) begin
+        any_first_cycle_hit |= now == InitCycles + 1;
+        any_t0_same |= window_start && hit_data[p][30:26] == window_tag;
+        any_t0_next |= ws_q && hit_data[p][30:26] == ws_tag_q;
+      end
+      if (hit_taken[p] && own_window[p] && hit_step[p] >= 1) begin
+        any_step_first  |= elapsed == hit_step[p] * period;
+        any_step_before |= elapsed == hit_step[p] * period - 1;
+      end
+      if (hit_taken[p] && own_window[p]) begin
+        any_seal_on_time |= elapsed == seal - 1;
+        any_seal_late    |= elapsed == seal;
+      end
+      if (hit_taken[p] && own_window[p] && port_seen[p] && elapsed < open_seal) begin
+        any_seal_by_hit  |= hit_step[p] == last_hit_step[p] + 1;
+        any_seal_several |= hit_step[p] >= last_hit_step[p] + 2;
+      end
+      if (port_seen[p] && elapsed == open_seal) any_seal_by_timer = 1'b1;
+      if (hit_taken[p] && port_seen[p] && elapsed > open_seal && elapsed <= open_seal + 8)
+        any_seal_update_hit = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ws_q      <= 1'b0;
+      ws_tag_q  <= '0;
+      port_seen <= '0;
+      for (int p = 0; p < NumPorts; p++) last_hit_step[p] <= 0;
+    end else begin
+      ws_q     <= window_start;
+      ws_tag_q <= window_tag;
+      if (start_accepted) port_seen <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (hit_taken[p] && own_window[p] && hit_step[p] >= last_hit_step[p] &&
+            hit_step[p] <= last_step) begin
+          last_hit_step[p] <= hit_step[p];
+          port_seen[p]     <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STEPS, READOUT AND TRIGGER
+  // ==========================================================================
+  logic shed_q;
+  logic shed_record;
+  logic trigger_q;
+  logic readout_tie;
+  logic [RecW-1:0] record;
+
+  assign record = m_axis_tdata;
+
+  always_comb begin
+    automatic logic signed [MemW-1:0] best = mon_ro_values[0];
+    automatic int count = 1;
+    for (int c = 1; c < CoreLanes; c++) begin
+      if ($signed(mon_ro_values[c]) > best) begin
+        best  = mon_ro_values[c];
+        count = 1;
+      end else if ($signed(mon_ro_values[c]) == best) begin
+        count++;
+      end
+    end
+    readout_tie = mon_ro_valid && count > 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shed_q      <= 1'b0;
+      shed_record <= 1'b0;
+      trigger_q   <= 1'b0;
+    end else begin
+      trigger_q <= trigger;
+      if (mon_step_valid) begin
+        shed_q      <= mon_step_shed;
+        shed_record <= 1'b0;
+      end
+      if (record_taken && record[60] && shed_q) shed_record <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // COVER POINTS
+  // ==========================================================================
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Ingest outcomes, read back from the counters
+  c_rej_parity: cover property (read_nonzero(16'h104));
+  c_rej_range: cover property (read_nonzero(16'h108));
+  c_rej_timestamp: cover property (read_nonzero(16'h10C));
+  c_rej_duplicate: cover property (read_nonzero(16'h110));
+  c_rej_threshold: cover property (read_nonzero(16'h114));
+  c_masked: cover property (read_nonzero(16'h118));
+
+  // Cycle rules
+  c_hit_new_tag_at_t0: cover property (any_t0_same);
+  c_hit_new_tag_after_t0: cover property (any_t0_next);
+  c_hit_before_step: cover property (any_step_before);
+  c_hit_first_step_cycle: cover property (any_step_first);
+  c_hit_before_seal: cover property (any_seal_on_time);
+  c_hit_at_seal: cover property (any_seal_late);
+  c_first_hit_cycle_129: cover property (any_first_cycle_hit);
+
+  // Seals
+  c_seal_by_hit: cover property (any_seal_by_hit);
+  c_seal_several_by_hit: cover property (any_seal_several);
+  c_seal_by_timer: cover property (any_seal_by_timer);
+  c_seal_update_with_hit: cover property (any_seal_update_hit);
+
+  // Masks
+  c_auto_mask_set: cover property (apb_read && paddr[15:5] == 11'h010 && prdata != '0);
+  c_auto_mask_released: cover property (mask_released);
+  c_stuck_mask_set: cover property (read_nonzero(16'h170));
+  c_stuck_mask_cleared: cover property (stuck_cleared);
+  c_mask_on_zero_hits: cover property (mask_on == 0 && hit_taken != '0);
+  c_stuck_steps_zero_hits: cover property (stuck_steps == 0 && hit_taken != '0);
+
+  // Shedding
+  c_shed_entered: cover property (mon_step_valid && mon_step_shed && !shed_q);
+  c_shed_left: cover property (mon_step_valid && !mon_step_shed && shed_q);
+  c_shed_across_window: cover property (mon_step_valid && mon_step_shed && shed_record);
+  c_cap_inputs: cover property (mon_step_valid && mon_step_shed && int'(mon_n_in) == cap_in);
+  c_cap_spikes1: cover property (mon_step_valid && mon_step_shed && int'(mon_n_s1) == cap_s1);
+  c_cap_spikes2: cover property (mon_step_valid && mon_step_shed && int'(mon_n_s2) == cap_s2);
+
+  // Decisions
+  c_argmax_decided: cover property (record_taken && rule == 0 && record[56]);
+  c_first_decided: cover property (record_taken && rule == 1 && record[56]);
+  c_first_undecided: cover property (record_taken && rule == 1 && !record[56]);
+  c_first_early: cover property (record_taken && record[57]);
+  c_thr_argmax_decided: cover property (record_taken && rule == 2 && record[56]);
+  c_thr_argmax_undecided: cover property (record_taken && rule == 2 && !record[56]);
+  c_logit_decided: cover property (record_taken && record[63] && record[56]);
+  c_readout_tie: cover property (readout_tie);
+
+  // Triggers and records
+  c_trigger_on_time: cover property (record_taken && record[58] && !record[59]);
+  c_trigger_late: cover property (record_taken && record[59]);
+  c_trigger_dropped: cover property (read_nonzero(16'h154));
+  c_trigger_back_to_back: cover property (trigger && trigger_q);
+  c_record_dropped: cover property (read_nonzero(16'h148));
+
+  // Requests that meet
+  c_meet_write_start: cover property (apb_write && window_start);
+  c_meet_unpause_start: cover property (apb_write && paddr == 16'h004 && !pwdata[0] &&
+                                        window_start);
+  c_meet_commit_start: cover property (apb_write && paddr == 16'h00C && window_start);
+  c_meet_eos_step_end: cover property (eos && open && step_cycle == 0 && step > 0);
+  c_meet_eos_start: cover property (eos && start_accepted);
+  c_meet_load_scrub: cover property (apb_write && paddr == 16'h314 && pwdata[1:0] == 2'd1 &&
+                                     scrub_en);
+  c_meet_stuck_clear_seal: cover property (apb_write && paddr[15:5] == 11'h011 &&
+                                           any_seal_by_timer);
+
+  // Window start refusals
+  c_refused_open: cover property (window_start && open);
+  c_refused_pause: cover property (window_start && pause && !open && now >= InitCycles);
+  c_refused_init: cover property (window_start && now < InitCycles);
+  c_refused_live_tag: cover property (window_start && !open && !pause && now >= InitCycles &&
+                                      window_tag == tag && now < tseal_last);
+  c_refused_queue_full: cover property (window_start && commit_pending &&
+                                        pq_used_seen == PqDepth);
+
+  // Software during traffic
+  c_budget_written_in_step: cover property (apb_write && paddr == 16'h068 && open);
+endmodule
+
+bind cb_snn cb_tb_cover #(
+    .NumPorts (NumPorts),
+    .CoreLanes(CoreLanes)
+) u_tb_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hit_valid     (hit_valid),
+    .hit_ready     (hit_ready),
+    .hit_data      (hit_data),
+    .window_start  (window_start),
+    .window_tag    (window_tag),
+    .eos           (eos),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .prdata        (prdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .trigger       (trigger),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .mon_step_valid(u_sequencer.mon_step_valid),
+    .mon_step_shed (u_sequencer.mon_step_shed),
+    .mon_n_in      (u_sequencer.mon_n_in),
+    .mon_n_s1      (u_sequencer.mon_n_s1),
+    .mon_n_s2      (u_sequencer.mon_n_s2),
+    .mon_ro_valid  (u_readout.mon_ro_valid),
+    .mon_ro_values (u_readout.mon_ro_values)
+);
