@@ -10,6 +10,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-modul
 all: full small
 
 full small: %:
+	mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(VFLAGS) $(if $(filter small,$@),-DCB_SMALL) \
 	    --Mdir $(BUILD)/$@ -f dv/unit/core/files.f > $(BUILD)/$@.build.log 2>&1 \
 	    || (cat $(BUILD)/$@.build.log; exit 1)

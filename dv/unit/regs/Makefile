@@ -25,11 +25,13 @@ all: full small
 
 # The run fails unless the testbench's summary reports no failure
 full:
+	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/full $(SRCS)
 	$(BUILD)/full/Vtb_cb_regs | tee $(BUILD)/full.log
 	grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/full.log
 
 small:
+	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(SMALL) --Mdir $(BUILD)/small $(SRCS)
 	$(BUILD)/small/Vtb_cb_regs | tee $(BUILD)/small.log
 	grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/small.log
