@@ -225,7 +225,8 @@ task automatic sc_mask_release();
     if (s < 8 || s >= 76) send(8, 20, s, 100);
     if (s < 21 || s >= 83) send(8, 21, s, 100);
     if (s % 9 == 0) send(8, 22, s, 90);
-    if (s == 5 || s == 6 || s == 70 || s == 76 || s == 83 || s == 84) begin
+    // Every step around the release, so a release that comes too early is seen
+    if (s == 5 || s == 6 || (s >= 70 && s <= 76) || s == 83 || s == 84) begin
       wait_until(step_at(t0, 64, s, 40));
       check_channel_state();
     end
