@@ -35,9 +35,10 @@ A few points of the model need care when reading its results:
 - Release is exact only with RELEASE_DELAY at or above its minimum. Below it the model releases a
   step ``4 * ChPerPort + 32`` cycles after its last seal, counts a release miss and warns on
   standard error.
-- The model does not predict a pool stall. It holds every step's events in its lane's pool from
-  ``T_end`` until the step ends at the sequencer, and when a lane could then hold more than 1024
-  events it prints the lane and cycle and exits with status 4, which fails the test.
+- The model does not predict a pool stall. It holds a step's n events in its lane's pool from 2n
+  cycles after the step's last port seal (the earliest write the lane's flush and first sort pass
+  allow) until the step ends at the sequencer. When a lane could then hold more than 1024 events
+  it prints the lane and cycle and exits with status 4, which fails the test.
 - STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
   the value in its decision cycle and the model runs a step when it starts.
 - Counters are compared after the engine has drained, and the test must end late enough for
@@ -156,8 +157,17 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
      - TREADY stalls, FIFO drops
    * - reset_mid_traffic, tag_survives_reset
      - reset under traffic and the first access after it
-   * - random_showers
-     - the team's showers and noise on fixed seeds, with the trained model loaded
+   * - random_showers, trained_showers
+     - the team's showers and noise on fixed seeds, with a template and with the trained model
+   * - lane_intake_four_ports, three_live_windows
+     - 192 channels pooled into 48 inputs of one lane at the nominal rate, three live windows
+       with HIT_LATENCY above the step period
+   * - paused_waits_for_record, param_entry_shared_then_freed, param_set_split_by_start
+     - PAUSED waits for every record, a shared entry outlives a gap, a start between shadow
+       writes keeps the complete old set
+   * - shed_cut_equal_nibble, occupancy_short_windows, membrane_parity_poison
+     - the shed cut among values with equal upper bits, masking across 16-step windows, a
+       flipped membrane bit poisoning its window
 
 Cover points
 ------------
