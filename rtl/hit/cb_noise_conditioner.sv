@@ -377,14 +377,27 @@ module cb_noise_conditioner
   logic [ChPerPort-1:0][ RunW-1:0] run_next;
   logic                            apply;
 
-  logic mask_enable;
-  logic stuck_enable;
+  logic                            mask_enable;
+  logic                            stuck_enable;
+  logic [ChPerPort-1:0]            clear_pending;
+  logic [ChPerPort-1:0]            clear_now;
 
   assign apply = seal_state == SealApply;
   assign stuck_clear = cfg.stuck_clear[Port*ChPerPort+:ChPerPort];
 
+  // Software clears held until the next seal update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_pending <= '0;
+    end else begin
+      clear_pending <= apply ? '0 : (clear_pending | stuck_clear);
+    end
+  end
+
+  assign clear_now = clear_pending | stuck_clear;
+
   // A zero MASK_ON or STUCK_STEPS turns that detector off
-  assign mask_enable  = cfg.glob.mask_on != '0;
+  assign mask_enable = cfg.glob.mask_on != '0;
   assign stuck_enable = cfg.glob.stuck_steps != '0;
 
   always_comb begin
@@ -396,7 +409,7 @@ module cb_noise_conditioner
       end else begin
         run_next[ch] = RunW'(had_hit[ch]);
       end
-      stuck_new[ch] = apply && !stuck_mask[ch] && !stuck_clear[ch] && stuck_enable &&
+      stuck_new[ch] = apply && !stuck_mask[ch] && !clear_now[ch] && stuck_enable &&
           (run_next[ch] >= cfg.glob.stuck_steps);
     end
   end
@@ -426,12 +439,13 @@ module cb_noise_conditioner
             mask_age[ch]  <= '0;
           end
           if (stuck_new[ch]) stuck_mask[ch] <= 1'b1;
-        end
 
-        // Software clear wins over a seal update in the same cycle
-        if (stuck_clear[ch]) begin
-          stuck_mask[ch] <= 1'b0;
-          run[ch]        <= '0;
+          // A software clear waits for the seal update, so a step never sees two mask states
+          if (clear_now[ch]) begin
+            stuck_mask[ch] <= 1'b0;
+            run[ch]        <= '0;
+            prev_had[ch]   <= 1'b0;
+          end
         end
       end
     end

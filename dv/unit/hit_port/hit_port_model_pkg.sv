@@ -53,6 +53,7 @@ package hit_port_model_pkg;
     bit history[HistSteps][];
     bit auto_mask[];
     bit stuck_mask[];
+    bit clear_pending[];
     int age[];
     int run[];
     bit prev_had[];
@@ -93,6 +94,7 @@ package hit_port_model_pkg;
       stuck_mask = new[ch_per_port];
       age = new[ch_per_port];
       run = new[ch_per_port];
+      clear_pending = new[ch_per_port];
       prev_had = new[ch_per_port];
       prev_amp = new[ch_per_port];
       for (int row = 0; row < HistSteps; row++) history[row] = new[ch_per_port];
@@ -114,6 +116,7 @@ package hit_port_model_pkg;
         had_hit[ch] = 0;
         auto_mask[ch] = 0;
         stuck_mask[ch] = 0;
+        clear_pending[ch] = 0;
         age[ch] = 0;
         run[ch] = 0;
         prev_had[ch] = 0;
@@ -179,12 +182,17 @@ package hit_port_model_pkg;
         same = had_hit[ch] && prev_had[ch] && first_amp[ch] == prev_amp[ch];
         if (same) run[ch] = (run[ch] < 255) ? run[ch] + 1 : 255;
         else run[ch] = had_hit[ch] ? 1 : 0;
+        if (clear_pending[ch]) begin
+          stuck_mask[ch] = 0;
+          run[ch] = 0;
+        end
         if (!stuck_mask[ch] && stuck_steps != 0 && run[ch] >= stuck_steps) begin
           stuck_mask[ch] = 1;
           n_stuck_events++;
         end
-        prev_had[ch] = had_hit[ch];
+        prev_had[ch] = had_hit[ch] && !clear_pending[ch];
         if (had_hit[ch]) prev_amp[ch] = first_amp[ch];
+        clear_pending[ch] = 0;
 
         touched[ch]   = 0;
         occupied[ch]  = 0;
@@ -202,9 +210,9 @@ package hit_port_model_pkg;
       end
     endfunction
 
+    // A software clear waits for the next seal update of the port
     function void stuck_clear(int ch);
-      stuck_mask[ch] = 0;
-      run[ch] = 0;
+      clear_pending[ch] = 1;
     endfunction
 
     // ACCEPTED HIT, judged against the timer of its acceptance cycle
