@@ -179,7 +179,10 @@ Cover points
 - shed mode entered, left, and across a window boundary
 - each cap reached (inputs, layer 1 spikes, layer 2 spikes)
 - each decision rule decided and undecided, early first-to-threshold, ties
-- trigger on time, late, dropped, and two triggers in consecutive cycles
+- trigger on time, late, and two triggers in consecutive cycles. A dropped trigger needs 32
+  pending, but within the specification's limits (window ends at least 72 cycles apart, a trigger
+  due at most 1023 cycles after its step) at most about 13 can be pending, so the drop path is
+  checked only by the unit testbench of the output unit.
 - record FIFO full, drop with a pop in the same cycle
 - each row of the "requests that meet" table of the specification
 - window start refused for each of its five reasons

@@ -180,7 +180,8 @@ module cb_tb_cover
         tag        <= window_tag;
         t0         <= now;
         step       <= 0;
-        step_cycle <= 0;
+        // The start cycle is cycle 0 of step 0, so the next one is cycle 1
+        step_cycle <= 1;
         if (commit_pending) begin
           period    <= period_shadow;
           latency   <= latency_shadow;
@@ -403,7 +404,6 @@ module cb_tb_cover
   // Triggers and records
   c_trigger_on_time: cover property (record_taken && record[58] && !record[59]);
   c_trigger_late: cover property (record_taken && record[59]);
-  c_trigger_dropped: cover property (read_nonzero(16'h154));
   c_trigger_back_to_back: cover property (trigger && trigger_q);
   c_record_dropped: cover property (read_nonzero(16'h148));
 

@@ -658,6 +658,12 @@ package cb_tb_tests_pkg;
         "shed_cut_equal_nibble": test_shed_cut_equal_nibble();
         "occupancy_short_windows": test_occupancy_short_windows();
         "membrane_parity_poison": test_membrane_parity();
+        "start_meets_apb_and_eos": test_start_meets_apb_and_eos();
+        "param_queue_full_refusal": test_param_queue_full_refusal();
+        "stuck_clear_meets_seal": test_stuck_clear_meets_seal();
+        "mask_on_zero_hot": test_mask_on_zero_hot();
+        "load_meets_scrub": test_load_meets_scrub();
+        "trigger_chain_short_windows": test_trigger_chain_short_windows();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -1833,6 +1839,276 @@ package cb_tb_tests_pkg;
       tb_error($sformatf("membrane store of core %0d not found", core));
       return 0;
     endfunction
+
+    // ========================================================================
+    // REQUESTS THAT MEET
+    // ========================================================================
+    // Starts at the falling edge before the cycle ahead of the target, so a zero-wait write
+    // completes exactly in the target cycle
+    task write_at(int cycle, bit [15:0] addr, bit [31:0] data);
+      check(vif.next_cycle <= cycle - 1, $sformatf(
+            "write to 0x%03h for cycle %0d scheduled too late", addr, cycle));
+      wait_until(cycle - 1);
+      apb.immediate = 1;
+      apb.write_expect(addr, data, 0);
+      check(vif.cycle_now == cycle, $sformatf(
+            "write to 0x%03h completed in cycle %0d, not %0d", addr, vif.cycle_now, cycle));
+    endtask
+
+    function int last_t0();
+      return win_t0[win_t0.size()-1];
+    endfunction
+
+    task test_start_meets_apb_and_eos();
+      int t0;
+      int tag;
+
+      // Refused during init
+      void'(timing.window_start(40));
+      wait_init();
+      load_channels();
+      load_weights();
+      set_front_end(4, 96, hit_latency, release_delay);
+      commit();
+
+      // PAUSE cleared in the cycle of a start
+      t0 = vif.next_cycle + 8;
+      void'(timing.window_start(t0));
+      write_at(t0, RegCtrl, 0);
+      next_window = t0 + 16;
+
+      // Tag of A reused after A closed, before its last step is sealed
+      shower.kind = ShowerNarrow;
+      shower.centre = 60;
+      tag = window();
+      timing.tag = tag;
+      void'(timing.window_start(next_window + 10));
+      next_window += 20;
+
+      // B starts without a pending commit, so the COMMIT of its first cycle belongs to C
+      apb.set(RegL1Thr, 700);
+      shower.centre = 120;
+      void'(window(-1, 8));
+      write_at(last_t0(), RegCommit, 1);
+
+      // eos with the start of C, at the first cycle of step 2 of D, and at the end of D
+      shower.centre = 180;
+      void'(window(0, 0, 0));
+      void'(window(2, 40, 0));
+      timing.end_of_sequence(next_window - 40);
+
+      // STEP_BUDGET lowered and restored while E is open
+      shower.kind = ShowerWide;
+      shower.centre = 90;
+      void'(window());
+      t0 = last_t0();
+      write_at(t0 + period + 20, RegStepBudget, 24);
+      write_at(t0 + 3 * period + 10, RegStepBudget, 96);
+
+      // PAUSE set in the cycle of a start
+      shower.kind = ShowerNarrow;
+      shower.centre = 30;
+      void'(window());
+      write_at(last_t0(), RegCtrl, 1 << CtrlPause);
+      expect_nonzero = '{"WIN_REFUSED", "WIN_OPENED"};
+    endtask
+
+    // Four one-step windows with a commit each hold all four parameter entries
+    task test_param_queue_full_refusal();
+      bring_up(1);
+      shower.kind = ShowerNarrow;
+      for (int w = 0; w < 4; w++) begin
+        if (w > 0) begin
+          wait_window_started();
+          apb.set(RegL1Thr, 800 + 100 * w);
+          commit();
+        end
+        shower.centre = 30 + 50 * w;
+        void'(window());
+      end
+      wait_window_started();
+      expect_pq_used(4, "with four windows awaiting their records");
+
+      // Pending commit and a full queue refuse the start
+      apb.set(RegL1Thr, 650);
+      commit();
+      void'(timing.window_start(next_window));
+      next_window += period;
+
+      // Accepted once the first record has freed an entry
+      wait_records(1);
+      wait_cycles(4);
+      expect_pq_used(3, "after the first record");
+      shower.centre = 200;
+      void'(window());
+      shower.centre = 90;
+      void'(window());
+      expect_nonzero = '{"WIN_REFUSED"};
+    endtask
+
+    // Channels 10 and 150 repeat one amplitude and are stuck-masked after two steps. The clear
+    // of 10 completes exactly at the timer seal of step 3, the last step port 0 has delivered by
+    // then, so it must wait for the seal update of step 4. The clear of 150 lands in the middle
+    // of step 4, away from any seal of port 2 and ahead of its step 4 hit, which stays masked.
+    task test_stuck_clear_meets_seal();
+      int t0;
+      int tag;
+      bit [31:0] stuck;
+      bring_up(8);
+      apb.set(RegMaskCfg, 48 | 8 << 8 | 2 << 16);
+      tag = open_window(t0);
+      for (int s = 0; s < length; s++) begin
+        int arrival = t0 + s * period + ((s == 4) ? period + 4 : 10);
+
+        // Step 3 stamped one cycle before step 3 begins
+        if (s == 3) dig[1].push(t0 + s * period - 1, hit_word(tag, 80, s, 100));
+
+        dig[0].push(arrival, hit_word(tag, 10, s, 90));
+        dig[0].push(arrival + 2, hit_word(tag, 20, s, 40 + 7 * s));
+        for (int k = 0; k < 6; k++) begin
+          dig[1].push(t0 + s * period + 20 + 3 * k, hit_word(tag, 70 + k, s, 60 + 11 * k + s));
+        end
+        dig[2].push(t0 + s * period + 30, hit_word(tag, 140 + s, s, 150));
+        dig[2].push(t0 + s * period + ((s == 4) ? 60 : 32), hit_word(tag, 150, s, 77));
+        dig[3].push(t0 + s * period + 40, hit_word(tag, 200 + 2 * s, s, 120));
+      end
+
+      // Stuck before the clears
+      wait_until(t0 + 4 * period + 40);
+      apb.get(RegStuckStatus + 16'(4 * 4), stuck);
+      check(stuck[22], "channel 150 not stuck-masked after two equal amplitudes");
+      write_at(t0 + 4 * period + 48, RegStuckStatus + 16'(4 * 4), 1 << 22);
+      wait_until(t0 + 4 * period + 60);
+      apb.get(RegStuckStatus, stuck);
+      check(stuck[10], "channel 10 not stuck-masked after two equal amplitudes");
+      write_at(t0 + 4 * period + hit_latency, RegStuckStatus, 1 << 10);
+
+      // Both cleared by the update of step 4, stuck again from the update of step 6
+      wait_until(t0 + 6 * period + 10);
+      apb.get(RegStuckStatus + 16'(4 * 4), stuck);
+      check(!stuck[22], "stuck mask of channel 150 not cleared before the update of step 5");
+      wait_until(t0 + 6 * period + 60);
+      apb.get(RegStuckStatus + 16'(4 * 4), stuck);
+      check(!stuck[22], "stuck mask of channel 150 not cleared by the seal update of step 4");
+      wait_until(t0 + 7 * period);
+      apb.get(RegStuckStatus, stuck);
+      check(!stuck[10], "stuck mask of channel 10 not cleared by the seal update of step 4");
+      expect_nonzero = '{"STUCK_EVENTS", "MASKED", "REJ_TIMESTAMP"};
+    endtask
+
+    // Hot channels with automatic masking off. Channels 40, 41 and 100 are masked before
+    // MASK_ON goes to 0; 150 and 151 turn hot afterwards and must never be masked.
+    task test_mask_on_zero_hot();
+      bit [31:0] mask;
+      bring_up(16);
+      apb.set(RegMaskCfg, 6 | 12 << 8 | 32 << 16);
+      apb.set(RegReleaseSteps, 8);
+      shower.kind = ShowerNarrow;
+      shower.centre = 220;
+      shower.hot = '{40, 41, 100};
+      void'(window());
+      shower.hot = '{40, 150, 151};
+      shower.centre = 20;
+      void'(window());
+      shower.hot.delete();
+      for (int w = 0; w < 3; w++) begin
+        shower.centre = 70 + 60 * w;
+        void'(window());
+      end
+
+      // Automatic masking off from step 2 of the second window
+      wait_until(win_t0[1] + 2 * period + 30);
+      apb.set(RegMaskCfg, 0 | 12 << 8 | 32 << 16);
+
+      wait_until(win_t0[2] + period);
+      apb.get(RegMaskStatus + 16'(4 * 4), mask);
+      check(mask[22] == 0 && mask[23] == 0, "channel 150 or 151 auto-masked with MASK_ON = 0");
+      expect_nonzero = '{"MASKED"};
+    endtask
+
+    task wait_paused();
+      bit [31:0] status;
+      int polls = 0;
+      do begin
+        wait_cycles(16);
+        apb.get(RegStatus, status);
+        polls++;
+      end while (!status[StatPaused] && polls < 400 && !apb.aborted);
+      check(status[StatPaused], "engine not paused");
+    endtask
+
+    // Rows 96 to 127 of core 3 get one flipped bit each just before they are reloaded, so the
+    // scrubber can hold a write-back for the row the load writes. Losing the load to a late
+    // write-back shows as a layer 1 mismatch in the next windows.
+    task test_load_meets_scrub();
+      bit [31:0] words[4];
+      bit err;
+      bring_up(8);
+      shower.kind = ShowerNarrow;
+      shower.centre = 110;
+      void'(window());
+      wait_records(1);
+
+      apb.set(RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
+      wait_paused();
+      for (int row = 96; row < 128; row++) begin
+        int lane = (row / 2) % 16;
+        void'(flip_weight_bit(3, (row * 37) % 144, row));
+        words = '{0, 0, 0, 0};
+        words[lane/4][8*(lane%4)+:8] = 8'd40;
+        words[((lane+1)%16)/4][8*((lane+1)%4)+:8] = 8'd100;
+        apb.table_write(TblWeight, 3 * 512 + row, words, 4, err);
+        check(!err, $sformatf("weight row %0d of core 3 refused with the scrubber on", row));
+      end
+
+      // Running with the scrubber on
+      apb.set(RegCtrl, 1 << CtrlScrubEn);
+      shower.centre = 112;
+      void'(window());
+      shower.kind = ShowerWide;
+      void'(window());
+    endtask
+
+    // One-step windows every 72 cycles with TRIG_LATENCY 1023 keep the trigger queue as full
+    // as the timing rules allow. Windows with a shorter latency then issue right behind the
+    // last long one, one per cycle, and a class threshold no value reaches ends the test with
+    // undecided windows.
+    task test_trigger_chain_short_windows();
+      hit_latency = 8;
+      release_delay = 296;
+      jitter = 0;
+      wait_init();
+      apb.set(RegShedInputs, 30);
+      apb.set(RegShedSpikes1, 12);
+      apb.set(RegShedSpikes2, 6);
+      bring_up(1, 72);
+      set_readout(RuleFirstCode, 0, 0);
+      set_trig_latency(1023);
+      commit();
+      shower.kind = ShowerNarrow;
+      shower.peak = 120;
+      for (int w = 0; w < 24; w++) begin
+        shower.centre = 10 + (w * 37) % 230;
+        void'(window());
+      end
+
+      // Shorter latency behind the long ones
+      wait_window_started();
+      set_trig_latency(600);
+      commit();
+      for (int w = 0; w < 8; w++) begin
+        shower.centre = 20 + 29 * w;
+        void'(window());
+      end
+
+      // Undecided
+      wait_window_started();
+      set_readout(RuleFirstCode, 0, 'h7FFF);
+      commit();
+      void'(window());
+      void'(window());
+      expect_nonzero = '{"TRIGGERS", "TRIG_LATE"};
+    endtask
 
     // ========================================================================
     // CHECKS AFTER THE COUNTERS
