@@ -9,7 +9,7 @@ SVA_SRC := $(shell cat $(SVA_F))
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth pnr quant clean
+.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta pnr quant clean
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=$(JOBS) synth
+
+sta:
+	NETLIST=$(BUILD)/synth/results/ihp-sg13g2/cb_snn/base/1_synth.v SDC=syn/constraint.sdc \
+	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 
 pnr:
 	@mkdir -p $(BUILD)/pnr

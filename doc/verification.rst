@@ -220,3 +220,86 @@ section "Software-to-HLS fidelity".
      - 50 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
+
+Unit testbenches
+----------------
+
+Every unit has a self-checking testbench of its own in ``dv/unit/``, run at full size and at the
+small configuration by ``dv/run_unit.py`` (part of ``make test``). Each compares the unit against
+a model written in its testbench. The binner and the cores, the hardest units, have the largest
+ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Checks
+   * - hit_port
+     - every rejection reason at its boundary cycles, pile-up, stragglers, multi-step seals,
+       masking, release, stuck detection and clear, random traffic with backpressure, reset
+   * - binner
+     - refusals, timer outputs every cycle, cross-group and one-lane maps, dense and equal-value
+       sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic
+   * - seq
+     - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps
+   * - core
+     - products and rounding, saturation, both resets, IF mode, recurrence, last-step zeroing,
+       every single-bit flip position, double-bit zeroing, scrubbing and cancelled write-back
+   * - out
+     - every rule in both modes, ties, early decisions, flags, exact trigger cycles at latencies 0,
+       1, 50 and 1023, a full trigger queue, random TREADY, a full record FIFO
+   * - regs
+     - reset values and access types, PSLVERR cases, counters, W1C, commit and queue allocation
+
+Formal proofs
+-------------
+
+``make formal`` runs four SymbiYosys proofs at two ports of eight channels and two cores of four
+lanes. Each harness drives its unit from free inputs that keep the interface rules and states its
+properties as immediate assertions. The same properties are concurrent assertions in the bound
+checkers of ``rtl/sva/`` for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 16 16
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+     - Result
+   * - hit_conservation
+     - every accepted hit of a port ends exactly once
+     - smtbmc bitwuzla
+     - 20
+     - pass
+   * - step_bound
+     - a step lasts exactly 18 + n_in + n_s1 + n_s2 cycles within the caps, no event while idle
+     - smtbmc bitwuzla
+     - 40
+     - pass
+   * - window_reset
+     - a last-step write-back is zero and the recurrent carry is zero into the next window
+     - abc pdr
+     - unbounded
+     - pass
+   * - scrub_exclusion
+     - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
+     - abc pdr
+     - unbounded
+     - pass
+
+Depth 40 of the step bound covers steps of up to about 39 cycles, so the longest step at this
+size (46 cycles) is not reached.
+
+Coverage and planted faults
+---------------------------
+
+``make coverage`` rebuilds the top-level testbench with line and user coverage, runs every test
+at both sizes, merges the results and measures ``rtl/`` without the checkers. The exclusions in
+``dv/coverage/exclusions`` each carry a reason. The unit testbenches are not included.
+
+``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
+the results.

@@ -1,0 +1,27 @@
+# Post-synthesis static timing at the slow and fast corners, without wire parasitics.
+set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+set std_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib
+set srams {
+  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x16_c2_bm_bist
+  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist
+  RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
+}
+
+define_corners slow fast
+read_liberty -corner slow $std_dir/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty -corner fast $std_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
+foreach macro $srams {
+  read_liberty -corner slow $sram_dir/${macro}_slow_1p08V_125C.lib
+  read_liberty -corner fast $sram_dir/${macro}_fast_1p32V_m55C.lib
+}
+
+read_verilog $::env(NETLIST)
+link_design cb_snn
+read_sdc $::env(SDC)
+
+report_checks -path_delay max -corner slow -group_path_count 5 -format full_clock_expanded
+report_checks -path_delay min -corner fast -group_path_count 3
+report_wns -corner slow
+report_tns -corner slow
+report_worst_slack -max -corner slow
+report_worst_slack -min -corner fast
