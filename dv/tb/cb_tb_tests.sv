@@ -1902,6 +1902,9 @@ package cb_tb_tests_pkg;
       shower.centre = 90;
       void'(window());
       t0 = last_t0();
+
+      // A start while E is open is refused
+      void'(timing.window_start(t0 + 2 * period + 5));
       write_at(t0 + period + 20, RegStepBudget, 24);
       write_at(t0 + 3 * period + 10, RegStepBudget, 96);
 

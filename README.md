@@ -96,8 +96,8 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
 | RTL line coverage | 90% | 99.4% | `make coverage` |
-| RTL branch coverage | 90% | 97.4% | `make coverage` |
-| Test-plan cover points | all | @COVER@ | `make coverage` |
+| RTL branch coverage | 90% | 97.5% | `make coverage` |
+| Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 4 of 4 (hit conservation, depth 20; step bound, depth 40; window reset and scrubber exclusion, unbounded) | `make formal` |
 | Clock near 96 MHz on IHP SG13G2 | 10.4 ns, no negative slack | not measured, synthesis fails (see known issues) | `make synth` |
