@@ -168,6 +168,12 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
    * - shed_cut_equal_nibble, occupancy_short_windows, membrane_parity_poison
      - the shed cut among values with equal upper bits, masking across 16-step windows, a
        flipped membrane bit poisoning its window
+   * - start_meets_apb_and_eos, param_queue_full_refusal, load_meets_scrub
+     - requests that meet in one cycle (APB write, COMMIT, PAUSE and eos against a start, eos at
+       a step boundary, a weight load against the scrubber) and every refusal reason
+   * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
+     - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
+       windows and triggers in consecutive cycles
 
 Cover points
 ------------
