@@ -32,6 +32,30 @@ module cb_hit_port
   // ==========================================================================
   cb_ingest_if #(.ChPerPort(ChPerPort)) ing ();
 
+  // Ingest and conditioner each drive their own status interface, merged into the port's
+  // slots below, so that no net has two driving instances when the hierarchy is kept.
+  cb_stat_if #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort),
+      .NumCores (NumCores)
+  ) stat_ingest ();
+  cb_stat_if #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort),
+      .NumCores (NumCores)
+  ) stat_cond ();
+
+  assign stat.hit_accepted[Port]  = stat_ingest.hit_accepted[Port];
+  assign stat.rej_parity[Port]    = stat_ingest.rej_parity[Port];
+  assign stat.rej_range[Port]     = stat_ingest.rej_range[Port];
+  assign stat.rej_timestamp[Port] = stat_ingest.rej_timestamp[Port];
+  assign stat.rej_duplicate[Port] = stat_ingest.rej_duplicate[Port];
+  assign stat.rej_threshold[Port] = stat_cond.rej_threshold[Port];
+  assign stat.masked[Port]        = stat_cond.masked[Port];
+  assign stat.stuck_event[Port]   = stat_cond.stuck_event[Port];
+  assign stat.mask_state[Port]    = stat_cond.mask_state[Port];
+  assign stat.stuck_state[Port]   = stat_cond.stuck_state[Port];
+
   logic ingest_idle;
   logic conditioner_idle;
 
@@ -44,7 +68,7 @@ module cb_hit_port
       .hit  (hit),
       .timer(timer),
       .cfg  (cfg),
-      .stat (stat),
+      .stat (stat_ingest),
       .ing  (ing),
       .idle (ingest_idle)
   );
@@ -58,7 +82,7 @@ module cb_hit_port
       .ing  (ing),
       .cfg  (cfg),
       .tbl  (tbl),
-      .stat (stat),
+      .stat (stat_cond),
       .smp  (smp),
       .idle (conditioner_idle)
   );
