@@ -60,7 +60,7 @@ synth:
 	  WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=$(JOBS) synth
 
 sta:
-	NETLIST=$(BUILD)/synth/results/ihp-sg13g2/cb_snn/base/1_synth.v SDC=syn/constraint.sdc \
+	NETLIST=$(BUILD)/synth/results/ihp-sg13g2/cb_snn/base/1_2_yosys.v SDC=syn/constraint.sdc \
 	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 
 pnr:

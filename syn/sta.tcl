@@ -19,9 +19,9 @@ read_verilog $::env(NETLIST)
 link_design cb_snn
 read_sdc $::env(SDC)
 
-report_checks -path_delay max -corner slow -group_path_count 5 -format full_clock_expanded
+report_checks -path_delay max -corner slow -group_path_count 3 -format full_clock_expanded
 report_checks -path_delay min -corner fast -group_path_count 3
-report_wns -corner slow
-report_tns -corner slow
-report_worst_slack -max -corner slow
-report_worst_slack -min -corner fast
+report_checks -path_delay max -corner slow -group_path_count 400 -endpoint_path_count 1 -format end
+report_tns
+report_worst_slack -max
+report_worst_slack -min
