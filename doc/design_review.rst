@@ -56,7 +56,7 @@ First review
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - ``make synth`` and ``make sta`` at the slow corner. Not yet passing, see the README's known issues
+     - ``make synth`` and ``make sta`` at the slow corner. Not yet measured, see the README's known issues
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium

@@ -77,6 +77,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make quant` | fixed-point against float64 agreement on held-out showers |
 | `make formal` | SymbiYosys proofs |
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros |
+| `make sta` | post-synthesis timing at the slow and fast corners |
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, the OpenROAD flow scripts and the IHP SG13G2 PDK. Python needs NumPy
@@ -100,7 +101,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 4 of 4 (hit conservation, depth 20; step bound, depth 40; window reset and scrubber exclusion, unbounded) | `make formal` |
-| Clock near 96 MHz on IHP SG13G2 | 10.4 ns, no negative slack | not measured, synthesis fails (see known issues) | `make synth` |
+| Clock near 96 MHz on IHP SG13G2 | 10.4 ns, no negative slack | not measured (see known issues) | `make synth`, `make sta` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`.
@@ -113,14 +114,16 @@ Each line is a failing test, a missed target or a weakness found while building 
   a step is applied by that step's seal update, one step earlier than the specification says. A
   clear away from a seal behaves as specified. The runner lists the test as a known issue and it
   does not fail CI.
-- `make synth` fails. With `SYNTH_HIERARCHICAL = 1` the flow keeps the unit modules, and the
-  interface slots that several instances share (per-port and per-core status slots, table
-  acknowledges, spike rows, the readout row) become whole output ports driven by every instance,
-  which the flow's final `check -assert` reports as conflicting drivers. Flattened elaboration
-  (`make elab`) and simulation are not affected. The fix is one interface instance per unit
-  instance, merged at the top. Until then there is no synthesis, area or timing figure, and
-  `make pnr` has not been run. The hit port's GSN compare was estimated from an unoptimized Yosys
-  netlist at about 31 two-input levels, above the 25-level aim.
+- There is no synthesis, timing, area or layout figure. The flow reads the design with its
+  hierarchy kept, so every unit instance drives its own interface instance and the top merges
+  the slots (shared interfaces with one slot per instance gave conflicting drivers there), and
+  `make elab` now checks the hierarchy the same way. A flat `make synth` run of this revision had
+  not finished when it was cut, and `make pnr` has not been run. A flat run of the previous
+  revision, whose netlist lost the cores to those conflicts, still pointed at long paths that
+  need work: the radix pass (index, pool table read and histogram update in one cycle, -43 ns
+  before buffering at the slow corner), the descriptor queue's release comparators, the
+  sequencer's merge and the APB read multiplexer. The hit port's GSN compare was estimated at
+  about 31 two-input levels, above the 25-level aim.
 - The step-bound proof runs to depth 40, which covers steps of up to about 39 cycles. The longest
   step at the proof size (46 cycles) is not reached, and abc pdr did not close within 5 minutes.
 - The model does not predict the scrubber's counters, the STATUS and IRQ_STATUS values, membrane
