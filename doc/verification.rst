@@ -306,6 +306,40 @@ Coverage and planted faults
 at both sizes, merges the results and measures ``rtl/`` without the checkers. The exclusions in
 ``dv/coverage/exclusions`` each carry a reason. The unit testbenches are not included.
 
+The last ``make coverage`` run gave the figures below (all 54 cover points hit).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - bin
+     - 141 of 141 (100.0%)
+     - 127 of 129 (98.4%)
+   * - core
+     - 173 of 175 (98.9%)
+     - 142 of 151 (94.0%)
+   * - hit
+     - 83 of 83 (100.0%)
+     - 122 of 124 (98.4%)
+   * - mem
+     - 3 of 3 (100.0%)
+     - 10 of 10 (100.0%)
+   * - out
+     - 90 of 90 (100.0%)
+     - 75 of 77 (97.4%)
+   * - regs
+     - 262 of 265 (98.9%)
+     - 158 of 162 (97.5%)
+   * - seq
+     - 93 of 93 (100.0%)
+     - 93 of 93 (100.0%)
+   * - total
+     - 845 of 850 (99.4%)
+     - 727 of 746 (97.5%)
+
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
 the results.
