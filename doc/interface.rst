@@ -269,9 +269,17 @@ masked hits in the step. It then updates the channel state:
 
 Every hit reaching the conditioner counts for occupancy and for stuck detection, including masked
 hits. A write of 1 to a STUCK_STATUS bit in cycle ``t`` takes effect with the first seal update
-of that port in a cycle after ``t``. That update clears the stuck mask and sets the run to 0 and
-forgets the previous step, so the run starts again at the next step with a hit. MASK_CFG and
-RELEASE_STEPS are read by every seal update, with the value of the update's cycle.
+of that port in a cycle after ``t``. The seal update of step ``g`` counts as being in the cycle
+in which the port seals ``g`` (the timer seal ``Tseal(g)`` or the acceptance of the hit that
+seals it), although the conditioner applies it a few cycles later. That update clears the stuck
+mask and sets the run to 0 and forgets the previous step, so the run starts again at the next
+step with a hit. MASK_CFG and RELEASE_STEPS are read by every seal update, with the value of the
+update's cycle.
+
+A port holds the clears for up to four seal updates that its conditioner has not applied yet.
+The conditioner can fall that far behind while the sample stream is stalled, or when late hits
+seal several steps in a few cycles. Clears that would need a fifth update join those of the
+latest one and take effect with the later update.
 
 Pooling, events and release
 ---------------------------
@@ -852,7 +860,8 @@ Requests that meet
    * - hit and timer seal of its step
      - The seal holds from ``Tseal(g)``, so the hit is late.
    * - STUCK_STATUS clear and a seal update
-     - The clear applies at the first seal update in a later cycle.
+     - The clear applies at the first seal update in a later cycle. A clear written in the cycle
+       of a timer seal, or of the hit that seals a step, waits for the next step's update.
 
 Changes against the architecture
 --------------------------------

@@ -28,6 +28,9 @@ module cb_noise_conditioner
   localparam logic [ChHitsW-1:0] HitsMax = '1;
   localparam logic [RunW-1:0] RunMax = '1;
   localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam int ClearDelay = 2;
+  localparam int ClearDepth = 4;  // seal updates with clears waiting
+  localparam int ClearCntW = $clog2(ClearDepth + 1);
 
   typedef enum logic [1:0] {
     SealIdle,
@@ -379,25 +382,78 @@ module cb_noise_conditioner
 
   logic                            mask_enable;
   logic                            stuck_enable;
-  logic [ChPerPort-1:0]            clear_pending;
   logic [ChPerPort-1:0]            clear_now;
 
   assign apply = seal_state == SealApply;
   assign stuck_clear = cfg.stuck_clear[Port*ChPerPort+:ChPerPort];
 
-  // Software clears held until the next seal update
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_pending <= '0;
-    end else begin
-      clear_pending <= apply ? '0 : (clear_pending | stuck_clear);
+  // ==========================================================================
+  // SOFTWARE STUCK CLEARS
+  // ==========================================================================
+  // A clear belongs to the first seal of the port in a cycle after its APB write, whenever
+  // this conditioner gets to that seal update. The pulse comes one cycle after the write and
+  // the open step from ingest trails the seal events by three cycles, so the pulse is delayed
+  // two cycles and then tagged with the open step it meets. Clears with one tag are merged.
+  logic [ClearDelay-1:0][ChPerPort-1:0] clear_delay;
+  logic [ ChPerPort-1:0]                clear_in;
+  logic [ClearDepth-1:0][ChPerPort-1:0] clear_bits;
+  logic [ClearDepth-1:0][     GsnW-1:0] clear_gsn;
+  logic [ ClearCntW-1:0]                clear_count;
+  logic [ClearDepth-1:0][ChPerPort-1:0] clear_bits_next;
+  logic [ClearDepth-1:0][     GsnW-1:0] clear_gsn_next;
+  logic [ ClearCntW-1:0]                clear_count_next;
+  logic [ ClearCntW-1:0]                clear_kept;  // entries left after a pop
+  logic                                 clear_merge;
+  logic                                 clear_pop;
+
+  assign clear_in = clear_delay[ClearDelay-1];
+  assign clear_merge = (clear_count != '0) && (clear_gsn[clear_count-1'b1] == ing.open_gsn);
+  assign clear_pop = apply && (clear_count != '0) && (clear_gsn[0] == cond_open);
+  assign clear_kept = clear_count - ClearCntW'(clear_pop);
+  assign clear_now = clear_pop ? clear_bits[0] : '0;
+
+  // Tagged queue, oldest entry first
+  always_comb begin
+    clear_bits_next  = clear_bits;
+    clear_gsn_next   = clear_gsn;
+    clear_count_next = clear_kept;
+    if (clear_pop) begin
+      for (int i = 0; i < ClearDepth - 1; i++) begin
+        clear_bits_next[i] = clear_bits[i+1];
+        clear_gsn_next[i]  = clear_gsn[i+1];
+      end
+      clear_bits_next[ClearDepth-1] = '0;
+    end
+
+    // With every entry taken the newest one absorbs the clear and its later tag
+    if (clear_in != '0) begin
+      if (clear_merge || (clear_kept == ClearCntW'(ClearDepth))) begin
+        clear_bits_next[clear_kept-1'b1] = clear_bits_next[clear_kept-1'b1] | clear_in;
+        clear_gsn_next[clear_kept-1'b1]  = ing.open_gsn;
+      end else begin
+        clear_bits_next[clear_kept] = clear_in;
+        clear_gsn_next[clear_kept]  = ing.open_gsn;
+        clear_count_next            = clear_kept + 1'b1;
+      end
     end
   end
 
-  assign clear_now = clear_pending | stuck_clear;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_delay <= '0;
+      clear_bits  <= '0;
+      clear_gsn   <= '0;
+      clear_count <= '0;
+    end else begin
+      clear_delay <= {clear_delay[ClearDelay-2:0], stuck_clear};
+      clear_bits  <= clear_bits_next;
+      clear_gsn   <= clear_gsn_next;
+      clear_count <= clear_count_next;
+    end
+  end
 
   // A zero MASK_ON or STUCK_STEPS turns that detector off
-  assign mask_enable = cfg.glob.mask_on != '0;
+  assign mask_enable  = cfg.glob.mask_on != '0;
   assign stuck_enable = cfg.glob.stuck_steps != '0;
 
   always_comb begin
@@ -440,7 +496,7 @@ module cb_noise_conditioner
           end
           if (stuck_new[ch]) stuck_mask[ch] <= 1'b1;
 
-          // A software clear waits for the seal update, so a step never sees two mask states
+          // Software clear
           if (clear_now[ch]) begin
             stuck_mask[ch] <= 1'b0;
             run[ch]        <= '0;
@@ -564,6 +620,7 @@ module cb_noise_conditioner
 
   assign smp.valid = smp_valid_q;
   assign smp.data = smp_data_q;
+
 
   assign idle = drained & (seal_state == SealIdle) & !flush_active & !pick_valid & !smp_valid_q &
       (touched == '0);

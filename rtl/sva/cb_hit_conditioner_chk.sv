@@ -4,24 +4,36 @@ module cb_hit_conditioner_chk
 #(
     parameter int ChPerPort = 64
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      pop,
-    input logic                      sealing,
-    input logic                      seal_start,
-    input logic                      h1_valid,
-    input logic                      h2_valid,
-    input logic                      flush_active,
-    input logic                      cur_bank,
-    input logic [1:0][ChPerPort-1:0] touched,
-    input logic                      tbl_ack,
-    input logic                      pick_valid,
-    input logic                      pick_seal
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pop,
+    input logic                           sealing,
+    input logic                           seal_start,
+    input logic                           h1_valid,
+    input logic                           h2_valid,
+    input logic                           flush_active,
+    input logic                           cur_bank,
+    input logic [     1:0][ChPerPort-1:0] touched,
+    input logic                           tbl_ack,
+    input logic                           pick_valid,
+    input logic                           pick_seal,
+    input logic [GsnW-1:0]                cond_open,
+    input logic [GsnW-1:0]                open_gsn,
+    input logic                           clear_pop,
+    input logic                           clear_merge,
+    input logic                           clear_waiting,  // at least one clear entry
+    input logic [GsnW-1:0]                clear_head_gsn
 );
 
   int unsigned failures;
 
   initial failures = 0;
+
+  function automatic logic gsn_before(input logic [GsnW-1:0] a, input logic [GsnW-1:0] b);
+    logic [GsnW-1:0] diff;
+    diff = a - b;
+    return diff[GsnW-1];
+  endfunction
 
   // Masks for the next step are final before its first hit is looked up
   a_no_pop_while_sealing :
@@ -63,22 +75,54 @@ module cb_hit_conditioner_chk
     $error("flush ended without a seal token");
   end
 
+  // A clear entry is never left behind by the seal updates, and the entry being applied
+  // never takes a new clear
+  a_clear_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_waiting |-> !gsn_before(
+      clear_head_gsn, cond_open
+  ))
+  else begin
+    failures++;
+    $error("stuck clear for step %0d left behind at step %0d", clear_head_gsn, cond_open);
+  end
+
+  a_clear_tag_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) sealing |-> open_gsn != cond_open)
+  else begin
+    failures++;
+    $error("seal update of the open step %0d", cond_open);
+  end
+
+  a_clear_pop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_pop && clear_merge |-> clear_head_gsn != open_gsn)
+  else begin
+    failures++;
+    $error("stuck clear merged into the entry being applied");
+  end
+
 endmodule
 
 bind cb_noise_conditioner cb_hit_conditioner_chk #(
     .ChPerPort(ChPerPort)
 ) u_hit_conditioner_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .pop         (pop),
-    .sealing     (seal_state != SealIdle),
-    .seal_start  (seal_start),
-    .h1_valid    (h1_valid),
-    .h2_valid    (h2_valid),
-    .flush_active(flush_active),
-    .cur_bank    (cur_bank),
-    .touched     (touched),
-    .tbl_ack     (tbl.ack[Port]),
-    .pick_valid  (pick_valid),
-    .pick_seal   (pick_seal)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pop           (pop),
+    .sealing       (seal_state != SealIdle),
+    .seal_start    (seal_start),
+    .h1_valid      (h1_valid),
+    .h2_valid      (h2_valid),
+    .flush_active  (flush_active),
+    .cur_bank      (cur_bank),
+    .touched       (touched),
+    .tbl_ack       (tbl.ack[Port]),
+    .pick_valid    (pick_valid),
+    .pick_seal     (pick_seal),
+    .cond_open     (cond_open),
+    .open_gsn      (ing.open_gsn),
+    .clear_pop     (clear_pop),
+    .clear_merge   (clear_merge),
+    .clear_waiting (clear_count != '0),
+    .clear_head_gsn(clear_gsn[0])
 );

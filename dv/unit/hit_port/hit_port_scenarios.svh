@@ -289,6 +289,83 @@ task automatic sc_stuck();
 endtask
 
 // ============================================================================
+// STUCK CLEAR AROUND A SEAL
+// ============================================================================
+// Every channel repeats one amplitude and is stuck-masked again two updates after a clear.
+// Channel k is cleared once, at step 3 + 3k, with its APB write one cycle before, in or after
+// the cycle that seals the step before: a timer seal for cases 0 to 2, a hit seal for 3 to 5.
+// The write is taken one cycle ahead of the clear pulse that the testbench drives.
+task automatic sc_clear_meets_seal();
+  localparam int Period = 64;
+  localparam int Latency = 20;
+  localparam int Length = 22;
+  int t0;
+  int hit_seals[$];
+  start("stuck_clear_meets_seal");
+  set_masking(48, 8, 128, 2);
+  open_window(15, Length, Period, Latency, t0);
+  for (int s = 0; s < Length; s++) begin
+    int test_case;
+    int seal_cycle;
+    int send_cycle;
+    int clear_cycle;
+    test_case = (s >= 3 && s % 3 == 0) ? s / 3 - 1 : -1;
+
+    // The first hit of the step seals the step before, or the timer has sealed it already
+    if (test_case >= 3) begin
+      send_cycle = t0 + s * Period + 2;
+      seal_cycle = send_cycle + 1;
+      hit_seals.push_back(seal_cycle);
+    end else begin
+      seal_cycle = t0 + s * Period + Latency;
+      send_cycle = seal_cycle + 5;
+    end
+    clear_cycle = seal_cycle + test_case % 3 - 1;
+
+    if (test_case >= 0 && clear_cycle <= send_cycle) begin
+      wait_until(clear_cycle);
+      clear_request[Port*ChPerPort+test_case] = 1'b1;
+    end
+    wait_until(send_cycle);
+    for (int ch = 0; ch < 6; ch++) send(15, ch, s, 100 + ch);
+    if (test_case >= 0 && clear_cycle > send_cycle) begin
+      wait_until(clear_cycle);
+      clear_request[Port*ChPerPort+test_case] = 1'b1;
+    end
+  end
+  while (hit_queue.size() > 0) wait_cycles(1);
+  foreach (hit_seals[i]) begin
+    int found[$];
+    found = accept_cycles.find_first with (item == hit_seals[i]);
+    if (found.size() == 0) fail($sformatf("no hit accepted in cycle %0d", hit_seals[i]));
+  end
+  finish();
+endtask
+
+// Clears at random cycles while the sample stream stalls and the conditioner lags the seals
+task automatic sc_clear_random();
+  bit traffic_done;
+  start("stuck_clear_random");
+  backpressure = 50;
+  set_masking(5, 2, 6, 1);
+  traffic_done = 0;
+  fork
+    begin
+      random_traffic(16, 7, 50);
+      traffic_done = 1;
+    end
+    while (!traffic_done) begin
+      int pick;
+      wait_cycles($urandom_range(40, 1));
+      pick = $urandom_range(3);
+      clear_request[Port*ChPerPort+(pick == 0 ? 3 : pick == 1 ? 9 : $urandom_range(ChPerPort-1))]
+          = 1'b1;
+    end
+  join
+  finish();
+endtask
+
+// ============================================================================
 // DENSE STEP
 // ============================================================================
 task automatic sc_dense();
@@ -436,6 +513,8 @@ task automatic run_scenarios();
   sc_mask_release();
   sc_release_burst();
   sc_stuck();
+  sc_clear_meets_seal();
+  sc_clear_random();
   sc_dense();
   sc_jump();
   sc_stall();

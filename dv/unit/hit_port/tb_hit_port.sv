@@ -245,11 +245,12 @@ module tb_hit_port;
       accept_cycles.delete();
       cyc = -1;
     end else begin
-      // Timer seals of this cycle come before its hit
-      model.advance_to(int'(timer.seal_ptr));
+      // A clear pulse follows its APB write by one cycle, so it is taken before the timer
+      // seals of its own cycle. Timer seals of this cycle come before its hit.
       for (int ch = 0; ch < ChPerPort; ch++) begin
         if (cfg.stuck_clear[Port*ChPerPort+ch]) model.stuck_clear(ch);
       end
+      model.advance_to(int'(timer.seal_ptr));
 
       if (cfg.init_busy && hit.ready) fail("hit_ready high during init");
       if (hit.valid && hit.ready) begin
