@@ -39,6 +39,22 @@ module cb_hit_ingest
     return diff[GsnW-1];
   endfunction
 
+  // The step base + stamp is earlier than b, as one three-input sum
+  function automatic logic stamp_before(input logic [GsnW-1:0] base, input logic [TsW-1:0] stamp,
+                                        input logic [GsnW-1:0] b);
+    logic [GsnW-1:0] diff;
+    diff = base + GsnW'(stamp) - b;
+    return diff[GsnW-1];
+  endfunction
+
+  // b is earlier than the step base + stamp
+  function automatic logic before_stamp(input logic [GsnW-1:0] b, input logic [GsnW-1:0] base,
+                                        input logic [TsW-1:0] stamp);
+    logic [GsnW-1:0] diff;
+    diff = b - base - GsnW'(stamp);
+    return diff[GsnW-1];
+  endfunction
+
   // ==========================================================================
   // CAPTURE STAGE
   // ==========================================================================
@@ -79,20 +95,31 @@ module cb_hit_ingest
   end
 
   // ==========================================================================
-  // FIELD CHECKS
+  // FIELD AND STEP CHECKS
   // ==========================================================================
+  // Every step comparison of a hit is made one cycle ahead, against each value that the open
+  // step and the duplicate table can take when the hit reaches the open-step loop. The loop
+  // then only selects among registered results, so its path is a few gates.
   logic                s2_valid;
   logic                s2_bad_parity;
   logic                s2_bad_range;
   logic                s2_bad_stamp;  // no window with this tag, or beyond its last step
+  logic                s2_future;
+  logic                s2_seal_late;  // before the timer seal of its acceptance cycle
+  logic                s2_behind_prev;  // before the hit ahead of it
+  logic                s2_behind_open;  // before the open step of the cycle ahead
   logic [    GsnW-1:0] s2_gsn;
   logic [    GsnW-1:0] s2_base;
-  logic                s2_rt_valid;
-  logic [    GsnW-1:0] s2_rt_gsn;
   logic [    GsnW-1:0] s2_seal;
   logic [ChLocalW-1:0] s2_channel;
   logic [     TsW-1:0] s2_ts;
   logic [    AmpW-1:0] s2_amp;
+  logic [    GsnW-1:0] open_gsn;
+  logic [    GsnW-1:0] s1_gsn;
+  logic [ChLocalW-1:0] s1_channel;
+
+  assign s1_gsn = s1_base + GsnW'(s1_word.ts);
+  assign s1_channel = s1_word.channel[ChLocalW-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,36 +133,37 @@ module cb_hit_ingest
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_bad_parity <= ^s1_word;
-      s2_bad_range  <= s1_word.channel[ChW-1:ChLocalW] != PortGroup;
-      s2_bad_stamp  <= !s1_win_valid || (s1_word.ts > TsW'(s1_last));
-      s2_gsn        <= s1_base + GsnW'(s1_word.ts);
-      s2_base       <= s1_base;
-      s2_rt_valid   <= s1_rt_valid;
-      s2_rt_gsn     <= s1_rt_gsn;
-      s2_channel    <= s1_word.channel[ChLocalW-1:0];
-      s2_ts         <= s1_word.ts;
-      s2_amp        <= s1_word.amp;
+      s2_bad_parity  <= ^s1_word;
+      s2_bad_range   <= s1_word.channel[ChW-1:ChLocalW] != PortGroup;
+      s2_bad_stamp   <= !s1_win_valid || (s1_word.ts > TsW'(s1_last));
+      s2_future      <= !s1_rt_valid || before_stamp(s1_rt_gsn, s1_base, s1_word.ts);
+      s2_seal_late   <= stamp_before(s1_base, s1_word.ts, s1_seal);
+      s2_behind_prev <= stamp_before(s1_base, s1_word.ts, s2_gsn);
+      s2_behind_open <= stamp_before(s1_base, s1_word.ts, open_gsn);
+      s2_gsn         <= s1_gsn;
+      s2_base        <= s1_base;
+      s2_channel     <= s1_channel;
+      s2_ts          <= s1_word.ts;
+      s2_amp         <= s1_word.amp;
     end
   end
 
   // ==========================================================================
-  // STEP CHECKS AND OPEN STEP
+  // OPEN STEP
   // ==========================================================================
-  logic [GsnW-1:0] open_gsn;
   logic [GsnW-1:0] open_next;
   logic            field_ok;
-  logic            future;
   logic            late;
   logic            window_ok;  // passed checks 1 to 3
   logic            duplicate;
   logic            pass;
+  logic            pass_q;
 
-  // The three step comparisons run in parallel to keep the open-step loop short.
+  // The open step is the hit ahead when that hit passed, else it caught up with the timer
+  // seal, which the seal comparison made against a later seal already covers.
   assign field_ok = s2_valid & !s2_bad_parity & !s2_bad_range;
-  assign future = !s2_rt_valid | gsn_before(s2_rt_gsn, s2_gsn);
-  assign late = gsn_before(s2_gsn, open_gsn) | gsn_before(s2_gsn, s2_seal);
-  assign window_ok = field_ok & !s2_bad_stamp & !future & !late;
+  assign late = s2_seal_late | (pass_q ? s2_behind_prev : s2_behind_open);
+  assign window_ok = field_ok & !s2_bad_stamp & !s2_future & !late;
   assign pass = window_ok & !duplicate;
 
   always_comb begin
@@ -145,22 +173,64 @@ module cb_hit_ingest
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) open_gsn <= '0;
-    else open_gsn <= open_next;
+    if (!rst_n) begin
+      open_gsn <= '0;
+      pass_q   <= 1'b0;
+    end else begin
+      open_gsn <= open_next;
+      pass_q   <= pass;
+    end
   end
 
   // ==========================================================================
   // DUPLICATE TABLE
   // ==========================================================================
+  // The table is read and compared in the field-check cycle. A write by the hit ahead in that
+  // cycle is forwarded by comparing with that hit as well.
   logic [ChPerPort-1:0] dup_seen;
   logic                 dup_window_valid;
   logic [     GsnW-1:0] dup_window;  // base step of the window the table belongs to
   logic                 new_window;
   logic [     DupW-1:0] dup_rdata;
+  logic                 new_window_q;
+  logic                 window_ok_q;
+  logic                 s2_same_table;  // same window as the table
+  logic                 s2_same_prev;  // same window as the hit ahead
+  logic                 s2_seen;
+  logic                 s2_equal_table;
+  logic                 s2_equal_prev;
+  logic                 s2_channel_prev;  // same channel as the hit ahead
+  logic                 same_window;
+  logic                 seen;
+  logic                 equal;
 
-  assign new_window = !dup_window_valid | (s2_base != dup_window);
-  assign duplicate = window_ok & !new_window & dup_seen[s2_channel] &
-      (dup_rdata == {s2_ts, s2_amp});
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_same_table   <= dup_window_valid && (s1_base == dup_window);
+      s2_same_prev    <= s1_base == s2_base;
+      s2_seen         <= dup_seen[s1_channel];
+      s2_equal_table  <= dup_rdata == {s1_word.ts, s1_word.amp};
+      s2_equal_prev   <= {s2_ts, s2_amp} == {s1_word.ts, s1_word.amp};
+      s2_channel_prev <= s2_channel == s1_channel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_window_q <= 1'b0;
+      window_ok_q  <= 1'b0;
+    end else begin
+      new_window_q <= new_window;
+      window_ok_q  <= window_ok;
+    end
+  end
+
+  // Table state as the hit ahead leaves it
+  assign same_window = (window_ok_q & new_window_q) ? s2_same_prev : s2_same_table;
+  assign seen = window_ok_q ? (s2_channel_prev | (!new_window_q & s2_seen)) : s2_seen;
+  assign equal = (window_ok_q & s2_channel_prev) ? s2_equal_prev : s2_equal_table;
+  assign new_window = !same_window;
+  assign duplicate = window_ok & same_window & seen & equal;
 
   cb_ram_ff #(
       .Depth(ChPerPort),
@@ -170,7 +240,7 @@ module cb_hit_ingest
       .wr_en  (window_ok),
       .wr_addr(s2_channel),
       .wr_data({s2_ts, s2_amp}),
-      .rd_addr(s2_channel),
+      .rd_addr(s1_channel),
       .rd_data(dup_rdata)
   );
 
@@ -206,7 +276,7 @@ module cb_hit_ingest
     end else begin
       rej_parity_q    <= s2_valid & s2_bad_parity;
       rej_range_q     <= s2_valid & !s2_bad_parity & s2_bad_range;
-      rej_timestamp_q <= field_ok & (s2_bad_stamp | future | late);
+      rej_timestamp_q <= field_ok & (s2_bad_stamp | s2_future | late);
       rej_duplicate_q <= duplicate;
     end
   end
