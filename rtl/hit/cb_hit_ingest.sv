@@ -11,8 +11,7 @@ module cb_hit_ingest
            cb_timer_if.port timer,
            cb_cfg_if.unit   cfg,
            cb_stat_if.hit   stat,
-           cb_ingest_if.src ing,
-    output logic            idle
+           cb_ingest_if.src ing
 );
 
   localparam int ChLocalW = $clog2(ChPerPort);
@@ -347,6 +346,5 @@ module cb_hit_ingest
 
   // Gated by the reset input so that no hit is taken in the first cycle of a reset
   assign hit.ready = ready_q & rst_n;
-  assign idle = !s1_valid & !s2_valid & (count == '0);
 
 endmodule

@@ -56,9 +56,6 @@ module cb_hit_port
   assign stat.mask_state[Port]    = stat_cond.mask_state[Port];
   assign stat.stuck_state[Port]   = stat_cond.stuck_state[Port];
 
-  logic ingest_idle;
-  logic conditioner_idle;
-
   cb_hit_ingest #(
       .Port     (Port),
       .ChPerPort(ChPerPort)
@@ -69,8 +66,7 @@ module cb_hit_port
       .timer(timer),
       .cfg  (cfg),
       .stat (stat_ingest),
-      .ing  (ing),
-      .idle (ingest_idle)
+      .ing  (ing)
   );
 
   cb_noise_conditioner #(
@@ -83,8 +79,7 @@ module cb_hit_port
       .cfg  (cfg),
       .tbl  (tbl),
       .stat (stat_cond),
-      .smp  (smp),
-      .idle (conditioner_idle)
+      .smp  (smp)
   );
 
 endmodule

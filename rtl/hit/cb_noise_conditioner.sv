@@ -11,8 +11,7 @@ module cb_noise_conditioner
            cb_cfg_if.unit   cfg,
            cb_tbl_if.target tbl,
            cb_stat_if.hit   stat,
-           cb_sample_if.src smp,
-    output logic            idle
+           cb_sample_if.src smp
 );
 
   localparam int ChLocalW = $clog2(ChPerPort);
@@ -621,8 +620,5 @@ module cb_noise_conditioner
   assign smp.valid = smp_valid_q;
   assign smp.data = smp_data_q;
 
-
-  assign idle = drained & (seal_state == SealIdle) & !flush_active & !pick_valid & !smp_valid_q &
-      (touched == '0);
 
 endmodule

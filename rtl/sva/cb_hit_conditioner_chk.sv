@@ -21,11 +21,16 @@ module cb_hit_conditioner_chk
     input logic [GsnW-1:0]                open_gsn,
     input logic                           clear_pop,
     input logic                           clear_merge,
-    input logic                           clear_waiting,  // at least one clear entry
-    input logic [GsnW-1:0]                clear_head_gsn
+    input logic                           clear_waiting,   // at least one clear entry
+    input logic [GsnW-1:0]                clear_head_gsn,
+    input logic                           smp_valid
 );
 
   int unsigned failures;
+  logic        idle;  // no hit, seal or sample in flight, read by the port checker
+
+  assign idle = !h1_valid && !h2_valid && !sealing && !flush_active && !pick_valid && !smp_valid &&
+      (touched == '0);
 
   initial failures = 0;
 
@@ -124,5 +129,6 @@ bind cb_noise_conditioner cb_hit_conditioner_chk #(
     .clear_pop     (clear_pop),
     .clear_merge   (clear_merge),
     .clear_waiting (clear_count != '0),
-    .clear_head_gsn(clear_gsn[0])
+    .clear_head_gsn(clear_gsn[0]),
+    .smp_valid     (smp.valid)
 );

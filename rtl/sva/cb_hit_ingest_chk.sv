@@ -17,10 +17,15 @@ module cb_hit_ingest_chk
     input logic                ing_ready,
     input logic [    GsnW-1:0] ing_gsn,
     input logic [ChLocalW-1:0] ing_channel,
-    input logic [    AmpW-1:0] ing_amp
+    input logic [    AmpW-1:0] ing_amp,
+    input logic                s1_valid,
+    input logic                s2_valid
 );
 
   int unsigned failures;
+  logic        idle;  // no hit in the pipeline or the FIFO, read by the port checker
+
+  assign idle = !s1_valid && !s2_valid && (count == '0);
 
   initial failures = 0;
 
@@ -87,5 +92,7 @@ bind cb_hit_ingest cb_hit_ingest_chk #(
     .ing_ready  (ing.ready),
     .ing_gsn    (ing.gsn),
     .ing_channel(ing.channel),
-    .ing_amp    (ing.amp)
+    .ing_amp    (ing.amp),
+    .s1_valid   (s1_valid),
+    .s2_valid   (s2_valid)
 );

@@ -159,5 +159,5 @@ bind cb_hit_port cb_hit_port_chk #(
     .rej_duplicate(stat.rej_duplicate[Port]),
     .rej_threshold(stat.rej_threshold[Port]),
     .masked       (stat.masked[Port]),
-    .port_idle    (ingest_idle & conditioner_idle)
+    .port_idle    (u_ingest.u_hit_ingest_chk.idle & u_conditioner.u_hit_conditioner_chk.idle)
 );
