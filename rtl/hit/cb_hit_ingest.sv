@@ -5,13 +5,13 @@ module cb_hit_ingest
     parameter int Port = 0,
     parameter int ChPerPort = ChPerPortFull
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-           cb_hit_if.dst    hit,
-           cb_timer_if.port timer,
-           cb_cfg_if.unit   cfg,
-           cb_stat_if.hit   stat,
-           cb_ingest_if.src ing
+    input logic            clk,
+    input logic            rst_n,
+          cb_hit_if.dst    hit,
+          cb_timer_if.port timer,
+          cb_cfg_if.unit   cfg,
+          cb_stat_if.hit   stat,
+          cb_ingest_if.src ing
 );
 
   localparam int ChLocalW = $clog2(ChPerPort);
@@ -291,13 +291,17 @@ module cb_hit_ingest
   // ==========================================================================
   logic   [  FifoAw-1:0] wr_ptr;
   logic   [  FifoAw-1:0] rd_ptr;
+  logic   [  FifoAw-1:0] rd_after;  // entry behind the head
   logic   [FifoCntW-1:0] count;
   logic                  pop;
   entry_t                head;
+  entry_t                head_next;
+  entry_t                after_head;
   entry_t                tail;
 
   assign tail = '{gsn: s2_gsn, channel: s2_channel, amp: s2_amp};
-  assign pop  = ing.valid & ing.ready;
+  assign pop = ing.valid & ing.ready;
+  assign rd_after = rd_ptr + 1'b1;
 
   cb_ram_ff #(
       .Depth(FifoDepth),
@@ -307,9 +311,21 @@ module cb_hit_ingest
       .wr_en  (pass),
       .wr_addr(wr_ptr),
       .wr_data(tail),
-      .rd_addr(rd_ptr),
-      .rd_data(head)
+      .rd_addr(rd_after),
+      .rd_data(after_head)
   );
+
+  // The head entry is kept in a register, so the conditioner's step compare and pop start at a
+  // flip-flop. It follows the entry at rd_ptr, including a write into that entry.
+  always_comb begin
+    if (pass && (wr_ptr == (pop ? rd_after : rd_ptr))) head_next = tail;
+    else if (pop) head_next = after_head;
+    else head_next = head;
+  end
+
+  always_ff @(posedge clk) begin
+    head <= head_next;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
