@@ -5,13 +5,13 @@ module cb_noise_conditioner
     parameter int Port = 0,
     parameter int ChPerPort = ChPerPortFull
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-           cb_ingest_if.dst ing,
-           cb_cfg_if.unit   cfg,
-           cb_tbl_if.target tbl,
-           cb_stat_if.hit   stat,
-           cb_sample_if.src smp
+    input logic            clk,
+    input logic            rst_n,
+          cb_ingest_if.dst ing,
+          cb_cfg_if.unit   cfg,
+          cb_tbl_if.target tbl,
+          cb_stat_if.hit   stat,
+          cb_sample_if.src smp
 );
 
   localparam int ChLocalW = $clog2(ChPerPort);
@@ -42,13 +42,22 @@ module cb_noise_conditioner
     logic [ChHitsW-1:0] hits;
   } acc_t;
 
+  // Per bit, whether a lower bit of the vector is set. Written as a log-depth prefix OR,
+  // because a borrow chain through all channels was the longest path of the port.
+  function automatic logic [ChPerPort-1:0] lower_set(input logic [ChPerPort-1:0] vector);
+    logic [ChPerPort-1:0] prefix;
+    prefix = vector << 1;
+    for (int span = 1; span < ChPerPort; span = span * 2) prefix = prefix | (prefix << span);
+    return prefix;
+  endfunction
+
   // Index of the lowest set bit; the vector must not be empty. Each index bit is an OR over
   // the isolated one-hot bit, to keep the encoder a balanced tree.
   function automatic logic [ChLocalW-1:0] lowest_set(input logic [ChPerPort-1:0] vector);
     logic [ChPerPort-1:0] onehot;
     logic [ChPerPort-1:0] select;
     logic [ ChLocalW-1:0] index;
-    onehot = vector & (~vector + 1'b1);
+    onehot = vector & ~lower_set(vector);
     for (int bit_idx = 0; bit_idx < ChLocalW; bit_idx++) begin
       for (int ch = 0; ch < ChPerPort; ch++) select[ch] = ((ch >> bit_idx) & 1) == 1;
       index[bit_idx] = |(onehot & select);
@@ -512,7 +521,7 @@ module cb_noise_conditioner
       event_pending <= '0;
       stuck_event_q <= 1'b0;
     end else begin
-      event_pending <= (event_pending & (event_pending - 1'b1)) | stuck_new;
+      event_pending <= (event_pending & lower_set(event_pending)) | stuck_new;
       stuck_event_q <= event_pending != '0;
     end
   end
@@ -581,7 +590,7 @@ module cb_noise_conditioner
         if (flush_more) begin
           pick_seal <= 1'b0;
           pick_channel <= lowest_set(touched[!cur_bank]);
-          touched[!cur_bank][lowest_set(touched[!cur_bank])] <= 1'b0;
+          touched[!cur_bank] <= touched[!cur_bank] & lower_set(touched[!cur_bank]);
         end else begin
           pick_seal    <= 1'b1;
           flush_active <= 1'b0;
@@ -618,7 +627,7 @@ module cb_noise_conditioner
   end
 
   assign smp.valid = smp_valid_q;
-  assign smp.data = smp_data_q;
+  assign smp.data  = smp_data_q;
 
 
 endmodule
