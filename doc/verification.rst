@@ -32,17 +32,117 @@ A few points of the model need care when reading its results:
   SCRUB_DED and leaves their CNT lines out, because the scrubber's progress depends on free
   datapath cycles. Single flipped bits do not change any value, so everything else is still
   compared.
+- A membrane bit flipped by the testbench is logged as an MFLIP line. The model takes every
+  stored membrane to be read by every step, so the first step that starts after the flip counts
+  PARITY_ERRORS and poisons its window. The flipped value itself is not modelled, and the test
+  places the flip where it cannot change a result.
 - Release is exact only with RELEASE_DELAY at or above its minimum. Below it the model releases a
   step ``4 * ChPerPort + 32`` cycles after its last seal, counts a release miss and warns on
   standard error.
 - The model does not predict a pool stall. It holds a step's n events in its lane's pool from 2n
   cycles after the step's last port seal (the earliest write the lane's flush and first sort pass
-  allow) until the step ends at the sequencer. When a lane could then hold more than 1024 events
-  it prints the lane and cycle and exits with status 4, which fails the test.
+  allow) until the step ends at the sequencer. When a lane could then hold more than 1024 events,
+  the run is checked in part up to the first window that starts on a drained engine, as described
+  below. Without such a window the model prints the lane and cycle and exits with status 4, which
+  fails the test.
 - STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
   the value in its decision cycle and the model runs a step when it starts.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
+
+Register reads
+~~~~~~~~~~~~~~
+
+Every register read that a test makes is logged with its cycle and data, and the model predicts
+it (RD and RDCNT lines), so that pass 2 compares each read as well as the final counters. A read
+in cycle ``c`` sees the state of cycle ``c``. Shadows, live registers, the table staging words,
+ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and unaligned
+addresses, whose read data is not compared.
+
+The specification gives the cycle of a counter update only for some counters, so a counter read
+is compared against a range. The upper end counts the events that the model places before
+``c``. The lower end counts those that the specification guarantees to be counted by then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Counter
+     - Counted by
+   * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
+       TRIGGERS, TRIG_DROPPED
+     - the cycle after the event, exactly
+   * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
+     - the release of the step in progress when the hit was accepted
+   * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
+     - the release of the hit's step (its seal token and seal update come before it)
+   * - STEPS, BINNED, SHED, SHED_STEPS, SPIKES_DROPPED, SEC_CORRECTED, DED, PARITY_ERRORS
+     - ``E + 3`` of the step
+   * - RELEASE_MISS, TRIG_LATE
+     - the actual release, the issue cycle
+
+STATUS is exact for PAUSED, WINDOW_OPEN, SEQ_BUSY (``S <= c < E``), INIT_BUSY, COMMIT_PENDING
+and PQ_USED. IRQ_STATUS is predicted per bit from the same events and the logged W1C writes. A
+bit is expected set when an event after the last clear is counted by ``c``, clear when no event
+can be visible after that clear, and is not compared otherwise. MASK_STATUS and STUCK_STATUS
+follow the seal updates of each port, where an update may become visible from its seal to the
+release of its step. A channel bit that differs between the states possible in ``c`` is not
+compared.
+
+The values below are not predicted, and each is checked from the specification instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Value
+     - Reason
+     - Checked by
+   * - STATUS.BACKLOG
+     - the specification names the field without its exact cycle rule
+     - ``drain`` of every test (0 at rest), and the shed flag of every STEP line
+   * - WINDOW_OPEN, COMMIT_PENDING, PAUSED and PQ_USED in the cycle of an accepted start
+     - the start changes them in the cycle in which it is sampled
+     - start_meets_apb_and_eos, param_queue_full_refusal (reads one cycle later)
+   * - SEC_CORRECTED, SCRUB_CORRECTED, SCRUB_DED and the DED and SEC bits of IRQ_STATUS while
+       CTRL.SCRUB_EN has been set
+     - the scrubber's progress depends on free datapath cycles
+     - load_meets_scrub (no datapath correction and no double error, at most one scrub
+       correction per flipped bit)
+   * - PSLVERR read data
+     - not defined
+     - reg_pslverr (PSLVERR itself is compared)
+   * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
+       stall region
+     - the stall's length is bounded, not fixed
+     - pool_stall_overload
+
+Pool stall
+~~~~~~~~~~
+
+A stall holds a lane's flush for a time that depends on how the lane writes and frees its pool,
+which the specification bounds but does not fix. The model therefore keeps predicting the steps
+without a stall and marks the part of the run the stall can reach:
+
+- The onset is the first cycle at which a lane could hold more than 1024 events when each step's
+  events are counted from ``T_end`` to ``E``. No pool can be full before it, so every step that
+  started earlier is exact.
+- The region ends at the first window that starts after the onset and after a logged read of
+  STEPS that counts every GSN opened so far, with no window open. The sequencer is idle from that
+  read on, so the next window's release and start do not depend on the stall. The model exits with
+  status 4 when a pool could fill again after that window, when a step of the region ends after
+  the read in its own schedule, or when TREADY is low in the region.
+- Ingest, the conditioner and the channel state stay exact through the region, because they
+  depend only on the accepted hits and their cycles.
+
+For the steps of the region the model writes no STEP, MEM, SPK or RO lines (``SKIP first last``).
+Their records are compared except for the class, decision step, shed hits and the decided, early,
+trigger, late and degraded flags. Triggers from the onset up to a bound are left out
+(``TRIGSKIP``), where the bound is the latest of the drained read plus three cycles, the due
+cycles of the region's windows and the last earlier trigger, plus one cycle per region window.
+The counters that depend on step timing (BINNED, SHED, RELEASE_MISS, SHED_STEPS, SPIKES_DROPPED,
+STEP_OVERRUN, STEP_MAX, TRIGGERS, TRIG_LATE, TRIG_DROPPED, POOL_STALL) are replaced by the sum
+BINNED + SHED, which the stall cannot change.
 
 Flow
 ----
@@ -111,6 +211,9 @@ Model tests
    * - test_pool_overflow_fails_model, test_pool_within_capacity
      - 64 events per step in one lane, with a release delay that can fill the pool and with the
        default one
+   * - test_pool_stall_resynchronised, test_pool_stall_needs_drained_read
+     - a filled pool followed by a drained STEPS read and a window checked in full, and the same
+       run with a STEPS read one short of the GSN count, which stays outside the model's range
    * - test_layer1_spike_vector_128_bits
      - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
@@ -174,6 +277,13 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - pool_stall_overload
+     - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
+       ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
+       The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
+       ``T_hold`` (1862 cycles) at a time, hit conservation, one record per window in order, and
+       two windows after the drain that the model checks in full again. The hold stays well
+       inside the 4092-cycle release delay, so no release miss is expected.
 
 Cover points
 ------------
@@ -223,7 +333,7 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 50 passed
+     - 52 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
 

@@ -83,6 +83,7 @@ TESTS = [
     ("mask_on_zero_hot", 134, 200000),
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
+    ("pool_stall_overload", 141, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their

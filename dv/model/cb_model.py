@@ -18,6 +18,7 @@ TRIG_QUEUE_DEPTH = 32
 PQ_DEPTH = 4
 
 POOL_DEPTH = 1024
+UNBOUNDED = 1 << 62
 
 # Longest RELEASE_DELAY, in step periods, that keeps the descriptor queue from filling
 DESC_SPAN = 22
@@ -99,6 +100,29 @@ COUNTERS = ["ACCEPTED", "REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP", "REJ_DUPLICA
 COUNTER_BASE = 0x100
 SCRUB_DEPENDENT = ("SEC_CORRECTED", "SCRUB_CORRECTED", "SCRUB_DED")
 
+# Interrupt status bits and the counters whose events set them
+IRQ_MASK = 0xFFF
+IRQ_SOURCES = {0: "DED", 1: "PARITY_ERRORS", 2: "RECORDS_DROPPED", 3: "TRIG_LATE",
+               4: "TRIG_DROPPED", 5: "WIN_REFUSED", 6: "RELEASE_MISS", 7: "STEP_OVERRUN",
+               9: "STUCK_EVENTS", 11: "SEC_CORRECTED"}
+IRQ_DEGRADED = 8
+IRQ_RECORD = 10
+IRQ_SCRUB_DEPENDENT = (0, 11)
+IRQ_STALL_DEPENDENT = (3, 4, 6, 7, 8)
+STATUS_BACKLOG = 0x3F << 8
+STATUS_SEQ_BUSY = 1 << 2
+BUSY_MARGIN = 3
+STATUS_TIMING = 1 << 0 | 1 << 2 | 0x7 << 16  # PAUSED, SEQ_BUSY, PQ_USED
+STATUS_START = 1 << 0 | 1 << 1 | 1 << 4 | 0x7 << 16  # fields a start changes in its own cycle
+
+# Results of a run with a pool stall that depend on when each step ran
+STALL_DEPENDENT = ("BINNED", "SHED", "RELEASE_MISS", "SHED_STEPS", "SPIKES_DROPPED",
+                   "STEP_OVERRUN", "STEP_MAX", "TRIGGERS", "TRIG_LATE", "TRIG_DROPPED",
+                   "POOL_STALL")
+# Record fields of a stalled window: class, decision step, shed hits, decided, early, trigger
+# issued, trigger late, degraded
+STALL_RECORD_BITS = 0xFFFFFFFFF | 0x1F << 56
+
 
 def descriptor_latency(geometry):
     """Worst case from the last seal of a step to its queued descriptor."""
@@ -134,6 +158,7 @@ class Stimulus:
     def __init__(self, path=None, text=None):
         self.lines = []
         self.flips = []
+        self.membrane_flips = []
         self.tready = []
         self.end = None
         order = {"HIT": 0, "WS": 1, "EOS": 2, "APB": 3}
@@ -152,6 +177,9 @@ class Stimulus:
                 self.tready.append((cycle, int(fields[2])))
             elif kind == "FLIP":
                 self.flips.append((cycle, int(fields[2]), int(fields[3]), int(fields[4])))
+            elif kind == "MFLIP":
+                self.membrane_flips.append((cycle, int(fields[2]), int(fields[3]),
+                                            int(fields[4])))
             elif kind in order:
                 self.lines.append((cycle, order[kind], number, fields))
             else:
@@ -265,6 +293,7 @@ class Step:
         self.masked = [0] * ports
         self.release = None
         self.events = None
+        self.run_start = None
         self.end = None
 
 
@@ -289,6 +318,11 @@ class Port:
         self.prev_had = np.zeros(size, dtype=bool)
         self.prev_amp = np.zeros(size, dtype=np.int64)
         self.stuck_clear = np.zeros(size, dtype=bool)
+        self.updates = []  # seal cycle, bound, auto masks, stuck masks
+
+
+def pack(bits):
+    return sum(1 << int(index) for index in np.nonzero(bits)[0])
 
 
 class Engine:
@@ -336,14 +370,31 @@ class Engine:
         self.out_steps = []
         self.records = []
         self.triggers = []
+        self.trigger_gsn = []
+        self.drain_reads = []
+        self.region = None
         self.trig_last = -1
         self.trig_pending = []
         self.state = None
+        self.running = None
+        self.membrane_flips = sorted(cycle for cycle, _, _, _ in stimulus.membrane_flips)
+        self.reads = []
+        self.irq_clears = []
+        self.degraded_pushes = []
 
     # ----------------------------------------------------------------------
-    def count(self, name, cycle, amount=1):
+    def count(self, name, cycle, amount=1, bound=None):
+        """Counts an event of the model's cycle. bound gives the last cycle in which the design
+        may count it, as a cycle or a function called once the run is over."""
         if amount:
-            self.counters[name].append((cycle, amount))
+            self.counters[name].append((cycle, amount, cycle if bound is None else bound))
+
+    def release_bound(self, gsn):
+        step = self.steps[gsn] if gsn >= 0 else None
+        return lambda: UNBOUNDED if step is None or step.release is None else step.release
+
+    def end_bound(self, step):
+        return lambda: UNBOUNDED if step.end is None else step.end + TRIG_PATH
 
     def global_at(self, addr, cycle):
         """Value of a live register as seen in cycle (writes of that cycle not yet visible)."""
@@ -465,32 +516,33 @@ class Engine:
         geo = self.geo
         port = self.ports[port_index]
         self.count("ACCEPTED", cycle)
+        judged = self.release_bound(self.rt_gsn(cycle))
         if bin(word).count("1") & 1:
-            self.count("REJ_PARITY", cycle)
+            self.count("REJ_PARITY", cycle, bound=judged)
             return
         tag = (word >> 26) & 0x1F
         channel = (word >> 18) & 0xFF
         stamp = (word >> 8) & 0x3FF
         amp = word & 0xFF
         if channel >= geo.num_ch or channel // geo.ch_per_port != port_index:
-            self.count("REJ_RANGE", cycle)
+            self.count("REJ_RANGE", cycle, bound=judged)
             return
         window = self.tags.get(tag)
         if window is not None and window.t0 >= cycle:
             window = self.previous_with_tag(tag, cycle)
         if window is None or stamp > window.last_step_seen():
-            self.count("REJ_TIMESTAMP", cycle)
+            self.count("REJ_TIMESTAMP", cycle, bound=judged)
             return
         gsn = window.base_gsn + stamp
         if gsn > self.rt_gsn(cycle) or gsn < port.open_step:
-            self.count("REJ_TIMESTAMP", cycle)
+            self.count("REJ_TIMESTAMP", cycle, bound=judged)
             return
         if port.dup_window is not window:
             port.dup_window = window
             port.dup = {}
         local = channel - port_index * geo.ch_per_port
         if port.dup.get(local) == (stamp, amp):
-            self.count("REJ_DUPLICATE", cycle)
+            self.count("REJ_DUPLICATE", cycle, bound=judged)
             return
         port.dup[local] = (stamp, amp)
         if gsn > port.open_step:
@@ -535,21 +587,28 @@ class Engine:
         had = np.zeros(port.size, dtype=bool)
         first_amp = np.zeros(port.size, dtype=np.int64)
         masked = 0
-        for when, local, amp in port.pending.pop(gsn, []):
-            effective = max(amp - int(ped[local]), 0)
-            over = effective > thr[local]
-            occupied[local] |= over
-            if not had[local]:
-                had[local] = True
-                first_amp[local] = amp
-            if blocked[local]:
-                masked += 1
-                self.count("MASKED", when)
-            elif not over:
-                self.count("REJ_THRESHOLD", when)
-            else:
-                total[local] += effective
-                hits[local] += 1
+        pending = port.pending.pop(gsn, [])
+        if pending:
+            bound = self.release_bound(gsn)
+            ped_list = ped.tolist()
+            thr_list = thr.tolist()
+            blocked_list = blocked.tolist()
+            for when, local, amp in pending:
+                effective = max(amp - ped_list[local], 0)
+                over = effective > thr_list[local]
+                if over:
+                    occupied[local] = True
+                if not had[local]:
+                    had[local] = True
+                    first_amp[local] = amp
+                if blocked_list[local]:
+                    masked += 1
+                    self.count("MASKED", when, bound=bound)
+                elif not over:
+                    self.count("REJ_THRESHOLD", when, bound=bound)
+                else:
+                    total[local] += effective
+                    hits[local] += 1
 
         touched = np.nonzero(hits)[0]
         step.samples[port.index] = (self.ch_input[channels][touched], np.minimum(total[touched], 255),
@@ -577,7 +636,11 @@ class Engine:
         if stuck_steps:
             newly = ~port.stuck & (port.run >= stuck_steps)
             port.stuck |= newly
-            self.count("STUCK_EVENTS", cycle, int(newly.sum()))
+            self.count("STUCK_EVENTS", cycle, int(newly.sum()), bound=self.release_bound(gsn))
+        # Only updates that change a mask are kept for the status reads
+        if release.any() or engage.any() or cleared.any() or stuck_steps and newly.any():
+            port.updates.append((cycle, self.release_bound(gsn), pack(port.auto_mask),
+                                 pack(port.stuck)))
 
     # ======================================================================
     # POOLING AND RELEASE
@@ -615,17 +678,18 @@ class Engine:
         step.release = scheduled
         if ready > scheduled:
             step.release = ready
-            self.count("RELEASE_MISS", scheduled)
+            self.count("RELEASE_MISS", scheduled, bound=ready)
         return step.release
 
-    def pool_overflow(self):
+    def pool_overflow(self, from_t_end=False, first_gsn=0):
         """Lanes whose pool can exceed its depth, as (lane, events, cycle) at the first excess."""
         # A lane writes a step's n events into its pool no earlier than 2n cycles after the last
         # port sealed the step (its flush and low-digit passes come first), and frees them when
         # the step ends at the sequencer. A step that has not ended is held to the end of the run.
+        # From T_end instead, the count can only be above the pool's true content.
         geo = self.geo
         changes = [[] for _ in range(geo.ports)]
-        for step in self.steps:
+        for step in self.steps[first_gsn:]:
             present = set()
             for sample in step.samples:
                 if sample is not None:
@@ -636,8 +700,10 @@ class Engine:
             seals = [cycle for cycle in step.seal_cycle if cycle is not None]
             sealed = max(seals) if len(seals) == geo.ports else step.t_end
             for lane in np.nonzero(per_lane)[0]:
-                changes[lane].append((sealed + 2 * int(per_lane[lane]), int(per_lane[lane])))
-                changes[lane].append((end, -int(per_lane[lane])))
+                events = int(per_lane[lane])
+                written = step.t_end if from_t_end else sealed + 2 * events
+                changes[lane].append((written, events))
+                changes[lane].append((end, -events))
 
         excess = []
         for lane, lane_changes in enumerate(changes):
@@ -648,6 +714,65 @@ class Engine:
                     excess.append((lane, held, cycle))
                     break
         return excess
+
+    # ======================================================================
+    # POOL STALL
+    # ======================================================================
+    def stall_region(self):
+        """Steps and windows a pool stall can reach, or an error text when the run cannot be
+        resynchronised after it. None when no pool can fill."""
+        if not self.pool_overflow():
+            return None
+
+        # No pool can be full before the first excess counted from T_end, so every step that
+        # started before it ran exactly as predicted
+        onset = min(cycle for _, _, cycle in self.pool_overflow(from_t_end=True))
+        first = next((step.gsn for step in self.steps
+                      if step.end is None or step.run_start >= onset), len(self.steps))
+
+        # A STEPS read that counts every GSN, with no window open, shows the sequencer idle.
+        # The first window after such a read, and after the onset, starts on an idle engine.
+        resync = None
+        for window in self.windows:
+            if window.t0 <= onset or window.base_gsn < first:
+                continue
+            if any(onset < cycle < window.t0 and count == window.base_gsn
+                   for cycle, count in self.drain_reads):
+                resync = window
+                break
+        if resync is None:
+            return "no STEPS read shows the engine drained after the pool stall from cycle %d" % (
+                onset)
+        drained = max(cycle for cycle, count in self.drain_reads
+                      if onset < cycle < resync.t0 and count == resync.base_gsn)
+        last = resync.base_gsn
+
+        if self.pool_overflow(from_t_end=True, first_gsn=last):
+            return "a pool can fill again after the resynchronised window %d" % resync.seq
+        late = [step.gsn for step in self.steps[:last] if step.end is None or step.end > drained]
+        if late:
+            return "step %d ends after the drained read in cycle %d" % (late[0], drained)
+        if any(onset <= cycle <= resync.t0 and level == 0 for cycle, level in self.stim.tready):
+            return "TREADY low during the pool stall"
+
+        # Triggers of the stalled windows are issued by the drained read plus their latency and
+        # one cycle each
+        windows = [window for window in self.windows
+                   if window.base_gsn + len(window.steps) > first and window.base_gsn < last]
+        bound = drained + TRIG_PATH
+        for window in windows:
+            latency = window.entry.values[ADDR_TRIG_LATENCY]
+            bound = max(bound, window.t_end(window.last_step_seen()) + latency)
+        earlier = [issue for issue, gsn in self.trigger_gsn if gsn < first]
+        if earlier:
+            bound = max(bound, max(earlier))
+        bound += len(windows)
+        after = [issue for issue, gsn in self.trigger_gsn if gsn >= last]
+        if after and min(after) <= bound:
+            return "trigger at %d of the resynchronised window can follow a stalled one" % (
+                min(after))
+        return {"onset": onset, "first": first, "last": last, "windows": windows,
+                "drained": drained, "trig_until": bound}
 
     # ======================================================================
     # SEQUENCER
@@ -688,9 +813,9 @@ class Engine:
             errors = self.flips.errors(core, row, cycle)
             for half, flipped in enumerate(errors):
                 if flipped == 1:
-                    self.count("SEC_CORRECTED", cycle)
+                    self.count("SEC_CORRECTED", cycle, bound=self.end_bound(self.running))
                 elif flipped >= 2:
-                    self.count("DED", cycle)
+                    self.count("DED", cycle, bound=self.end_bound(self.running))
                     window.poisoned = True
                     data[position, half * 8:min(lanes, half * 8 + 8)] = 0
         return data.reshape(-1)
@@ -709,6 +834,7 @@ class Engine:
                 "counts": np.zeros(geo.classes, dtype=np.int64),
             }
         state = self.state
+        self.running = step
         caps = None
         if shed:
             caps = (entry.values[ADDR_SHED_INPUTS], entry.values[ADDR_SHED_SPIKES1],
@@ -770,17 +896,25 @@ class Engine:
         end = start + cycles
         decision_cycle = end - 1
         self.last_end = end
+        step.run_start = start
         step.end = end
         binned = int(hits[:n_in].sum())
         shed_hits = int(hits.sum()) - binned
-        self.count("STEPS", decision_cycle)
-        self.count("BINNED", decision_cycle, binned)
-        self.count("SHED", decision_cycle, shed_hits)
+        done = end + TRIG_PATH
+        self.count("STEPS", decision_cycle, bound=done)
+        self.count("BINNED", decision_cycle, binned, bound=done)
+        self.count("SHED", decision_cycle, shed_hits, bound=done)
         if shed:
-            self.count("SHED_STEPS", decision_cycle)
+            self.count("SHED_STEPS", decision_cycle, bound=done)
             window.degraded = True
             self.count("SPIKES_DROPPED", decision_cycle,
-                       len(sources1) - n_s1 + len(sources2) - n_s2)
+                       len(sources1) - n_s1 + len(sources2) - n_s2, bound=done)
+
+        # Every stored membrane is read in every step
+        while self.membrane_flips and self.membrane_flips[0] < start:
+            self.membrane_flips.pop(0)
+            self.count("PARITY_ERRORS", start, bound=done)
+            window.poisoned = True
         self.step_max.append((decision_cycle, cycles))
         window.shed_hits += shed_hits
         window.masked_hits += sum(step.masked)
@@ -820,9 +954,10 @@ class Engine:
         self.trig_last = issue
         self.trig_pending.append(issue)
         self.triggers.append(issue)
+        self.trigger_gsn.append((issue, window.base_gsn + decision["step"]))
         self.count("TRIGGERS", issue)
         if late:
-            self.count("TRIG_LATE", issue)
+            self.count("TRIG_LATE", arrival, bound=issue)
         decision["issued"] = True
         decision["late"] = late
 
@@ -839,7 +974,7 @@ class Engine:
         for position, flag in enumerate(flags):
             word |= int(bool(flag)) << (56 + position)
         window.record_cycle = cycle
-        self.records.append((cycle, word))
+        self.records.append((cycle, word, window.seq))
 
     # ======================================================================
     # APB
@@ -887,6 +1022,7 @@ class Engine:
                     port.stuck_clear[channel % self.geo.ch_per_port] = True
             return 0
         if addr == ADDR_IRQ_STATUS:
+            self.irq_clears.append((cycle, data & IRQ_MASK))
             return 0
         if addr == ADDR_TBL_CMD:
             return self.table_command(cycle, data)
@@ -984,6 +1120,8 @@ class Engine:
                 self.end_of_sequence(cycle)
             elif kind == "APB" and text[2] == "W":
                 self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
+            elif kind == "APB":
+                self.logged_read(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
         self.advance(self.stim.end)
         for port in self.ports:
             for gsn in sorted(port.pending):
@@ -1002,6 +1140,175 @@ class Engine:
                 self.warnings.append("APB write %04x at %d ended in PSLVERR" % (addr, cycle))
         elif self.apb_write(cycle, addr, data):
             self.apb_mismatch.append((cycle, addr, data))
+
+    def logged_read(self, cycle, addr, data, logged_error):
+        steps_addr = COUNTER_BASE + 4 * COUNTERS.index("STEPS")
+        if addr == steps_addr and not logged_error and self.open_window is None:
+            if data == len(self.steps):
+                self.drain_reads.append((cycle, len(self.steps)))
+
+        # Values held in the model's state are taken now, the others once the run is over
+        read = {"cycle": cycle, "addr": addr, "value": 0, "mask": 0xFFFFFFFF, "late": None}
+        if not mapped(addr):
+            read["mask"] = 0
+        elif addr == ADDR_ID:
+            read["value"] = ID_VALUE
+        elif addr in SHADOWS:
+            read["value"] = self.shadows[addr]
+        elif addr in GLOBALS:
+            read["value"] = self.global_at(addr, cycle)
+        elif addr == ADDR_STATUS:
+            read["value"], read["mask"] = self.status(cycle)
+        elif addr in (ADDR_COMMIT, ADDR_TBL_CMD):
+            pass
+        else:
+            read["late"] = addr
+        self.reads.append(read)
+
+    def status(self, cycle):
+        value = (int(self.paused(cycle)) | int(self.open_window is not None) << 1
+                 | int(cycle < INIT_CYCLES) << 3
+                 | int(self.commit_pending) << 4 | self.pq_used(cycle) << 16)
+        mask = 0xFFFFFFFF & ~STATUS_BACKLOG
+        if self.windows and self.windows[-1].t0 == cycle:
+            mask &= ~STATUS_START
+        return value, mask
+
+    # ======================================================================
+    # REGISTER READS
+    # ======================================================================
+    def sequencer_busy(self, cycle):
+        """SEQ_BUSY as 1 or 0 where it is certain, or None near the edges of a step."""
+        # The specification names the flag without its edges, so it is taken as certain from
+        # the first event slot to the readout compare, and as clear three cycles away from any
+        # step
+        starts = self.run_starts
+        position = bisect.bisect_right(starts, cycle + BUSY_MARGIN)
+        for step in self.run_steps[max(0, position - 2):position]:
+            if step.run_start + BUSY_MARGIN <= cycle <= step.end - 2:
+                return 1
+            if step.run_start - BUSY_MARGIN <= cycle < step.end + BUSY_MARGIN:
+                return None
+        return 0
+
+    def counter_range(self, name, cycle):
+        """Smallest and largest value a counter can show in cycle."""
+        if name == "STEP_MAX":
+            value = max([cycles for decision, cycles in self.step_max if decision < cycle],
+                        default=0)
+            return value, value
+        low = high = 0
+        for when, amount, bound in self.counters[name]:
+            if when >= cycle:
+                continue
+            high += amount
+            if (bound() if callable(bound) else bound) < cycle:
+                low += amount
+        return min(low, 0xFFFFFFFF), min(high, 0xFFFFFFFF)
+
+    def irq_events(self, bit):
+        """Events that set an interrupt status bit, as (cycle, bound, certain)."""
+        if bit in IRQ_SOURCES:
+            events = [(when, bound() if callable(bound) else bound, True)
+                      for when, _, bound in self.counters[IRQ_SOURCES[bit]]]
+        elif bit == IRQ_RECORD:
+            events = [(when, when, True) for when, _, _ in self.counters["RECORDS"]]
+            events += [(when, when, False) for when, _, _ in self.counters["RECORDS_DROPPED"]]
+        else:
+            events = [(when, when, certain) for when, certain in self.degraded_pushes]
+        return events
+
+    def irq_status(self, cycle):
+        value = 0
+        mask = IRQ_MASK
+        region = self.region
+        for bit in range(12):
+            cleared = max([when for when, data in self.irq_clears
+                           if data >> bit & 1 and when < cycle], default=-1)
+            certain = possible = False
+            for when, bound, sure in self.irq_events(bit):
+                if when < cycle and bound >= cleared:
+                    possible = True
+                    if sure and when > cleared and bound < cycle:
+                        certain = True
+            if certain:
+                value |= 1 << bit
+            elif possible:
+                mask &= ~(1 << bit)
+            if self.scrub_seen and bit in IRQ_SCRUB_DEPENDENT:
+                mask &= ~(1 << bit)
+            if (region is not None and bit in IRQ_STALL_DEPENDENT and cycle >= region["onset"]
+                    and cleared <= max(region["drained"], region["trig_until"])):
+                mask &= ~(1 << bit)
+        return value, mask | ~IRQ_MASK & 0xFFFFFFFF
+
+    def channel_status(self, addr, cycle):
+        """MASK_STATUS or STUCK_STATUS word, with the bits whose seal update may or may not have
+        happened by cycle left out of the mask."""
+        stuck = addr >= ADDR_STUCK_STATUS
+        first = (addr - (ADDR_STUCK_STATUS if stuck else ADDR_MASK_STATUS)) * 8
+        value = 0
+        mask = 0xFFFFFFFF
+        for bit in range(32):
+            channel = first + bit
+            if channel >= self.geo.num_ch:
+                continue
+            port = self.ports[channel // self.geo.ch_per_port]
+            local = channel % self.geo.ch_per_port
+            states = [0]
+            done = 0
+            for when, bound, auto, held in port.updates:
+                if when >= cycle:
+                    break
+                states.append(held if stuck else auto)
+                if (bound() if callable(bound) else bound) < cycle:
+                    done = len(states) - 1
+            seen = {state >> local & 1 for state in states[done:]}
+            if len(seen) > 1:
+                mask &= ~(1 << bit)
+            elif seen.pop():
+                value |= 1 << bit
+        return value, mask
+
+    def read_lines(self):
+        lines = []
+        region = self.region
+        self.run_steps = [step for step in self.steps if step.end is not None]
+        self.run_starts = [step.run_start for step in self.run_steps]
+        for read in self.reads:
+            cycle = read["cycle"]
+            addr = read["addr"]
+            value, mask = read["value"], read["mask"]
+            stalled = region is not None and region["onset"] <= cycle <= region["drained"]
+            error = int(not mapped(addr))
+            if read["late"] is not None:
+                if COUNTER_BASE <= addr < COUNTER_BASE + 4 * len(COUNTERS):
+                    name = COUNTERS[(addr - COUNTER_BASE) // 4]
+                    if self.scrub_seen and name in SCRUB_DEPENDENT:
+                        continue
+                    if region is not None and cycle >= region["onset"] and (
+                            name in STALL_DEPENDENT
+                            or self.stim.flips and name in ("SEC_CORRECTED", "DED")):
+                        continue
+                    low, high = self.counter_range(name, cycle)
+                    lines.append("RDCNT %d %x %d %d" % (cycle, addr, low, high))
+                    continue
+                if addr == ADDR_IRQ_STATUS:
+                    value, mask = self.irq_status(cycle)
+                else:
+                    value, mask = self.channel_status(addr, cycle)
+                    if stalled:
+                        mask = 0
+            elif addr == ADDR_STATUS:
+                busy = self.sequencer_busy(cycle)
+                if busy is None or stalled:
+                    mask &= ~STATUS_SEQ_BUSY
+                else:
+                    value |= busy << 2
+                if stalled:
+                    mask &= ~STATUS_TIMING
+            lines.append("RD %d %x %x %x %d" % (cycle, addr, value, mask, error))
+        return lines
 
     def apb_would_pass(self, addr, data):
         if addr in SHADOWS:
@@ -1033,8 +1340,10 @@ class Engine:
                 continue
             full = len(fifo) >= RECORD_FIFO_DEPTH
             if fifo and fifo[0][0] < cycle and ready_at(cycle):
-                delivered.append(fifo.pop(0)[1])
+                delivered.append(fifo.pop(0)[1:])
             while index < len(pushes) and pushes[index][0] == cycle:
+                if pushes[index][1] >> 60 & 1:
+                    self.degraded_pushes.append((cycle, not full))
                 if full:
                     self.count("RECORDS_DROPPED", cycle)
                 else:
@@ -1051,34 +1360,54 @@ class Engine:
         end = self.stim.end
         geo = self.geo
         lines = []
+        region = self.region
+        stalled = range(0)
+        if region is not None:
+            stalled = range(region["first"], region["last"])
+            lines.append("SKIP %d %d" % (region["first"], region["last"] - 1))
+            lines.append("TRIGSKIP %d %d" % (region["onset"], region["trig_until"]))
         for decision_cycle, step, start, cycles, shed, n_in, n_s1, n_s2, m1, m2, mro, s1, s2, sro, \
                 values in self.out_steps:
-            if decision_cycle > end:
+            if decision_cycle > end or step.gsn in stalled:
                 continue
             gsn = step.gsn & 0xFFFF
             lines.append("STEP %d %d %d %d %d %d %d %d %d" % (
                 gsn, step.window.seq & 0xFF, step.index, start, cycles, int(shed), n_in, n_s1, n_s2))
             for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):
                 lines.append("MEM %d %s %s" % (gsn, name, " ".join(
-                    "%04x" % (int(value) & 0xFFFF) for value in membranes)))
+                    map("%04x".__mod__, (np.asarray(membranes, dtype=np.int64) & 0xFFFF).tolist()))))
                 bits = sum(1 << int(index) for index in np.nonzero(spikes)[0])
                 lines.append("SPK %d %s %0*x" % (gsn, name, (len(spikes) + 3) // 4, bits))
             lines.append("RO %d %s" % (gsn, " ".join("%04x" % (int(value) & 0xFFFF)
                                                     for value in values)))
-        for number, word in enumerate(self.deliver()):
-            lines.append("REC %d %016x" % (number, word))
-        for issue in self.triggers:
+        stalled_windows = set() if region is None else {window.seq for window in region["windows"]}
+        for number, (word, seq) in enumerate(self.deliver()):
+            if seq in stalled_windows:
+                lines.append("REC %d %016x %016x" % (number, word, STALL_RECORD_BITS))
+            else:
+                lines.append("REC %d %016x" % (number, word))
+        for issue, gsn in self.trigger_gsn:
+            if region is not None and (gsn in stalled
+                                       or region["onset"] <= issue <= region["trig_until"]):
+                continue
             if issue <= end:
                 lines.append("TRIG %d" % issue)
+        if region is not None:
+            value = sum(amount for name in ("BINNED", "SHED")
+                        for cycle, amount, _ in self.counters[name] if cycle <= end)
+            lines.append("CNT BINNED+SHED %d" % value)
         for name in COUNTERS:
             if self.scrub_seen and name in SCRUB_DEPENDENT:
+                continue
+            if region is not None and (name in STALL_DEPENDENT
+                                       or self.stim.flips and name in ("SEC_CORRECTED", "DED")):
                 continue
             if name == "STEP_MAX":
                 value = max([cycles for cycle, cycles in self.step_max if cycle <= end], default=0)
             else:
-                value = sum(amount for cycle, amount in self.counters[name] if cycle <= end)
+                value = sum(amount for cycle, amount, _ in self.counters[name] if cycle <= end)
             lines.append("CNT %s %d" % (name, min(value, 0xFFFFFFFF)))
-        return lines
+        return lines + self.read_lines()
 
     def write(self, path):
         with open(path, "w") as handle:
@@ -1094,6 +1423,24 @@ def main(argv=None):
     args = parser.parse_args(argv)
     engine = Engine(SMALL if args.small else FULL, Stimulus(args.stim))
     engine.run()
+
+    # A pool that can fill stalls its lane. The model predicts no stall, so it checks only what
+    # the stall cannot change until a window starts on a drained engine.
+    region = engine.stall_region()
+    if isinstance(region, str):
+        engine.write(args.expect)
+        print("cb_model: error: a pool can fill and the run cannot be resynchronised: " + region,
+              file=sys.stderr)
+        for lane, events, cycle in engine.pool_overflow():
+            print("cb_model: error: lane %d can hold %d events in cycle %d, above its %d-entry "
+                  "pool" % (lane, events, cycle, POOL_DEPTH), file=sys.stderr)
+        return 4
+    engine.region = region
+    if region is not None:
+        print("cb_model: pool stall possible from cycle %d, GSN %d to %d and %d windows "
+              "checked in part, drained at %d" % (region["onset"], region["first"],
+                                                  region["last"] - 1, len(region["windows"]),
+                                                  region["drained"]), file=sys.stderr)
     engine.write(args.expect)
     for text in engine.warnings:
         print("cb_model: warning: " + text, file=sys.stderr)
@@ -1103,13 +1450,7 @@ def main(argv=None):
     if engine.apb_mismatch:
         return 3
 
-    # A pool that can fill stalls its lane, and the model has no prediction for the stall
-    overflow = engine.pool_overflow()
-    for lane, events, cycle in overflow:
-        print("cb_model: error: lane %d can hold %d events in cycle %d, above its %d-entry pool; "
-              "the pool stall is not predicted" % (lane, events, cycle, POOL_DEPTH),
-              file=sys.stderr)
-    return 4 if overflow else 0
+    return 0
 
 
 if __name__ == "__main__":

@@ -42,6 +42,10 @@ class StimWriter:
             cycle = self.write(cycle, addr, data)
         return cycle
 
+    def read(self, cycle, addr, data, slverr=0):
+        self.add(cycle, "APB %d R %x %x %d" % (cycle, addr, data, slverr))
+        return cycle + APB_CYCLES
+
     def window_start(self, cycle, tag):
         self.add(cycle, "WS %d %d" % (cycle, tag))
 

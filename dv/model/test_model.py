@@ -451,6 +451,37 @@ def test_pool_overflow_fails_model(tmp_path, capsys):
     assert "lane 0" in message and "pool" in message
 
 
+def test_pool_stall_resynchronised(tmp_path):
+    stim, end = dense_lane_stimulus(22 * 96)
+    drained = end - 1000
+    stim.read(drained - 8, 0x130, 39)
+    stim.read(drained, 0x130, 40)
+    t0 = drained + 100
+    stim.window_start(t0, 1)
+    for step in range(4):
+        stim.hit(t0 + step * 96 + 5, 0, hit_word(1, 3 + step, step, 120))
+    end = t0 + 40 * 96 + 22 * 96 + 2000
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    assert "SKIP 0 39" in lines
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == list(range(40, 80))
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert len(records) == 2 and len(records[0]) == 4 and len(records[1]) == 3
+    names = [line.split()[1] for line in lines if line.startswith("CNT ")]
+    assert "BINNED+SHED" in names and "POOL_STALL" not in names and "ACCEPTED" in names
+
+
+def test_pool_stall_needs_drained_read(tmp_path):
+    stim, end = dense_lane_stimulus(22 * 96)
+    stim.read(end - 1000, 0x130, 39)
+    t0 = end - 900
+    stim.window_start(t0, 1)
+    stim.save(tmp_path / "stim.log", t0 + 40 * 96 + 22 * 96 + 2000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 4
+
+
 def test_pool_within_capacity(tmp_path):
     stim, end = dense_lane_stimulus(384)
     stim.save(tmp_path / "stim.log", end)

@@ -753,6 +753,19 @@ package cb_tb_pkg;
     bit [63:0] rec_ignore[int];  // record bits, by record number
     bit cnt_ignore[string];
 
+    // Steps and triggers the model leaves out after a pool stall
+    int skip_first[$];
+    int skip_last[$];
+    int trig_skip_first[$];
+    int trig_skip_last[$];
+
+    // Register reads by "cycle addr": value and mask, or a counter range
+    bit [31:0] exp_read_value[string];
+    bit [31:0] exp_read_mask[string];
+    bit exp_read_err[string];
+    longint unsigned exp_read_low[string];
+    longint unsigned exp_read_high[string];
+
     int stream_errors[string];
     int stream_items[string];
 
@@ -822,8 +835,30 @@ package cb_tb_pkg;
           end
           exp_lines[{"RO ", tokens[1]}] = value;
           exp_streams["RO"] = "1";
-        end else if (tokens[0] == "REC" && tokens.size() == 3) begin
+        end else if (tokens[0] == "REC" && (tokens.size() == 3 || tokens.size() == 4)) begin
           exp_rec.push_back(norm_hex(tokens[2]));
+          if (tokens.size() == 4) begin
+            bit [63:0] mask;
+            void'($sscanf(tokens[3], "%h", mask));
+            if (rec_ignore.exists(exp_rec.size() - 1)) mask |= rec_ignore[exp_rec.size()-1];
+            rec_ignore[exp_rec.size()-1] = mask;
+          end
+        end else if (tokens[0] == "RD" && tokens.size() == 6) begin
+          string key = $sformatf("%0d %0h", tokens[1].atoi(), tokens[2].atohex());
+          exp_read_value[key] = 32'(tokens[3].atohex());
+          exp_read_mask[key] = 32'(tokens[4].atohex());
+          exp_read_err[key] = tokens[5].atoi() != 0;
+        end else if (tokens[0] == "RDCNT" && tokens.size() == 5) begin
+          string key = $sformatf("%0d %0h", tokens[1].atoi(), tokens[2].atohex());
+          exp_read_low[key]  = longint'(tokens[3].atoi());
+          exp_read_high[key] = longint'(tokens[4].atoi());
+          exp_read_err[key]  = 0;
+        end else if (tokens[0] == "SKIP" && tokens.size() == 3) begin
+          skip_first.push_back(tokens[1].atoi());
+          skip_last.push_back(tokens[2].atoi());
+        end else if (tokens[0] == "TRIGSKIP" && tokens.size() == 3) begin
+          trig_skip_first.push_back(tokens[1].atoi());
+          trig_skip_last.push_back(tokens[2].atoi());
         end else if (tokens[0] == "TRIG" && tokens.size() == 2) begin
           exp_trig.push_back(tokens[1].atoi());
         end else if (tokens[0] == "CNT" && tokens.size() == 3) begin
@@ -836,6 +871,18 @@ package cb_tb_pkg;
       return 1;
     endfunction
 
+    static function void split_sum(string name, ref string parts[$]);
+      string part = "";
+      parts.delete();
+      for (int i = 0; i < name.len(); i++) begin
+        if (name[i] == "+") begin
+          parts.push_back(part);
+          part = "";
+        end else part = {part, string'(name[i])};
+      end
+      parts.push_back(part);
+    endfunction
+
     static function string stream_of(string key);
       string tokens[$];
       split(key, tokens);
@@ -843,8 +890,25 @@ package cb_tb_pkg;
       return tokens[0];
     endfunction
 
+    function bit skipped(string key);
+      string tokens[$];
+      int gsn;
+      split(key, tokens);
+      gsn = tokens[tokens.size()-1].atoi();
+      foreach (skip_first[i]) if (gsn >= skip_first[i] && gsn <= skip_last[i]) return 1;
+      return 0;
+    endfunction
+
+    function bit trig_skipped(int cycle);
+      foreach (trig_skip_first[i]) begin
+        if (cycle >= trig_skip_first[i] && cycle <= trig_skip_last[i]) return 1;
+      end
+      return 0;
+    endfunction
+
     function void compare(ref string obs_lines[string]);
       string key;
+      int seen_trig[$];
       // Per-step lines
       foreach (exp_lines[k]) begin
         compared++;
@@ -855,7 +919,7 @@ package cb_tb_pkg;
         end
       end
       foreach (obs_lines[k]) begin
-        if (exp_streams.exists(stream_of(k)) && !exp_lines.exists(k))
+        if (exp_streams.exists(stream_of(k)) && !exp_lines.exists(k) && !skipped(k))
           fail($sformatf("%s seen '%s', not expected", k, obs_lines[k]));
       end
 
@@ -881,20 +945,32 @@ package cb_tb_pkg;
       end
 
       // Triggers by exact cycle
-      for (int i = 0; i < exp_trig.size() || i < obs_trig.size(); i++) begin
+      foreach (obs_trig[i]) if (!trig_skipped(obs_trig[i])) seen_trig.push_back(obs_trig[i]);
+      for (int i = 0; i < exp_trig.size() || i < seen_trig.size(); i++) begin
         compared++;
-        count("TRIG", i < obs_trig.size() && i < exp_trig.size() && obs_trig[i] == exp_trig[i]);
-        if (i >= obs_trig.size())
+        count("TRIG", i < seen_trig.size() && i < exp_trig.size() && seen_trig[i] == exp_trig[i]);
+        if (i >= seen_trig.size())
           fail($sformatf("TRIG %0d expected at %0d, not seen", i, exp_trig[i]));
         else if (i >= exp_trig.size())
-          fail($sformatf("TRIG %0d seen at %0d, not expected", i, obs_trig[i]));
-        else if (obs_trig[i] != exp_trig[i])
-          fail($sformatf("TRIG %0d expected at %0d, seen at %0d", i, exp_trig[i], obs_trig[i]));
+          fail($sformatf("TRIG %0d seen at %0d, not expected", i, seen_trig[i]));
+        else if (seen_trig[i] != exp_trig[i])
+          fail($sformatf("TRIG %0d expected at %0d, seen at %0d", i, exp_trig[i], seen_trig[i]));
       end
 
-      // Counters
+      // Counters, and sums written as NAME+NAME
       foreach (exp_cnt[name]) begin
+        string parts[$];
+        longint unsigned total = 0;
+        bit all_read = 1;
         if (cnt_ignore.exists(name)) continue;
+        split_sum(name, parts);
+        if (parts.size() > 1) begin
+          foreach (parts[i]) begin
+            if (obs_cnt.exists(parts[i])) total += obs_cnt[parts[i]];
+            else all_read = 0;
+          end
+          if (all_read) obs_cnt[name] = total;
+        end
         compared++;
         count("CNT", obs_cnt.exists(name) && obs_cnt[name] == exp_cnt[name]);
         if (!obs_cnt.exists(name))
@@ -903,6 +979,60 @@ package cb_tb_pkg;
           fail($sformatf("CNT %s expected %0d, read %0d", name, exp_cnt[name], obs_cnt[name]));
       end
       if (exp_cnt.size() == 0) fail("expect file holds no counters");
+      compare_reads();
+    endfunction
+
+    // Register reads of this pass against the model
+    function void compare_reads();
+      bit [31:0] seen_value[string];
+      bit seen_err[string];
+      string tokens[$];
+      foreach (stim_lines[i]) begin
+        if (stim_lines[i].substr(0, 3) != "APB ") continue;
+        split(stim_lines[i], tokens);
+        if (tokens.size() != 6 || tokens[2] != "R") continue;
+        begin
+          string key = $sformatf("%0d %0h", tokens[1].atoi(), tokens[3].atohex());
+          seen_value[key] = 32'(tokens[4].atohex());
+          seen_err[key] = tokens[5].atoi() != 0;
+        end
+      end
+      foreach (exp_read_err[key]) begin
+        bit ok;
+        compared++;
+        if (!seen_err.exists(key)) begin
+          count("READ", 0);
+          fail($sformatf("read %s expected, not made", key));
+          continue;
+        end
+        if (exp_read_mask.exists(key)) begin
+          ok = seen_err[key] == exp_read_err[key] &&
+              ((seen_value[key] ^ exp_read_value[key]) & exp_read_mask[key]) == 0;
+          if (!ok)
+            fail($sformatf(
+                 "read %s expected 0x%08h (mask 0x%08h, PSLVERR %0d), seen 0x%08h (PSLVERR %0d)",
+                 key,
+                 exp_read_value[key],
+                 exp_read_mask[key],
+                 exp_read_err[key],
+                 seen_value[key],
+                 seen_err[key]
+                 ));
+        end else begin
+          ok = !seen_err[key] && seen_value[key] >= exp_read_low[key] &&
+              seen_value[key] <= exp_read_high[key];
+          if (!ok)
+            fail($sformatf(
+                 "read %s expected %0d to %0d, seen %0d (PSLVERR %0d)",
+                 key,
+                 exp_read_low[key],
+                 exp_read_high[key],
+                 seen_value[key],
+                 seen_err[key]
+                 ));
+        end
+        count("READ", ok);
+      end
     endfunction
   endclass
 

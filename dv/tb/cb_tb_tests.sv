@@ -664,6 +664,7 @@ package cb_tb_tests_pkg;
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
+        "pool_stall_overload": test_pool_stall_overload();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -1809,11 +1810,6 @@ package cb_tb_tests_pkg;
       end
       wait_until(hooks.step_start[k] + hooks.step_cycles[k] + 1);
       void'(flip_membrane_bit(7, 0, 0));
-
-      // The model has no membrane parity errors: the poisoned flag of window 1 and
-      // PARITY_ERRORS are checked by the test, every other field against the model.
-      rec_ignore[1] = 64'h1 << 61;
-      cnt_ignore["PARITY_ERRORS"] = 1;
     endtask
 
     function bit flip_membrane_bit(int core, int slot, int bit_index);
@@ -1831,8 +1827,7 @@ package cb_tb_tests_pkg;
         if (!in_core || !is_membrane) continue;
         $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", k,
                  ff_probes[k].depth(), ff_probes[k].width(), slot, bit_index, vif.cycle_now);
-        stim($sformatf("# membrane flip %0d core %0d slot %0d bit %0d", vif.cycle_now, core, slot,
-                       bit_index));
+        stim($sformatf("MFLIP %0d %0d %0d %0d", vif.cycle_now, core, slot, bit_index));
         ff_probes[k].flip(slot, bit_index);
         return 1;
       end
@@ -2114,6 +2109,53 @@ package cb_tb_tests_pkg;
     endtask
 
     // ========================================================================
+    // POOL STALL
+    // ========================================================================
+    // Overload section: RELEASE_DELAY at 22 * P, and the longest hit_ready low stretch T_hold
+    // of a pool stall with one parameter set at full size
+    localparam int StallPeriod = 186;
+    localparam int StallReleaseDelay = 22 * StallPeriod;
+    localparam int StallStepMax = 18 + 256 + 128 + 64;
+    localparam int StallReadyBound = StallReleaseDelay - 16 * StallPeriod + StallStepMax +
+        4 * ChPerPortFull + 24;
+    localparam int StallDenseWindows = 3;
+    localparam int StallQuietWindows = 2;
+
+    // Every channel of every port is hit in every step of three 16-step windows, so the pools
+    // hold the 22 steps that wait for release plus the backlog and fill. Two quiet windows
+    // follow. Once a STEPS read shows the engine drained, the model checks the next windows in
+    // full again.
+    task test_pool_stall_overload();
+      bit [31:0] steps;
+      hit_latency   = 96;
+      release_delay = StallReleaseDelay;
+      bring_up(16, StallPeriod);
+      apb.set(RegMaskCfg, 0);
+      shower.kind = ShowerDense;
+      shower.peak = 200;
+      shower.noise_permille = 0;
+      for (int w = 0; w < StallDenseWindows; w++) void'(window());
+      pattern = PatQuiet;
+      for (int w = 0; w < StallQuietWindows; w++) void'(window());
+
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == (StallDenseWindows + StallQuietWindows) * length, $sformatf(
+            "STEPS %0d after the stall, expected %0d", steps,
+            (StallDenseWindows + StallQuietWindows) * length));
+
+      pattern = PatShower;
+      shower.kind = ShowerNarrow;
+      shower.peak = 220;
+      shower.noise_permille = 20;
+      showers(2);
+      measure_ready = 1;
+      ready_limit = StallReadyBound;
+      // A hold shorter than the slack to R(g) delays no release, so no RELEASE_MISS is expected
+      expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
+    endtask
+
+    // ========================================================================
     // CHECKS AFTER THE COUNTERS
     // ========================================================================
     function int decayed(int beta, int value);
@@ -2208,6 +2250,45 @@ package cb_tb_tests_pkg;
           check(irq_status[IrqParity], "interrupt status PARITY not set");
         end
         "saturated_subtract": check_saturation(obs_lines);
+        "load_meets_scrub": begin
+          // Every flipped row is reloaded while paused, so the datapath never reads a flip and
+          // the scrubber corrects each flipped bit at most once
+          check(obs_cnt["SEC_CORRECTED"] == 0 && obs_cnt["SCRUB_DED"] == 0 && obs_cnt["DED"] == 0,
+                $sformatf("SEC_CORRECTED %0d SCRUB_DED %0d DED %0d", obs_cnt["SEC_CORRECTED"],
+                          obs_cnt["SCRUB_DED"], obs_cnt["DED"]));
+          check(obs_cnt["SCRUB_CORRECTED"] <= 32, $sformatf(
+                "SCRUB_CORRECTED %0d for 32 flipped bits", obs_cnt["SCRUB_CORRECTED"]));
+        end
+        "load_meets_scrub": begin
+          // Every flipped row is reloaded while paused, so the datapath never reads a flip and
+          // the scrubber corrects each flipped bit at most once
+          check(obs_cnt["SEC_CORRECTED"] == 0 && obs_cnt["SCRUB_DED"] == 0 && obs_cnt["DED"] == 0,
+                $sformatf("SEC_CORRECTED %0d SCRUB_DED %0d DED %0d", obs_cnt["SEC_CORRECTED"],
+                          obs_cnt["SCRUB_DED"], obs_cnt["DED"]));
+          check(obs_cnt["SCRUB_CORRECTED"] <= 32, $sformatf(
+                "SCRUB_CORRECTED %0d for 32 flipped bits", obs_cnt["SCRUB_CORRECTED"]));
+        end
+        "gsn_wrap": begin
+          int wrapped = 0;
+          foreach (hooks.step_gsn[i]) if (hooks.step_gsn[i] >= GsnRange) wrapped++;
+          $display("WRAP %0d steps after GSN 65535, %0d records", wrapped, obs_rec.size());
+          check(wrapped > 300, $sformatf("only %0d steps ran after the wrap", wrapped));
+          check(obs_rec.size() == WrapWindows, $sformatf(
+                "%0d records, expected %0d", obs_rec.size(), WrapWindows));
+        end
+        "pool_stall_overload": begin
+          int windows = StallDenseWindows + StallQuietWindows + 2;
+          check(obs_rec.size() == windows, $sformatf(
+                "%0d records, expected %0d", obs_rec.size(), windows));
+          foreach (obs_rec[i]) begin
+            bit [63:0] rec;
+            void'($sscanf(obs_rec[i], "%h", rec));
+            check(rec[55:48] == 8'(i), $sformatf("record %0d carries window %0d", i, rec[55:48]));
+          end
+          check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
+                "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
+                obs_cnt["RECORDS_DROPPED"]));
+        end
         default: ;
       endcase
     endtask
