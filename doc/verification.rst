@@ -153,8 +153,8 @@ Every top-level test runs twice around the model (``dv/run_top.py``):
    digitizers with a fixed seed and writes ``stim.log``.
 2. The model turns ``stim.log`` into ``expect.log``.
 3. Pass 2 reruns the same test, and the scoreboard compares every STEP, MEM, SPK and RO line from
-   the bound monitor, every record in order, every trigger by exact cycle and the counters read
-   over APB at the end. Hit conservation is checked at the end of every test, and a cycle
+   the bound monitor, every record in order, every trigger by exact cycle, every register read
+   the test made and the counters read over APB at the end. Hit conservation is checked at the end of every test, and a cycle
    watchdog ends a hung test as a failure.
 
 Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
@@ -214,6 +214,9 @@ Model tests
    * - test_pool_stall_resynchronised, test_pool_stall_needs_drained_read
      - a filled pool followed by a drained STEPS read and a window checked in full, and the same
        run with a STEPS read one short of the GSN count, which stays outside the model's range
+   * - test_register_reads
+     - STATUS during init and with a window open, IRQ_STATUS set by a refusal and cleared by
+       W1C, exact counter ranges, PSLVERR on an unmapped read
    * - test_layer1_spike_vector_128_bits
      - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
@@ -333,7 +336,7 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 52 passed
+     - 53 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
 

@@ -519,6 +519,46 @@ def test_parameter_queue_refusal():
     assert result["counters"]["WIN_OPENED"] == 4
 
 
+def read_expectations(lines):
+    reads = {}
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "RD":
+            reads[(int(fields[1]), int(fields[2], 16))] = (int(fields[3], 16), int(fields[4], 16),
+                                                           int(fields[5]))
+        elif fields[0] == "RDCNT":
+            reads[(int(fields[1]), int(fields[2], 16))] = (int(fields[3]), int(fields[4]))
+    return reads
+
+
+def test_register_reads():
+    stim = StimWriter()
+    stim.read(2, 0x008, 0)
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.write(t0 - 6, ADDR_CTRL, 1)
+    stim.window_start(t0, 0)
+    stim.read(t0 + 4, 0x080, 0)
+    stim.read(t0 + 8, 0x128, 0)
+    stim.write(t0 + 12, 0x080, 1 << 5)
+    stim.read(t0 + 16, 0x080, 0)
+    stim.write(t0 + 20, ADDR_CTRL, 0)
+    stim.window_start(t0 + 30, 1)
+    stim.hit(t0 + 40, 0, hit_word(1, 3, 0, 100))
+    stim.read(t0 + 41, 0x100, 0)
+    stim.read(t0 + 50, 0x008, 0)
+    stim.read(t0 + 60, 0x0FC, 0, 1)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert reads[(2, 0x008)] == (0x18, 0xFFFFC0FF, 0)  # INIT_BUSY, COMMIT_PENDING
+    assert reads[(t0 + 4, 0x080)][0] == 1 << 5 and reads[(t0 + 4, 0x080)][1] >> 5 & 1
+    assert reads[(t0 + 8, 0x128)] == (1, 1)
+    assert reads[(t0 + 16, 0x080)][0] == 0
+    assert reads[(t0 + 41, 0x100)] == (1, 1)
+    value, mask, _ = reads[(t0 + 50, 0x008)]
+    assert value & mask == (1 << 1 | 1 << 16) & mask  # WINDOW_OPEN, one entry
+    assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
+
+
 # ==========================================================================
 # WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
 # ==========================================================================
