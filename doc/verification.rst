@@ -28,6 +28,8 @@ A few points of the model need care when reading its results:
   the model, because ``stim.log`` does not carry PSTRB. A write logged without PSLVERR that the
   model would refuse is printed and makes the model exit with status 3, which fails the test.
 - A TREADY value is taken as 1 before the first TREADY line.
+- STEP, MEM, SPK and RO lines carry the GSN counted from reset without the 16-bit wrap. The
+  testbench's hook collector counts the hooks' GSN on past each wrap in the same way.
 - With CTRL.SCRUB_EN set, the model does not predict SEC_CORRECTED, SCRUB_CORRECTED and
   SCRUB_DED and leaves their CNT lines out, because the scrubber's progress depends on free
   datapath cycles. Single flipped bits do not change any value, so everything else is still
@@ -280,6 +282,16 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - gsn_wrap
+     - 65,892 steps of 72 cycles in one window of 100 steps and 257 windows of 256, so the 16-bit
+       GSN wraps at step 156 of window 256 and the window sequence number wraps with window 256.
+       Every step has three random hits and eight hot channels that fire for 70 steps in every
+       160, with MASK_ON 24 and RELEASE_STEPS 40, so channels are masked and released across the
+       wrap. Four dense steps around GSN 65,535 run the sequencer into shed mode across the wrap,
+       and a stamp one step ahead and one after its seal are rejected on each side of it.
+       MASK_STATUS is read at seven steps from 8 before to 40 after the wrap. The testbench
+       counts the hooks' GSN on past the wrap, so every step is compared against the model. The test takes about 11 minutes (two passes of about 4.5 minutes and 2 minutes of
+       model) on one core.
    * - pool_stall_overload
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.

@@ -19,8 +19,9 @@ TB_FILES = [
 MODEL = "dv/model/cb_model.py"
 COVER_FILE = "dv/tb/cb_tb_cover.sv"
 
-# name, seed, watchdog cycles
+# name, seed, watchdog cycles. The longest test comes first, so the others run beside it.
 TESTS = [
+    ("gsn_wrap", 142, 5200000),
     ("reg_reset_values", 1, 50000),
     ("reg_access", 1, 50000),
     ("reg_pslverr", 1, 50000),

@@ -1370,7 +1370,7 @@ class Engine:
                 values in self.out_steps:
             if decision_cycle > end or step.gsn in stalled:
                 continue
-            gsn = step.gsn & 0xFFFF
+            gsn = step.gsn
             lines.append("STEP %d %d %d %d %d %d %d %d %d" % (
                 gsn, step.window.seq & 0xFF, step.index, start, cycles, int(shed), n_in, n_s1, n_s2))
             for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):

@@ -202,8 +202,12 @@ package cb_tb_pkg;
     string wb_rows[3][NumCoresFull][$];
     string fire_rows[3][NumCoresFull][$];
     string ro_rows[$];
+    int gsn_wraps;  // the 16-bit GSN counted on past its wrap
+    int gsn_last = -1;
 
     function void clear();
+      gsn_wraps = 0;
+      gsn_last = -1;
       step_fields.delete();
       step_gsn.delete();
       step_start.delete();
@@ -221,6 +225,12 @@ package cb_tb_pkg;
 
     function void step(int gsn, int start, int cycles, bit shed, int n_in, int n_s1, int n_s2);
       int counts[3] = '{n_in, n_s1, n_s2};
+      gsn += gsn_wraps;
+      if (gsn_last >= 0 && gsn < gsn_last - 32768) begin
+        gsn_wraps += 65536;
+        gsn += 65536;
+      end
+      gsn_last = gsn;
       step_gsn.push_back(gsn);
       step_start.push_back(start);
       step_cycles.push_back(cycles);

@@ -665,6 +665,7 @@ package cb_tb_tests_pkg;
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
         "pool_stall_overload": test_pool_stall_overload();
+        "gsn_wrap": test_gsn_wrap();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -2156,6 +2157,94 @@ package cb_tb_tests_pkg;
     endtask
 
     // ========================================================================
+    // GSN WRAP
+    // ========================================================================
+    localparam int GsnRange = 65536;
+    localparam int WrapPeriod = 72;
+    localparam int WrapFirstLength = 100;  // puts the wrap at step 156 of window 256
+    localparam int WrapWindows = 258;
+    localparam int WrapHotCycle = 160;  // hot for the first 70 steps of every 160
+    localparam int WrapDense[4] = '{GsnRange - 4, GsnRange - 1, GsnRange, GsnRange + 3};
+
+    int wrap_hot[8] = '{3, 40, 70, 101, 140, 170, 205, 250};
+
+    function void wrap_step_hits(int gsn, int step, ref hit_t hits[$]);
+      foreach (WrapDense[i]) begin
+        if (gsn == WrapDense[i]) begin
+          for (int ch = 0; ch < num_channels(); ch++) begin
+            cb_shower_gen::add_hit(hits, step, ch, 200 + (ch + gsn) % 40);
+          end
+          return;
+        end
+      end
+      for (int k = 0; k < 3; k++) begin
+        cb_shower_gen::add_hit(hits, step, int'($urandom_range(255)), 20 + int'($urandom_range(60)));
+      end
+      foreach (wrap_hot[i]) begin
+        if ((gsn + 37 * i) % WrapHotCycle < 70) begin
+          cb_shower_gen::add_hit(hits, step, wrap_hot[i], 30 + int'($urandom_range(170)));
+        end
+      end
+    endfunction
+
+    // Sparse hits and hot channels through 65,536 steps of 72 cycles, with four dense steps and
+    // two bad timestamps around the wrap. Windows are queued one at a time to keep the queues
+    // short.
+    task test_gsn_wrap();
+      int gsn = 0;
+      hit_latency = 96;
+      release_delay = 384;
+      jitter = 24;
+      wait_init();
+      apb.set(RegShedInputs, 30);
+      apb.set(RegShedSpikes1, 12);
+      apb.set(RegShedSpikes2, 6);
+      bring_up(WrapFirstLength, WrapPeriod);
+      apb.set(RegMaskCfg, 24 | 4 << 8 | 32 << 16);
+      apb.set(RegReleaseSteps, 40);
+      for (int w = 0; w < WrapWindows && !apb.aborted; w++) begin
+        int t0;
+        int tag;
+        if (w == 1) begin
+          wait_window_started();
+          set_front_end(256, WrapPeriod, hit_latency, release_delay);
+          commit();
+        end
+
+        // Channel masks read around the wrap, against the model
+        if (w == WrapWindows - 1) begin
+          int around[7] = '{-8, -2, 0, 1, 2, 8, 40};
+          int wrap_step = GsnRange - (gsn - length);
+          foreach (around[i]) begin
+            wait_until(win_t0[w-1] + (wrap_step + around[i]) * period + period / 2);
+            for (int k = 0; k < 8; k++) begin
+              bit [31:0] mask;
+              apb.get(RegMaskStatus + 16'(4 * k), mask);
+            end
+          end
+        end
+        if (w > 1) wait_until(win_t0[w-1] + (length - 4) * period);
+        tag = open_window(t0);
+        for (int s = 0; s < length; s++) begin
+          hit_t hits[$];
+          wrap_step_hits(gsn + s, s, hits);
+          queue_hits(hits, tag, t0 + s * period);
+
+          // A stamp one step ahead and one after its seal, on either side of the wrap
+          if (gsn + s == GsnRange - 1 || gsn + s == GsnRange + 1) begin
+            dig[3].push(t0 + s * period + period + jitter + 2,
+                        hit_word(tag, 3 * ch_per_port + 9, s + 2, 90));
+            dig[3].push(t0 + (s + 1) * period + hit_latency + 4,
+                        hit_word(tag, 3 * ch_per_port + 11, s, 90));
+          end
+        end
+        gsn += length;
+      end
+      check(gsn > GsnRange, $sformatf("%0d steps do not reach the wrap", gsn));
+      expect_nonzero = '{"MASKED", "SHED_STEPS", "REJ_TIMESTAMP"};
+    endtask
+
+    // ========================================================================
     // CHECKS AFTER THE COUNTERS
     // ========================================================================
     function int decayed(int beta, int value);
@@ -2250,15 +2339,6 @@ package cb_tb_tests_pkg;
           check(irq_status[IrqParity], "interrupt status PARITY not set");
         end
         "saturated_subtract": check_saturation(obs_lines);
-        "load_meets_scrub": begin
-          // Every flipped row is reloaded while paused, so the datapath never reads a flip and
-          // the scrubber corrects each flipped bit at most once
-          check(obs_cnt["SEC_CORRECTED"] == 0 && obs_cnt["SCRUB_DED"] == 0 && obs_cnt["DED"] == 0,
-                $sformatf("SEC_CORRECTED %0d SCRUB_DED %0d DED %0d", obs_cnt["SEC_CORRECTED"],
-                          obs_cnt["SCRUB_DED"], obs_cnt["DED"]));
-          check(obs_cnt["SCRUB_CORRECTED"] <= 32, $sformatf(
-                "SCRUB_CORRECTED %0d for 32 flipped bits", obs_cnt["SCRUB_CORRECTED"]));
-        end
         "load_meets_scrub": begin
           // Every flipped row is reloaded while paused, so the datapath never reads a flip and
           // the scrubber corrects each flipped bit at most once
