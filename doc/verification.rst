@@ -83,8 +83,9 @@ is compared against a range. The upper end counts the events that the model plac
    * - RELEASE_MISS, TRIG_LATE
      - the actual release, the issue cycle
 
-STATUS is exact for PAUSED, WINDOW_OPEN, SEQ_BUSY (``S <= c < E``), INIT_BUSY, COMMIT_PENDING
-and PQ_USED. IRQ_STATUS is predicted per bit from the same events and the logged W1C writes. A
+STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is
+expected high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any
+step. IRQ_STATUS is predicted per bit from the same events and the logged W1C writes. A
 bit is expected set when an event after the last clear is counted by ``c``, clear when no event
 can be visible after that clear, and is not compared otherwise. MASK_STATUS and STUCK_STATUS
 follow the seal updates of each port, where an update may become visible from its seal to the
@@ -103,6 +104,10 @@ The values below are not predicted, and each is checked from the specification i
    * - STATUS.BACKLOG
      - the specification names the field without its exact cycle rule
      - ``drain`` of every test (0 at rest), and the shed flag of every STEP line
+   * - SEQ_BUSY within three cycles of the start or end of a step
+     - the specification names the flag without its edges, and the design reads 0 in ``S + 1``
+       of a step that starts as the previous one ends
+     - ``drain`` of every test (low at rest), and the exact S and D of every STEP line
    * - WINDOW_OPEN, COMMIT_PENDING, PAUSED and PQ_USED in the cycle of an accepted start
      - the start changes them in the cycle in which it is sampled
      - start_meets_apb_and_eos, param_queue_full_refusal (reads one cycle later)
@@ -134,8 +139,9 @@ without a stall and marks the part of the run the stall can reach:
   read on, so the next window's release and start do not depend on the stall. The model exits with
   status 4 when a pool could fill again after that window, when a step of the region ends after
   the read in its own schedule, or when TREADY is low in the region.
-- Ingest, the conditioner and the channel state stay exact through the region, because they
-  depend only on the accepted hits and their cycles.
+- The outcomes of ingest and the conditioner stay exact through the region, because they depend
+  only on the accepted hits and their cycles. Only the cycles in which the conditioner's updates
+  become visible in the registers are not known there.
 
 For the steps of the region the model writes no STEP, MEM, SPK or RO lines (``SKIP first last``).
 Their records are compared except for the class, decision step, shed hits and the decided, early,
