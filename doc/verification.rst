@@ -119,6 +119,10 @@ The values below are not predicted, and each is checked from the specification i
    * - PSLVERR read data
      - not defined
      - reg_pslverr (PSLVERR itself is compared)
+   * - TBL_DATA bits outside the fields of the row last read by TBL_CMD (DATA1 to 3 after a
+       channel or neuron read, and the words above the four lanes of a small-size weight row)
+     - the specification gives only the row's fields
+     - load_paused_vs_running, reg_pslverr (the fields read back)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed

@@ -110,6 +110,8 @@ IRQ_RECORD = 10
 IRQ_SCRUB_DEPENDENT = (0, 11)
 IRQ_STALL_DEPENDENT = (3, 4, 6, 7, 8)
 STATUS_BACKLOG = 0x3F << 8
+CHANNEL_FIELDS = 0x03FFFFFF
+NEURON_FIELDS = 0x00FF7FFF
 STATUS_SEQ_BUSY = 1 << 2
 BUSY_MARGIN = 3
 STATUS_TIMING = 1 << 0 | 1 << 2 | 0x7 << 16  # PAUSED, SEQ_BUSY, PQ_USED
@@ -379,6 +381,7 @@ class Engine:
         self.running = None
         self.membrane_flips = sorted(cycle for cycle, _, _, _ in stimulus.membrane_flips)
         self.reads = []
+        self.staging_defined = [0xFFFFFFFF] * 4
         self.irq_clears = []
         self.degraded_pushes = []
 
@@ -1002,6 +1005,8 @@ class Engine:
             value = data & GLOBALS[addr][0]
             self.globals[addr] = value
             self.global_history[addr].append((cycle, value))
+            if ADDR_TBL_DATA <= addr < ADDR_TBL_DATA + 16:
+                self.staging_defined[(addr - ADDR_TBL_DATA) // 4] = 0xFFFFFFFF
             if addr == ADDR_CTRL and value & 2:
                 self.scrub_seen = True
             return 0
@@ -1042,7 +1047,7 @@ class Engine:
             if command == 2:
                 word = (self.ch_ped[index] | self.ch_thr[index] << 8 | self.ch_input[index] << 16
                         | int(self.ch_mapped[index]) << 24 | int(self.ch_enable[index]) << 25)
-                self.load_data([int(word), 0, 0, 0], cycle)
+                self.load_data([int(word), 0, 0, 0], cycle, [CHANNEL_FIELDS, 0, 0, 0])
                 return 0
             word = data[0]
             target = word >> 16 & 0xFF
@@ -1076,7 +1081,9 @@ class Engine:
                                 lanes[lane] ^= 1 << (bit % 8)
                 lanes = [int(lane) & 0xFF for lane in lanes]
                 row_bits = sum(value << (8 * lane) for lane, value in enumerate(lanes))
-                self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle)
+                defined = (1 << 8 * geo.lanes) - 1
+                self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle,
+                               [(defined >> (32 * k)) & 0xFFFFFFFF for k in range(4)])
                 return 0
             row_bits = sum(data[k] << (32 * k) for k in range(4))
             for lane in range(geo.lanes):
@@ -1091,17 +1098,19 @@ class Engine:
                 return 1
             if command == 2:
                 word = self.nrn_thr[layer, neuron] | self.nrn_decay[layer, neuron] << 16
-                self.load_data([int(word), 0, 0, 0], cycle)
+                self.load_data([int(word), 0, 0, 0], cycle, [NEURON_FIELDS, 0, 0, 0])
                 return 0
             self.nrn_thr[layer, neuron] = data[0] & 0x7FFF
             self.nrn_decay[layer, neuron] = data[0] >> 16 & 0xFF
             return 0
         return 1
 
-    def load_data(self, words, cycle):
+    def load_data(self, words, cycle, defined):
+        """A table read into the staging words. Bits outside the row's fields are not defined."""
         for k, word in enumerate(words):
             self.globals[ADDR_TBL_DATA + 4 * k] = word
             self.global_history[ADDR_TBL_DATA + 4 * k].append((cycle, word))
+            self.staging_defined[k] = defined[k]
 
     # ======================================================================
     # MAIN LOOP
@@ -1157,6 +1166,8 @@ class Engine:
             read["value"] = self.shadows[addr]
         elif addr in GLOBALS:
             read["value"] = self.global_at(addr, cycle)
+            if ADDR_TBL_DATA <= addr < ADDR_TBL_DATA + 16:
+                read["mask"] = self.staging_defined[(addr - ADDR_TBL_DATA) // 4]
         elif addr == ADDR_STATUS:
             read["value"], read["mask"] = self.status(cycle)
         elif addr in (ADDR_COMMIT, ADDR_TBL_CMD):
