@@ -300,8 +300,9 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
        wrap. Four dense steps around GSN 65,535 run the sequencer into shed mode across the wrap,
        and a stamp one step ahead and one after its seal are rejected on each side of it.
        MASK_STATUS is read at seven steps from 8 before to 40 after the wrap. The testbench
-       counts the hooks' GSN on past the wrap, so every step is compared against the model. The test takes about 11 minutes (two passes of about 4.5 minutes and 2 minutes of
-       model) on one core.
+       counts the hooks' GSN on past the wrap, so every step is compared against the model. The
+       test takes about 10 minutes of CPU time on one core (two passes of about 3.7 minutes and
+       up to 2 minutes of model), so it is listed first in the runner.
    * - pool_stall_overload
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
