@@ -19,8 +19,9 @@ TB_FILES = [
 MODEL = "dv/model/cb_model.py"
 COVER_FILE = "dv/tb/cb_tb_cover.sv"
 
-# name, seed, watchdog cycles
+# name, seed, watchdog cycles. The longest test comes first, so the others run beside it.
 TESTS = [
+    ("gsn_wrap", 142, 5200000),
     ("reg_reset_values", 1, 50000),
     ("reg_access", 1, 50000),
     ("reg_pslverr", 1, 50000),
@@ -83,6 +84,7 @@ TESTS = [
     ("mask_on_zero_hot", 134, 200000),
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
+    ("pool_stall_overload", 141, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their

@@ -451,6 +451,37 @@ def test_pool_overflow_fails_model(tmp_path, capsys):
     assert "lane 0" in message and "pool" in message
 
 
+def test_pool_stall_resynchronised(tmp_path):
+    stim, end = dense_lane_stimulus(22 * 96)
+    drained = end - 1000
+    stim.read(drained - 8, 0x130, 39)
+    stim.read(drained, 0x130, 40)
+    t0 = drained + 100
+    stim.window_start(t0, 1)
+    for step in range(4):
+        stim.hit(t0 + step * 96 + 5, 0, hit_word(1, 3 + step, step, 120))
+    end = t0 + 40 * 96 + 22 * 96 + 2000
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    assert "SKIP 0 39" in lines
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == list(range(40, 80))
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert len(records) == 2 and len(records[0]) == 4 and len(records[1]) == 3
+    names = [line.split()[1] for line in lines if line.startswith("CNT ")]
+    assert "BINNED+SHED" in names and "POOL_STALL" not in names and "ACCEPTED" in names
+
+
+def test_pool_stall_needs_drained_read(tmp_path):
+    stim, end = dense_lane_stimulus(22 * 96)
+    stim.read(end - 1000, 0x130, 39)
+    t0 = end - 900
+    stim.window_start(t0, 1)
+    stim.save(tmp_path / "stim.log", t0 + 40 * 96 + 22 * 96 + 2000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 4
+
+
 def test_pool_within_capacity(tmp_path):
     stim, end = dense_lane_stimulus(384)
     stim.save(tmp_path / "stim.log", end)
@@ -486,6 +517,46 @@ def test_parameter_queue_refusal():
     # four entries are in flight when the fifth start arrives
     assert result["counters"]["WIN_REFUSED"] == 1
     assert result["counters"]["WIN_OPENED"] == 4
+
+
+def read_expectations(lines):
+    reads = {}
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "RD":
+            reads[(int(fields[1]), int(fields[2], 16))] = (int(fields[3], 16), int(fields[4], 16),
+                                                           int(fields[5]))
+        elif fields[0] == "RDCNT":
+            reads[(int(fields[1]), int(fields[2], 16))] = (int(fields[3]), int(fields[4]))
+    return reads
+
+
+def test_register_reads():
+    stim = StimWriter()
+    stim.read(2, 0x008, 0)
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.write(t0 - 6, ADDR_CTRL, 1)
+    stim.window_start(t0, 0)
+    stim.read(t0 + 4, 0x080, 0)
+    stim.read(t0 + 8, 0x128, 0)
+    stim.write(t0 + 12, 0x080, 1 << 5)
+    stim.read(t0 + 16, 0x080, 0)
+    stim.write(t0 + 20, ADDR_CTRL, 0)
+    stim.window_start(t0 + 30, 1)
+    stim.hit(t0 + 40, 0, hit_word(1, 3, 0, 100))
+    stim.read(t0 + 41, 0x100, 0)
+    stim.read(t0 + 50, 0x008, 0)
+    stim.read(t0 + 60, 0x0FC, 0, 1)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert reads[(2, 0x008)] == (0x18, 0xFFFFC0FF, 0)  # INIT_BUSY, COMMIT_PENDING
+    assert reads[(t0 + 4, 0x080)][0] == 1 << 5 and reads[(t0 + 4, 0x080)][1] >> 5 & 1
+    assert reads[(t0 + 8, 0x128)] == (1, 1)
+    assert reads[(t0 + 16, 0x080)][0] == 0
+    assert reads[(t0 + 41, 0x100)] == (1, 1)
+    value, mask, _ = reads[(t0 + 50, 0x008)]
+    assert value & mask == (1 << 1 | 1 << 16) & mask  # WINDOW_OPEN, one entry
+    assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
 
 
 # ==========================================================================

@@ -664,6 +664,8 @@ package cb_tb_tests_pkg;
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
+        "pool_stall_overload": test_pool_stall_overload();
+        "gsn_wrap": test_gsn_wrap();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -1809,11 +1811,6 @@ package cb_tb_tests_pkg;
       end
       wait_until(hooks.step_start[k] + hooks.step_cycles[k] + 1);
       void'(flip_membrane_bit(7, 0, 0));
-
-      // The model has no membrane parity errors: the poisoned flag of window 1 and
-      // PARITY_ERRORS are checked by the test, every other field against the model.
-      rec_ignore[1] = 64'h1 << 61;
-      cnt_ignore["PARITY_ERRORS"] = 1;
     endtask
 
     function bit flip_membrane_bit(int core, int slot, int bit_index);
@@ -1831,8 +1828,7 @@ package cb_tb_tests_pkg;
         if (!in_core || !is_membrane) continue;
         $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", k,
                  ff_probes[k].depth(), ff_probes[k].width(), slot, bit_index, vif.cycle_now);
-        stim($sformatf("# membrane flip %0d core %0d slot %0d bit %0d", vif.cycle_now, core, slot,
-                       bit_index));
+        stim($sformatf("MFLIP %0d %0d %0d %0d", vif.cycle_now, core, slot, bit_index));
         ff_probes[k].flip(slot, bit_index);
         return 1;
       end
@@ -2114,6 +2110,141 @@ package cb_tb_tests_pkg;
     endtask
 
     // ========================================================================
+    // POOL STALL
+    // ========================================================================
+    // Overload section: RELEASE_DELAY at 22 * P, and the longest hit_ready low stretch T_hold
+    // of a pool stall with one parameter set at full size
+    localparam int StallPeriod = 186;
+    localparam int StallReleaseDelay = 22 * StallPeriod;
+    localparam int StallStepMax = 18 + 256 + 128 + 64;
+    localparam int StallReadyBound = StallReleaseDelay - 16 * StallPeriod + StallStepMax +
+        4 * ChPerPortFull + 24;
+    localparam int StallDenseWindows = 3;
+    localparam int StallQuietWindows = 2;
+
+    // Every channel of every port is hit in every step of three 16-step windows, so the pools
+    // hold the 22 steps that wait for release plus the backlog and fill. Two quiet windows
+    // follow. Once a STEPS read shows the engine drained, the model checks the next windows in
+    // full again.
+    task test_pool_stall_overload();
+      bit [31:0] steps;
+      hit_latency   = 96;
+      release_delay = StallReleaseDelay;
+      bring_up(16, StallPeriod);
+      apb.set(RegMaskCfg, 0);
+      shower.kind = ShowerDense;
+      shower.peak = 200;
+      shower.noise_permille = 0;
+      for (int w = 0; w < StallDenseWindows; w++) void'(window());
+      pattern = PatQuiet;
+      for (int w = 0; w < StallQuietWindows; w++) void'(window());
+
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == (StallDenseWindows + StallQuietWindows) * length, $sformatf(
+            "STEPS %0d after the stall, expected %0d", steps,
+            (StallDenseWindows + StallQuietWindows) * length));
+
+      pattern = PatShower;
+      shower.kind = ShowerNarrow;
+      shower.peak = 220;
+      shower.noise_permille = 20;
+      showers(2);
+      measure_ready = 1;
+      ready_limit = StallReadyBound;
+      // A hold shorter than the slack to R(g) delays no release, so no RELEASE_MISS is expected
+      expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
+    endtask
+
+    // ========================================================================
+    // GSN WRAP
+    // ========================================================================
+    localparam int GsnRange = 65536;
+    localparam int WrapPeriod = 72;
+    localparam int WrapFirstLength = 100;  // puts the wrap at step 156 of window 256
+    localparam int WrapWindows = 258;
+    localparam int WrapHotCycle = 160;  // hot for the first 70 steps of every 160
+    localparam int WrapDense[4] = '{GsnRange - 4, GsnRange - 1, GsnRange, GsnRange + 3};
+
+    int wrap_hot[8] = '{3, 40, 70, 101, 140, 170, 205, 250};
+
+    function void wrap_step_hits(int gsn, int step, ref hit_t hits[$]);
+      foreach (WrapDense[i]) begin
+        if (gsn == WrapDense[i]) begin
+          for (int ch = 0; ch < num_channels(); ch++) begin
+            cb_shower_gen::add_hit(hits, step, ch, 200 + (ch + gsn) % 40);
+          end
+          return;
+        end
+      end
+      for (int k = 0; k < 3; k++) begin
+        cb_shower_gen::add_hit(hits, step, int'($urandom_range(255)), 20 + int'($urandom_range(60)));
+      end
+      foreach (wrap_hot[i]) begin
+        if ((gsn + 37 * i) % WrapHotCycle < 70) begin
+          cb_shower_gen::add_hit(hits, step, wrap_hot[i], 30 + int'($urandom_range(170)));
+        end
+      end
+    endfunction
+
+    // Sparse hits and hot channels through 65,536 steps of 72 cycles, with four dense steps and
+    // two bad timestamps around the wrap. Windows are queued one at a time to keep the queues
+    // short.
+    task test_gsn_wrap();
+      int gsn = 0;
+      hit_latency = 96;
+      release_delay = 384;
+      jitter = 24;
+      wait_init();
+      apb.set(RegShedInputs, 30);
+      apb.set(RegShedSpikes1, 12);
+      apb.set(RegShedSpikes2, 6);
+      bring_up(WrapFirstLength, WrapPeriod);
+      apb.set(RegMaskCfg, 24 | 4 << 8 | 32 << 16);
+      apb.set(RegReleaseSteps, 40);
+      for (int w = 0; w < WrapWindows && !apb.aborted; w++) begin
+        int t0;
+        int tag;
+        if (w == 1) begin
+          wait_window_started();
+          set_front_end(256, WrapPeriod, hit_latency, release_delay);
+          commit();
+        end
+
+        // Channel masks read around the wrap, against the model
+        if (w == WrapWindows - 1) begin
+          int around[7] = '{-8, -2, 0, 1, 2, 8, 40};
+          int wrap_step = GsnRange - (gsn - length);
+          foreach (around[i]) begin
+            wait_until(win_t0[w-1] + (wrap_step + around[i]) * period + period / 2);
+            for (int k = 0; k < 8; k++) begin
+              bit [31:0] mask;
+              apb.get(RegMaskStatus + 16'(4 * k), mask);
+            end
+          end
+        end
+        if (w > 1) wait_until(win_t0[w-1] + (length - 4) * period);
+        tag = open_window(t0);
+        for (int s = 0; s < length; s++) begin
+          hit_t hits[$];
+          wrap_step_hits(gsn + s, s, hits);
+          queue_hits(hits, tag, t0 + s * period);
+
+          // A stamp one step ahead and one after its seal, on either side of the wrap
+          if (gsn + s == GsnRange - 1 || gsn + s == GsnRange + 1) begin
+            dig[3].push(t0 + s * period + period + jitter + 2,
+                        hit_word(tag, 3 * ch_per_port + 9, s + 2, 90));
+            dig[3].push(t0 + (s + 1) * period + hit_latency + 4,
+                        hit_word(tag, 3 * ch_per_port + 11, s, 90));
+          end
+        end
+        gsn += length;
+      end
+      check(gsn > GsnRange, $sformatf("%0d steps do not reach the wrap", gsn));
+      expect_nonzero = '{"MASKED", "SHED_STEPS", "REJ_TIMESTAMP"};
+    endtask
+
+    // ========================================================================
     // CHECKS AFTER THE COUNTERS
     // ========================================================================
     function int decayed(int beta, int value);
@@ -2208,6 +2339,36 @@ package cb_tb_tests_pkg;
           check(irq_status[IrqParity], "interrupt status PARITY not set");
         end
         "saturated_subtract": check_saturation(obs_lines);
+        "load_meets_scrub": begin
+          // Every flipped row is reloaded while paused, so the datapath never reads a flip and
+          // the scrubber corrects each flipped bit at most once
+          check(obs_cnt["SEC_CORRECTED"] == 0 && obs_cnt["SCRUB_DED"] == 0 && obs_cnt["DED"] == 0,
+                $sformatf("SEC_CORRECTED %0d SCRUB_DED %0d DED %0d", obs_cnt["SEC_CORRECTED"],
+                          obs_cnt["SCRUB_DED"], obs_cnt["DED"]));
+          check(obs_cnt["SCRUB_CORRECTED"] <= 32, $sformatf(
+                "SCRUB_CORRECTED %0d for 32 flipped bits", obs_cnt["SCRUB_CORRECTED"]));
+        end
+        "gsn_wrap": begin
+          int wrapped = 0;
+          foreach (hooks.step_gsn[i]) if (hooks.step_gsn[i] >= GsnRange) wrapped++;
+          $display("WRAP %0d steps after GSN 65535, %0d records", wrapped, obs_rec.size());
+          check(wrapped > 300, $sformatf("only %0d steps ran after the wrap", wrapped));
+          check(obs_rec.size() == WrapWindows, $sformatf(
+                "%0d records, expected %0d", obs_rec.size(), WrapWindows));
+        end
+        "pool_stall_overload": begin
+          int windows = StallDenseWindows + StallQuietWindows + 2;
+          check(obs_rec.size() == windows, $sformatf(
+                "%0d records, expected %0d", obs_rec.size(), windows));
+          foreach (obs_rec[i]) begin
+            bit [63:0] rec;
+            void'($sscanf(obs_rec[i], "%h", rec));
+            check(rec[55:48] == 8'(i), $sformatf("record %0d carries window %0d", i, rec[55:48]));
+          end
+          check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
+                "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
+                obs_cnt["RECORDS_DROPPED"]));
+        end
         default: ;
       endcase
     endtask
