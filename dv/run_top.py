@@ -93,6 +93,14 @@ KNOWN_ISSUES = {
                               "specified",
 }
 
+# Testbench errors caused by a listed design fault. A test whose every error is of these kinds,
+# with no scoreboard mismatch, is reported as a known issue; any other error still fails it.
+KNOWN_ERRORS = [
+    ("ERROR: m_axis_tvalid high in reset cycle 0",
+     "m_axis_tvalid shows the power-up or running state of the record output in the first cycle "
+     "with rst_n low, before the first clock edge of the reset"),
+]
+
 # The small configuration runs the tests that do not depend on the full channel count
 SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
                "reset_mid_traffic"]
@@ -107,6 +115,7 @@ def build(cfg_dir, small, jobs, filelist, coverage=False):
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
+        "--x-assign", "unique", "--x-initial", "unique",
         "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
         "-f", filelist,
     ] + TB_FILES
@@ -123,6 +132,7 @@ def build(cfg_dir, small, jobs, filelist, coverage=False):
 def sim(binary, test_dir, name, seed, watchdog, pass_no, extra):
     args = [
         binary, f"+test={name}", f"+seed={seed}", f"+pass={pass_no}",
+        "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
         f"+watchdog={watchdog}",
         f"+stim={os.path.join(test_dir, 'stim.log')}",
         f"+expect={os.path.join(test_dir, 'expect.log')}",
@@ -178,6 +188,32 @@ def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False
         return True, ""
     first = [l for l in text.splitlines() if l.startswith(("ERROR", "MISMATCH", "RESULT"))]
     return False, first[0] if first else "no result line"
+
+
+def known_errors(test_dir):
+    """Reasons of the known faults behind every error of a failed test, or None."""
+    path = os.path.join(test_dir, "pass2.log")
+    if not os.path.exists(path):
+        return None
+    with open(path) as log:
+        lines = log.read().splitlines()
+    errors = [l for l in lines
+              if l.startswith(("ERROR", "MISMATCH")) or "%Error" in l or "Assertion" in l]
+    counted = [l for l in lines if l.startswith("CHECKS ")]
+    compared = [l for l in lines if l.startswith("SCOREBOARD ") and "items compared" in l]
+    result = [l for l in lines if l.startswith("RESULT FAIL")]
+    if not errors or not counted or not compared or not result:
+        return None
+    if counted[-1].split()[1] != str(len(errors)) or not compared[-1].endswith(" 0 mismatches"):
+        return None
+    reasons = []
+    for line in errors:
+        match = [reason for prefix, reason in KNOWN_ERRORS if line == prefix]
+        if not match:
+            return None
+        if match[0] not in reasons:
+            reasons.append(match[0])
+    return reasons
 
 
 def outputs(path):
@@ -247,11 +283,17 @@ def main():
     passed = 0
     failed = 0
     known = []
+    known_faults = {}
     for name, seed, _ in tests:
         ok, reason = results[(name, seed)]
         print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
         if not ok and name in KNOWN_ISSUES:
             known.append(name)
+            continue
+        faults = None if ok else known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
+        if faults:
+            for fault in faults:
+                known_faults.setdefault(fault, []).append(name)
             continue
         passed += ok
         failed += not ok
@@ -264,6 +306,8 @@ def main():
                         print(f"{name}: {line[7:].strip()}")
     for name in known:
         print(f"KNOWN ISSUE {name}: {KNOWN_ISSUES[name]}")
+    for fault, names in known_faults.items():
+        print(f"KNOWN ISSUE {fault}: {len(names)} tests with no other error ({' '.join(names)})")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -62,6 +62,7 @@ module tb_cb_snn;
   logic axis_stalled;
   logic [RecW-1:0] axis_held;
   int watchdog_limit = 400000;
+  int reset_cycle = 0;  // cycles of the current reset, from the first edge with rst_n low
 
   always @(posedge clk) begin
     if (!pins.rst_n) begin
@@ -77,14 +78,16 @@ module tb_cb_snn;
       hooks.clear();
       last_tready = -1;
       axis_stalled <= 1'b0;
-      check(pins.hit_ready == '0, "hit_ready high during reset");
-      check(!pins.m_axis_tvalid, "m_axis_tvalid high during reset");
-      check(!pins.pready, "pready high during reset");
+      check(pins.hit_ready == '0, $sformatf("hit_ready high in reset cycle %0d", reset_cycle));
+      check(!pins.m_axis_tvalid, $sformatf("m_axis_tvalid high in reset cycle %0d", reset_cycle));
+      check(!pins.pready, $sformatf("pready high in reset cycle %0d", reset_cycle));
+      reset_cycle <= reset_cycle + 1;
     end else begin
       automatic int cycle = pins.next_cycle;
       pins.cycle_now  <= cycle;
       pins.next_cycle <= cycle + 1;
       pins.in_reset   <= 1'b0;
+      reset_cycle <= 0;
 
       // APB completion
       if (pins.psel && pins.penable && pins.pready) begin
