@@ -174,6 +174,78 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - random_traffic, random_traffic_reset
+     - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
+       in mid-traffic, drawn from the seed (see below)
+
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench is built with ``--x-assign unique --x-initial unique`` and every run
+gets ``+verilator+rand+reset+2 +verilator+seed+N``, with N the test's seed from the ``TESTS``
+table, as in the unit testbenches. Every flip-flop, memory bit and X assignment therefore starts
+from a random value that the seed fixes. Both passes of a test use the same seed, so they start
+from the same state and drive the same stimulus, and a failure can be rerun exactly.
+
+The pin monitor checks that ``hit_ready``, ``m_axis_tvalid`` and ``pready`` are low in every
+cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included (reset
+cycle 0). With random initial state ``m_axis_tvalid`` is high in reset cycle 0 in almost every
+test, so the record output does not meet "Reset and init" of the specification in that cycle.
+The runner lists this fault in its ``KNOWN_ERRORS`` table. A test whose only errors are lines of
+that table, with no scoreboard mismatch, is reported as a known issue, and any other error still
+fails it.
+
+Random tests
+~~~~~~~~~~~~
+
+The random tests live in ``dv/tb/cb_tb_random.svh`` and draw a whole session from the seed. They
+are compared with the model through the same two passes, so a draw needs no prediction of its
+own. At the end each test drains, checks hit conservation and compares counters. A session is
+made of:
+
+- Settings: LENGTH 2 to 16, shed caps (SHED_INPUTS 16 to 40, SHED_SPIKES1 4 to 16, SHED_SPIKES2
+  2 to 8), STEP_PERIOD from the smallest value the caps allow up to 48 above it, HIT_LATENCY 24
+  to 160, RELEASE_DELAY 0 to 96 cycles above its minimum, layer thresholds, readout rule and
+  mode, CLASS_THR, TRIG_CLASS_MASK, TRIG_LATENCY (0, or 16 to 416), MASK_CFG and RELEASE_STEPS.
+- Windows: 10 to 16 windows with a random shower kind, centre and peak, pedestal noise, up to
+  three hot and two stuck channels, pile-up bursts, runs of one to three dense steps that can
+  push the sequencer into shed mode, early ``eos`` and gaps of up to three step periods. Before
+  about a quarter of the windows new shadows (LENGTH 1 to 16, HIT_LATENCY, thresholds, trigger
+  latency) are committed, and about a tenth of the starts meet PAUSE and are refused.
+- Malformed hits: the shower generator's bad parity, wrong port, timestamp past the last step
+  and duplicates, plus timestamps with bit 8 or 9 set, stale steps, unknown tags and a
+  straggler of step 0 after its seal.
+- Port backpressure: each port draws its arrival pattern per step. The hits are spread over the
+  step and the jitter allowance, sent as a burst at the step start that leans on the DUT's own
+  ``hit_ready``, or streamed with ``hit_valid`` gaps of 0 to 3 cycles. Hits that land after
+  their seal are rejected as the model predicts.
+- AXI backpressure: the TREADY duty (5 to 95%, or 100%) changes every 100 to 400 cycles, with
+  holds of up to 1700 cycles and some of up to 11700 cycles that fill the record FIFO.
+- Software load: STATUS and one counter are read every 150 to 650 cycles while traffic runs.
+
+``random_traffic_reset`` resets the engine for 1 to 10 cycles once the third to seventh window
+has been queued, at a random cycle between the start of that window and RELEASE_DELAY after its
+end, with a hit waiting in cycle 0 half of the time. It then brings the engine up again with fresh settings and noise and runs the
+remaining windows. The stimulus log restarts with every reset, so only the traffic after the
+last reset is compared with the model. The traffic before it is checked by the bound assertions
+and the pin monitor.
+
+Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
+last reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Test
+     - Seeds
+     - Sizes
+   * - random_traffic
+     - 201, 202, 203
+     - full and small
+   * - random_traffic_reset
+     - 211, 212
+     - full and small
 
 Cover points
 ------------

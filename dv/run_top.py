@@ -83,6 +83,11 @@ TESTS = [
     ("mask_on_zero_hot", 134, 200000),
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
+    ("random_traffic", 201, 300000),
+    ("random_traffic", 202, 300000),
+    ("random_traffic", 203, 300000),
+    ("random_traffic_reset", 211, 300000),
+    ("random_traffic_reset", 212, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -97,13 +102,13 @@ KNOWN_ISSUES = {
 # with no scoreboard mismatch, is reported as a known issue; any other error still fails it.
 KNOWN_ERRORS = [
     ("ERROR: m_axis_tvalid high in reset cycle 0",
-     "m_axis_tvalid shows the power-up or running state of the record output in the first cycle "
-     "with rst_n low, before the first clock edge of the reset"),
+     "m_axis_tvalid shows the power-up state of the record output in the first cycle with rst_n "
+     "low, before the first clock edge of the reset"),
 ]
 
 # The small configuration runs the tests that do not depend on the full channel count
 SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
-               "reset_mid_traffic"]
+               "reset_mid_traffic", "random_traffic", "random_traffic_reset"]
 
 # Pairs whose delivered results must be identical
 TWINS = [("arrival_jitter_early", "arrival_jitter_late")]
@@ -116,7 +121,7 @@ def build(cfg_dir, small, jobs, filelist, coverage=False):
         "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
         "--x-assign", "unique", "--x-initial", "unique",
-        "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
+        "-Idv/tb", "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
         "-f", filelist,
     ] + TB_FILES
     if coverage:
@@ -293,7 +298,7 @@ def main():
         faults = None if ok else known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
         if faults:
             for fault in faults:
-                known_faults.setdefault(fault, []).append(name)
+                known_faults.setdefault(fault, []).append(f"{name}:{seed}")
             continue
         passed += ok
         failed += not ok
@@ -306,8 +311,10 @@ def main():
                         print(f"{name}: {line[7:].strip()}")
     for name in known:
         print(f"KNOWN ISSUE {name}: {KNOWN_ISSUES[name]}")
-    for fault, names in known_faults.items():
-        print(f"KNOWN ISSUE {fault}: {len(names)} tests with no other error ({' '.join(names)})")
+    for fault, tests in known_faults.items():
+        print(f"KNOWN ISSUE {fault}: {len(tests)} tests with no other error ({' '.join(tests)})")
+    known_count = len(known) + len({test for tests in known_faults.values() for test in tests})
+    print(f"{known_count} known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

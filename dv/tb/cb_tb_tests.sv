@@ -664,6 +664,8 @@ package cb_tb_tests_pkg;
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
+        "random_traffic": test_random_traffic(0);
+        "random_traffic_reset": test_random_traffic(1);
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -2211,6 +2213,8 @@ package cb_tb_tests_pkg;
         default: ;
       endcase
     endtask
+
+    `include "cb_tb_random.svh"
   endclass
 
 endpackage
