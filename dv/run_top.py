@@ -102,8 +102,9 @@ KNOWN_ISSUES = {
 # with no scoreboard mismatch, is reported as a known issue; any other error still fails it.
 KNOWN_ERRORS = [
     ("ERROR: m_axis_tvalid high in reset cycle 0",
-     "m_axis_tvalid shows the power-up state of the record output in the first cycle with rst_n "
-     "low, before the first clock edge of the reset"),
+     "m_axis_tvalid keeps its value from before the reset (the power-up state, or a pending "
+     "record) in the first cycle with rst_n low and drops only at the first clock edge of the "
+     "reset"),
 ]
 
 # The small configuration runs the tests that do not depend on the full channel count
