@@ -7,6 +7,7 @@
     int random_extra[4];  // reserved timestamp bits, stale step, unknown tag, late straggler
     int random_stalls;  // TREADY hold stretches
     int random_refused;  // starts met by PAUSE
+    bit sink_held;  // TREADY held until the reset
 
     // Front end, caps, masks and decision settings drawn from the seed
     task random_settings();
@@ -183,7 +184,7 @@
     // TREADY duty and hold stretches change every few hundred cycles
     task random_sink();
       while (random_busy || vif.next_cycle < stim_end + release_delay) begin
-        if ($urandom_range(5) == 0) begin
+        if ($urandom_range(5) == 0 && !sink_held) begin
           sink.hold_until = vif.next_cycle + 200 + int'($urandom_range(1500));
           if ($urandom_range(3) == 0) sink.hold_until += 4000 + int'($urandom_range(6000));
           random_stalls++;
@@ -212,13 +213,25 @@
     task random_reset();
       int window_span = (win_last[win_last.size()-1] + 1) * period;
       wait_until(win_t0[win_t0.size()-1] + int'($urandom_range(window_span + release_delay)));
+
+      // Half the time the reset meets a record that waits on TREADY
+      if ($urandom_range(1)) begin
+        int waited = 0;
+        sink_held = 1;
+        sink.hold_until = vif.next_cycle + 30000;
+        while (!vif.m_axis_tvalid && waited < 30000) begin
+          @(negedge vif.clk);
+          waited++;
+        end
+      end
       reader_on = 0;
       apb.lock.get(1);
       apb.lock.put(1);
-      $display("RANDOM reset in cycle %0d", vif.next_cycle);
+      $display("RANDOM reset in cycle %0d, m_axis_tvalid %0d", vif.next_cycle, vif.m_axis_tvalid);
       do_reset(1 + int'($urandom_range(9)));
       stim_end = 0;
       sink.hold_until = 0;
+      sink_held = 0;
 
       // Half the time a hit waits in the first cycle after reset
       if ($urandom_range(1)) begin
