@@ -53,8 +53,9 @@
       shower.stuck_amp = 40 + int'($urandom_range(150));
     endfunction
 
+    // The default caps need the default period until the drawn settings are written
     task random_bring_up();
-      bring_up(16, period);
+      bring_up(16, 96);
       random_settings();
       random_noise();
       reader_on = 1;
