@@ -227,7 +227,8 @@ made of:
 ``random_traffic_reset`` resets the engine for 1 to 10 cycles once the third to seventh window
 has been queued, at a random cycle between the start of that window and RELEASE_DELAY after its
 end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
-record, and half of the time a hit waits in cycle 0 after the reset. It then brings the engine up again with fresh settings and noise and runs the
+record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
+a hit waits in cycle 0 after the reset. It then brings the engine up again with fresh settings and noise and runs the
 remaining windows. The stimulus log restarts with every reset, so only the traffic after the
 last reset is compared with the model. The traffic before it is checked by the bound assertions
 and the pin monitor.

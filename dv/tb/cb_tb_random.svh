@@ -228,7 +228,21 @@
       reader_on = 0;
       apb.lock.get(1);
       apb.lock.put(1);
-      $display("RANDOM reset in cycle %0d, m_axis_tvalid %0d", vif.next_cycle, vif.m_axis_tvalid);
+
+      // Half the time rst_n falls in the access phase of an APB read
+      if ($urandom_range(1)) begin
+        fork
+          begin
+            bit [31:0] value;
+            apb.get(RegStatus, value);
+          end
+        join_none
+        @(negedge vif.clk);
+        while (!vif.penable) @(negedge vif.clk);
+        vif.rst_n = 1'b0;
+      end
+      $display("RANDOM reset in cycle %0d, m_axis_tvalid %0d, APB access %0d", vif.next_cycle,
+               vif.m_axis_tvalid, vif.penable);
       do_reset(1 + int'($urandom_range(9)));
       stim_end = 0;
       sink.hold_until = 0;
