@@ -218,10 +218,11 @@ made of:
   straggler of step 0 after its seal.
 - Port backpressure: each port draws its arrival pattern per step. The hits are spread over the
   step and the jitter allowance, sent as a burst at the step start that leans on the DUT's own
-  ``hit_ready``, or streamed with ``hit_valid`` gaps of 0 to 3 cycles. Hits that land after
-  their seal are rejected as the model predicts.
+  ``hit_ready``, or streamed with ``hit_valid`` gaps of 0 to 3 cycles. A port sends a dense step
+  as a burst with a probability of 5/8. Hits that land after their seal are rejected as the model
+  predicts.
 - AXI backpressure: the TREADY duty (5 to 95%, or 100%) changes every 100 to 400 cycles, with
-  holds of up to 1700 cycles and some of up to 11700 cycles that fill the record FIFO.
+  holds of up to 1700 cycles and some of up to 21700 cycles that fill the record FIFO.
 - Software load: STATUS and one counter are read every 150 to 650 cycles while traffic runs.
 
 ``random_traffic_reset`` resets the engine for 1 to 10 cycles once the third to seventh window

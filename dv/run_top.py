@@ -165,7 +165,8 @@ def verdict(text):
 def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False):
     test_dir = os.path.join(cfg_dir, f"{name}_s{seed}")
     os.makedirs(test_dir, exist_ok=True)
-    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log", "coverage.dat"):
+    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log", "coverage.dat",
+                  "pass1.log", "pass2.log", "model.log"):
         path = os.path.join(test_dir, stale)
         if os.path.exists(path):
             os.remove(path)
@@ -296,7 +297,9 @@ def main():
         if not ok and name in KNOWN_ISSUES:
             known.append(name)
             continue
-        faults = None if ok else known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
+        faults = None
+        if built and not ok:
+            faults = known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
         if faults:
             for fault in faults:
                 known_faults.setdefault(fault, []).append(f"{name}:{seed}")

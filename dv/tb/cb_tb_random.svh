@@ -76,12 +76,13 @@
 
     // Each port draws its own arrival pattern per step: spread over the allowance, a burst at
     // the step start that leans on hit_ready, or a stream with short hit_valid gaps.
-    function void random_queue(ref hit_t hits[$], input int tag, int step, int start);
+    function void random_queue(ref hit_t hits[$], input int tag, int step, int start, bit dense);
       for (int p = 0; p < num_ports; p++) begin
         bit [31:0] words[$];
         int arrival[$];
         int mode = int'($urandom_range(3));
         int at;
+        if (dense && $urandom_range(1)) mode = 2;
         foreach (hits[i]) begin
           if (hits[i].port == p) begin
             bit [31:0] word = hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp);
@@ -148,7 +149,7 @@
         end else begin
           shower.step_hits(s, length, hits);
         end
-        random_queue(hits, tag, s, t0 + s * period);
+        random_queue(hits, tag, s, t0 + s * period, s >= dense_first && s <= dense_last);
       end
 
       // A straggler after the seal of step 0
@@ -187,7 +188,7 @@
       while (random_busy || vif.next_cycle < stim_end + release_delay) begin
         if ($urandom_range(5) == 0 && !sink_held) begin
           sink.hold_until = vif.next_cycle + 200 + int'($urandom_range(1500));
-          if ($urandom_range(3) == 0) sink.hold_until += 4000 + int'($urandom_range(6000));
+          if ($urandom_range(3) == 0) sink.hold_until += 6000 + int'($urandom_range(14000));
           random_stalls++;
         end
         sink.ready_percent = $urandom_range(3) == 0 ? 100 : 5 + int'($urandom_range(90));
