@@ -245,11 +245,16 @@ last reset.
      - Seeds
      - Sizes
    * - random_traffic
-     - 201, 202, 203
+     - 201, 202, 203, 309, 316
      - full and small
    * - random_traffic_reset
-     - 211, 212
+     - 211, 212, 324, 328
      - full and small
+
+At full size seeds 309 and 324 drop records, and 316 and 328 hold ``hit_ready`` low for more
+than 50 cycles in a row on a port. They were picked for that from a full-size run of seeds 301
+to 330, in which every seed matched the model and showed no testbench error other than the
+reset-cycle TVALID fault above.
 
 Cover points
 ------------

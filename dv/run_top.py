@@ -86,8 +86,12 @@ TESTS = [
     ("random_traffic", 201, 300000),
     ("random_traffic", 202, 300000),
     ("random_traffic", 203, 300000),
+    ("random_traffic", 309, 300000),
+    ("random_traffic", 316, 300000),
     ("random_traffic_reset", 211, 300000),
     ("random_traffic_reset", 212, 300000),
+    ("random_traffic_reset", 324, 300000),
+    ("random_traffic_reset", 328, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their

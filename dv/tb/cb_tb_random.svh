@@ -37,9 +37,9 @@
               (3 + $urandom_range(29)) << 16);
       apb.set(RegReleaseSteps, 8 + $urandom_range(120));
       commit();
-      $display("RANDOM length %0d period %0d hit_latency %0d release_delay %0d jitter %0d rule %0d%s",
-               length, period, hit_latency, release_delay, jitter, rule,
-               spike_mode ? " spike mode" : "");
+      $display("RANDOM length %0d period %0d hit_latency %0d release_delay %0d jitter %0d%s",
+               length, period, hit_latency, release_delay, jitter,
+               $sformatf(" rule %0d%s", rule, spike_mode ? " spike mode" : ""));
     endtask
 
     // Noise of the digitizers, redrawn after every reset
@@ -211,7 +211,7 @@
       end
     endtask
 
-    // The reset lands anywhere from the start of the last queued window to its record
+    // The reset lands between the start of the last queued window and RELEASE_DELAY after its end
     task random_reset();
       int window_span = (win_last[win_last.size()-1] + 1) * period;
       wait_until(win_t0[win_t0.size()-1] + int'($urandom_range(window_span + release_delay)));
