@@ -192,6 +192,7 @@ cycle with ``rst_n`` low, the cycle before the first clock edge of the reset inc
 cycle 0). With random initial state ``m_axis_tvalid`` is high in reset cycle 0 in almost every
 test, and a reset that meets a pending record shows the same, so the record output does not meet
 "Reset and init" of the specification in that cycle.
+
 The runner lists this fault in its ``KNOWN_ERRORS`` table. A test whose only errors are lines of
 that table, with no scoreboard mismatch, is reported as a known issue, and any other error still
 fails it.
@@ -229,10 +230,10 @@ made of:
 has been queued, at a random cycle between the start of that window and RELEASE_DELAY after its
 end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
 record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
-a hit waits in cycle 0 after the reset. It then brings the engine up again with fresh settings and noise and runs the
-remaining windows. The stimulus log restarts with every reset, so only the traffic after the
-last reset is compared with the model. The traffic before it is checked by the bound assertions
-and the pin monitor.
+a hit waits in cycle 0 after the reset. The test then brings the engine up again with fresh
+settings and noise and runs the remaining windows. The stimulus log restarts with every reset,
+so only the traffic after the last reset is compared with the model. The traffic before it is
+checked by the bound assertions and the pin monitor.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset.
