@@ -236,7 +236,11 @@ so only the traffic after the last reset is compared with the model. The traffic
 checked by the bound assertions and the pin monitor.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
-last reset.
+last reset, and the sessions end after 25000 to 34000 cycles.
+
+On the shared build machine the nine random tests took 71 s of simulation at full size (both
+passes, out of 334 s for all 72 tests), so they add about 36 s to the top-level run with
+``-j 2``. At small size they took 5 s.
 
 .. list-table::
    :header-rows: 1
