@@ -236,7 +236,7 @@ so only the traffic after the last reset is compared with the model. The traffic
 checked by the bound assertions and the pin monitor.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
-last reset, and the sessions end after 25000 to 34000 cycles.
+last reset, and at full size the sessions end 24000 to 34000 cycles after it.
 
 On the shared build machine the nine random tests took 71 s of simulation at full size (both
 passes, out of 334 s for all 72 tests), so they add about 36 s to the top-level run with
