@@ -85,6 +85,15 @@ TESTS = [
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
     ("pool_stall_overload", 141, 300000),
+    ("random_traffic", 201, 300000),
+    ("random_traffic", 202, 300000),
+    ("random_traffic", 203, 300000),
+    ("random_traffic", 309, 300000),
+    ("random_traffic", 316, 300000),
+    ("random_traffic_reset", 211, 300000),
+    ("random_traffic_reset", 212, 300000),
+    ("random_traffic_reset", 324, 300000),
+    ("random_traffic_reset", 328, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -95,9 +104,18 @@ KNOWN_ISSUES = {
                               "specified",
 }
 
+# Testbench errors caused by a listed design fault. A test whose every error is of these kinds,
+# with no scoreboard mismatch, is reported as a known issue; any other error still fails it.
+KNOWN_ERRORS = [
+    ("ERROR: m_axis_tvalid high in reset cycle 0",
+     "m_axis_tvalid keeps its value from before the reset (the power-up state, or a pending "
+     "record) in the first cycle with rst_n low and drops only at the first clock edge of the "
+     "reset"),
+]
+
 # The small configuration runs the tests that do not depend on the full channel count
 SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
-               "reset_mid_traffic"]
+               "reset_mid_traffic", "random_traffic", "random_traffic_reset"]
 
 # Pairs whose delivered results must be identical
 TWINS = [("arrival_jitter_early", "arrival_jitter_late")]
@@ -109,7 +127,8 @@ def build(cfg_dir, small, jobs, filelist, coverage=False):
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
-        "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Idv/tb", "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
         "-f", filelist,
     ] + TB_FILES
     if coverage:
@@ -125,6 +144,7 @@ def build(cfg_dir, small, jobs, filelist, coverage=False):
 def sim(binary, test_dir, name, seed, watchdog, pass_no, extra):
     args = [
         binary, f"+test={name}", f"+seed={seed}", f"+pass={pass_no}",
+        "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
         f"+watchdog={watchdog}",
         f"+stim={os.path.join(test_dir, 'stim.log')}",
         f"+expect={os.path.join(test_dir, 'expect.log')}",
@@ -151,7 +171,8 @@ def verdict(text):
 def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False):
     test_dir = os.path.join(cfg_dir, f"{name}_s{seed}")
     os.makedirs(test_dir, exist_ok=True)
-    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log", "coverage.dat"):
+    for stale in ("stim.log", "expect.log", "observed1.log", "observed2.log", "coverage.dat",
+                  "pass1.log", "pass2.log", "model.log"):
         path = os.path.join(test_dir, stale)
         if os.path.exists(path):
             os.remove(path)
@@ -180,6 +201,32 @@ def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False
         return True, ""
     first = [l for l in text.splitlines() if l.startswith(("ERROR", "MISMATCH", "RESULT"))]
     return False, first[0] if first else "no result line"
+
+
+def known_errors(test_dir):
+    """Reasons of the known faults behind every error of a failed test, or None."""
+    path = os.path.join(test_dir, "pass2.log")
+    if not os.path.exists(path):
+        return None
+    with open(path) as log:
+        lines = log.read().splitlines()
+    errors = [l for l in lines
+              if l.startswith(("ERROR", "MISMATCH")) or "%Error" in l or "Assertion" in l]
+    counted = [l for l in lines if l.startswith("CHECKS ")]
+    compared = [l for l in lines if l.startswith("SCOREBOARD ") and "items compared" in l]
+    result = [l for l in lines if l.startswith("RESULT FAIL")]
+    if not errors or not counted or not compared or not result:
+        return None
+    if counted[-1].split()[1] != str(len(errors)) or not compared[-1].endswith(" 0 mismatches"):
+        return None
+    reasons = []
+    for line in errors:
+        match = [reason for prefix, reason in KNOWN_ERRORS if line == prefix]
+        if not match:
+            return None
+        if match[0] not in reasons:
+            reasons.append(match[0])
+    return reasons
 
 
 def outputs(path):
@@ -249,11 +296,19 @@ def main():
     passed = 0
     failed = 0
     known = []
+    known_faults = {}
     for name, seed, _ in tests:
         ok, reason = results[(name, seed)]
         print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
         if not ok and name in KNOWN_ISSUES:
             known.append(name)
+            continue
+        faults = None
+        if built and not ok:
+            faults = known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
+        if faults:
+            for fault in faults:
+                known_faults.setdefault(fault, []).append(f"{name}:{seed}")
             continue
         passed += ok
         failed += not ok
@@ -266,6 +321,10 @@ def main():
                         print(f"{name}: {line[7:].strip()}")
     for name in known:
         print(f"KNOWN ISSUE {name}: {KNOWN_ISSUES[name]}")
+    for fault, tests in known_faults.items():
+        print(f"KNOWN ISSUE {fault}: {len(tests)} tests with no other error ({' '.join(tests)})")
+    known_count = len(known) + len({test for tests in known_faults.values() for test in tests})
+    print(f"{known_count} known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

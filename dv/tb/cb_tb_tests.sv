@@ -666,6 +666,8 @@ package cb_tb_tests_pkg;
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
         "pool_stall_overload": test_pool_stall_overload();
         "gsn_wrap": test_gsn_wrap();
+        "random_traffic": test_random_traffic(0);
+        "random_traffic_reset": test_random_traffic(1);
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -2372,6 +2374,8 @@ package cb_tb_tests_pkg;
         default: ;
       endcase
     endtask
+
+    `include "cb_tb_random.svh"
   endclass
 
 endpackage
