@@ -532,6 +532,35 @@ and read as 0. These accesses end in PSLVERR with no effect:
 - a shadow write whose field value is outside its range,
 - a refused COMMIT or table command (see below).
 
+Every access is decoded in its setup cycle, and PSLVERR is decided there. A write takes effect
+in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
+one wait state in the read multiplexer and returns the register, counter and status values of its
+first access cycle. The wait states of each kind of access are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Access
+     - Wait states
+   * - read of any address, also one that ends in PSLVERR
+     - 1
+   * - write other than an accepted TBL_CMD, also one that ends in PSLVERR
+     - 0
+   * - TBL_CMD refused at decode (not paused, bad command or index)
+     - 0
+   * - channel write refused by the fan-in check
+     - 1
+   * - accepted TBL_CMD
+     - until the cycle after the target acknowledges
+
+The table request is raised in the first access cycle, or in the second for a channel write,
+whose fan-in is checked first. The channel, neuron and weight write targets acknowledge one cycle
+after the request and a weight read three cycles after it, because the row passes the SRAM and
+the SECDED decoder. A channel write therefore takes 3 wait states, a weight read 4 and every other
+accepted command 2. An access whose setup cycle falls into reset is decoded in its first access
+cycle and takes one wait state more.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 20 10 60
@@ -771,7 +800,8 @@ Tables
 TBL_CMD acts on the table and index in TBL_INDEX. It ends in PSLVERR with no effect when the
 engine is not paused, when the command is not 1 or 2, when the index is out of range for the
 table, or when a channel write would give an input a fifth mapped channel or map a channel to an
-input that does not exist. The access completes when the target acknowledges.
+input that does not exist. The access completes in the cycle after the target acknowledges, and
+its wait states are given under Registers.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,4 @@
-// APB4 subordinate handshake with a registered response.
+// APB4 subordinate handshake with a registered decode and a registered response.
 module cb_apb_sub (
     input  logic                clk,
     input  logic                rst_n,
@@ -6,7 +6,7 @@ module cb_apb_sub (
     output logic                decode,      // address phase seen, decode result due this cycle
     input  logic                dec_error,
     input  logic                dec_wait,    // table command, answer when wait_done
-    input  logic         [31:0] dec_rdata,
+    input  logic         [31:0] read_data,   // from the select registered at decode
     input  logic                wait_done,
     input  logic                wait_error,
     output logic                write_en,    // write completes without error
@@ -15,6 +15,7 @@ module cb_apb_sub (
 
   typedef enum logic [1:0] {
     ApbIdle,
+    ApbRead,
     ApbAccess,
     ApbWait
   } apb_state_e;
@@ -26,10 +27,12 @@ module cb_apb_sub (
   logic              complete;
 
   // Decode happens in the setup cycle. An access phase whose setup cycle fell into reset is
-  // decoded late and answered with one wait state.
+  // decoded late and answered one cycle later.
   assign decode   = state_q == ApbIdle && apb.psel;
   assign complete = ready_q & apb.psel & apb.penable;
 
+  // A read spends one wait state in the read multiplexer, which works from the select that the
+  // registers took at decode. Writes answer in the first access cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= ApbIdle;
@@ -40,15 +43,21 @@ module cb_apb_sub (
       case (state_q)
         ApbIdle: begin
           if (decode) begin
-            if (dec_wait) begin
+            error_q <= dec_error;
+            if (!apb.pwrite) begin
+              state_q <= ApbRead;
+            end else if (dec_wait) begin
               state_q <= ApbWait;
             end else begin
               state_q <= ApbAccess;
               ready_q <= 1'b1;
-              error_q <= dec_error;
-              rdata_q <= dec_error ? '0 : dec_rdata;
             end
           end
+        end
+        ApbRead: begin
+          state_q <= ApbAccess;
+          ready_q <= 1'b1;
+          rdata_q <= error_q ? '0 : read_data;
         end
         ApbAccess: begin
           if (complete || !apb.psel) begin

@@ -179,7 +179,7 @@ module cb_regs
   logic                                decode;
   logic                                dec_error;
   logic                                dec_wait;
-  logic        [           31:0]       dec_rdata;
+  logic        [           31:0]       read_data;
   logic                                write_en;
   logic                                tbl_done;
   logic                                tbl_refused;
@@ -211,7 +211,7 @@ module cb_regs
       .decode    (decode),
       .dec_error (dec_error),
       .dec_wait  (dec_wait),
-      .dec_rdata (dec_rdata),
+      .read_data (read_data),
       .wait_done (tbl_done),
       .wait_error(tbl_refused),
       .write_en  (write_en),
@@ -282,29 +282,61 @@ module cb_regs
   assign paused = pause_q & ~stat.window_open & none_in_flight & ~init_busy;
 
   // ==========================================================================
-  // DECODE
+  // DECODE, IN THE SETUP CYCLE
   // ==========================================================================
-  logic [              15:0] addr;
-  logic [              31:0] wdata;
-  logic                      mapped;
-  logic                      read_only;
-  logic                      value_error;
-  logic                      is_tbl_cmd;
-  logic [              10:0] shed_total;
-  logic [               5:0] counter_idx;
-  logic [               2:0] status_word;
-  logic [32*StatusWords-1:0] mask_all;
-  logic [32*StatusWords-1:0] stuck_all;
-  logic [              31:0] read_value;
-  logic [               1:0] data_word;
+  // The address is decoded once into a register select and a word index. Both are registered
+  // at decode, so the read multiplexer and the write enables start from flip-flops.
+  typedef enum logic [5:0] {
+    SelNone,
+    SelId,
+    SelCtrl,
+    SelStatus,
+    SelCommit,
+    SelWinLength,
+    SelStepPeriod,
+    SelHitLatency,
+    SelReleaseDelay,
+    SelL1Cfg,
+    SelL1Thr,
+    SelL2Cfg,
+    SelL2Thr,
+    SelRoCfg,
+    SelRoThr,
+    SelClassThr,
+    SelTrigClassMask,
+    SelTrigLogitThr,
+    SelTrigLatency,
+    SelShedInputs,
+    SelShedSpikes1,
+    SelShedSpikes2,
+    SelMaskCfg,
+    SelReleaseSteps,
+    SelStepBudget,
+    SelIrqStatus,
+    SelIrqEnable,
+    SelCounter,
+    SelMaskStatus,
+    SelStuckStatus,
+    SelTblIndex,
+    SelTblData,
+    SelTblCmd
+  } reg_sel_e;
+
+  localparam int WordW = 5;  // counter index, status word or data word
+
+  logic     [     15:0] addr;
+  logic     [     31:0] wdata;
+  reg_sel_e             sel;
+  logic     [WordW-1:0] word;
+  logic                 mapped;
+  logic                 read_only;
+  logic                 value_error;
+  logic     [     10:0] shed_total;
+  logic     [      5:0] counter_idx;
 
   assign addr = apb.paddr;
-  assign data_word = addr[3:2] - 2'd1;
   assign wdata = apb.pwdata;
   assign counter_idx = addr[7:2];
-  assign status_word = addr[4:2];
-  assign mask_all = (32 * StatusWords)'(stat.mask_state);
-  assign stuck_all = (32 * StatusWords)'(stat.stuck_state);
   assign shed_total = 11'(shadow_q.shed_inputs) + 11'(shadow_q.shed_spikes1) +
       11'(shadow_q.shed_spikes2) + 11'(StepOverhead);
 
@@ -312,144 +344,211 @@ module cb_regs
     return value < 32'(low) || value > 32'(high);
   endfunction
 
-  // The threshold of a layer has its own register
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [31:0] layer_word(input layer_cfg_t layer);
-    logic [31:0] word;
-    word = '0;
-    word[DecayW-1:0] = layer.decay;
-    word[CfgIfBit] = layer.if_mode;
-    word[CfgResetZeroBit] = layer.reset_zero;
-    word[CfgPerNeuronDecayBit] = layer.per_neuron_decay;
-    word[CfgPerNeuronThrBit] = layer.per_neuron_thr;
-    return word;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
+    sel         = SelNone;
+    word        = addr[WordW+1:2];
     mapped      = 1'b1;
     read_only   = 1'b0;
     value_error = 1'b0;
-    is_tbl_cmd  = 1'b0;
-    read_value  = '0;
 
     if (addr[1:0] != 2'b00) begin
       mapped = 1'b0;
     end else if (addr[15:8] == AddrCounterBase[15:8]) begin
+      sel       = SelCounter;
       read_only = 1'b1;
-      if (32'(counter_idx) < NumCounters) read_value = counters[counter_idx];
-      else mapped = 1'b0;
+      mapped    = 32'(counter_idx) < NumCounters;
     end else if (addr[15:5] == AddrMaskStatus[15:5]) begin
-      read_only  = 1'b1;
-      read_value = mask_all[32*status_word+:32];
+      sel       = SelMaskStatus;
+      read_only = 1'b1;
     end else if (addr[15:5] == AddrStuckStatus[15:5]) begin
-      read_value = stuck_all[32*status_word+:32];
+      sel = SelStuckStatus;
     end else begin
       case (addr)
         AddrId: begin
-          read_only  = 1'b1;
-          read_value = IdValue;
-        end
-        AddrCtrl: read_value = {30'd0, glob_q.scrub_en, pause_q};
-        AddrStatus: begin
+          sel       = SelId;
           read_only = 1'b1;
-          read_value[StPausedBit] = paused;
-          read_value[StWindowOpenBit] = stat.window_open;
-          read_value[StSeqBusyBit] = stat.seq_busy;
-          read_value[StInitBusyBit] = init_busy;
-          read_value[StCommitPendingBit] = commit_pending;
-          read_value[StBacklogLsb+:6] = stat.backlog;
-          read_value[StPqUsedLsb+:PqW+1] = pq_used;
+        end
+        AddrCtrl:          sel = SelCtrl;
+        AddrStatus: begin
+          sel       = SelStatus;
+          read_only = 1'b1;
         end
         AddrCommit: begin
+          sel         = SelCommit;
           value_error = wdata[0] && shed_total >= 11'(fe_q.period);
         end
         AddrWinLength: begin
-          read_value  = 32'(fe_q.length);
+          sel         = SelWinLength;
           value_error = outside(wdata, LengthMin, LengthMax);
         end
         AddrStepPeriod: begin
-          read_value  = 32'(fe_q.period);
+          sel         = SelStepPeriod;
           value_error = outside(wdata, PeriodMin, PeriodMax);
         end
         AddrHitLatency: begin
-          read_value  = 32'(fe_q.hit_latency);
+          sel         = SelHitLatency;
           value_error = outside(wdata, 0, HitLatencyMax);
         end
         AddrReleaseDelay: begin
-          read_value  = 32'(fe_q.release_delay);
+          sel         = SelReleaseDelay;
           value_error = outside(wdata, 0, ReleaseDelayMax);
         end
-        AddrL1Cfg: read_value = layer_word(shadow_q.l1);
+        AddrL1Cfg:         sel = SelL1Cfg;
         AddrL1Thr: begin
-          read_value  = 32'(shadow_q.l1.thr);
+          sel         = SelL1Thr;
           value_error = outside(wdata, ThrMin, ThrMax);
         end
-        AddrL2Cfg: begin
-          read_value = layer_word(shadow_q.l2);
-          read_value[CfgRecurBit] = shadow_q.recur_en;
-        end
+        AddrL2Cfg:         sel = SelL2Cfg;
         AddrL2Thr: begin
-          read_value  = 32'(shadow_q.l2.thr);
+          sel         = SelL2Thr;
           value_error = outside(wdata, ThrMin, ThrMax);
         end
-        AddrRoCfg: begin
-          read_value = layer_word(shadow_q.ro);
-          read_value[CfgSpikeModeBit] = shadow_q.ro_spike_mode;
-          read_value[CfgRuleLsb+:2] = shadow_q.rule;
-        end
+        AddrRoCfg:         sel = SelRoCfg;
         AddrRoThr: begin
-          read_value  = 32'(shadow_q.ro.thr);
+          sel         = SelRoThr;
           value_error = outside(wdata, ThrMin, ThrMax);
         end
-        AddrClassThr: read_value = 32'(shadow_q.class_thr);
-        AddrTrigClassMask: read_value = 32'(shadow_q.trig_class_mask);
-        AddrTrigLogitThr: read_value = 32'(shadow_q.trig_logit_thr);
+        AddrClassThr:      sel = SelClassThr;
+        AddrTrigClassMask: sel = SelTrigClassMask;
+        AddrTrigLogitThr:  sel = SelTrigLogitThr;
         AddrTrigLatency: begin
-          read_value  = 32'(shadow_q.trig_latency);
+          sel         = SelTrigLatency;
           value_error = outside(wdata, 0, TrigLatencyMax);
         end
-        AddrShedInputs: read_value = 32'(shadow_q.shed_inputs);
-        AddrShedSpikes1: read_value = 32'(shadow_q.shed_spikes1);
-        AddrShedSpikes2: read_value = 32'(shadow_q.shed_spikes2);
-        AddrMaskCfg: begin
-          read_value[MaskOnLsb+:7] = glob_q.mask_on;
-          read_value[MaskOffLsb+:7] = glob_q.mask_off;
-          read_value[StuckStepsLsb+:8] = glob_q.stuck_steps;
-        end
-        AddrReleaseSteps: read_value = 32'(glob_q.release_steps);
-        AddrStepBudget: read_value = 32'(glob_q.step_budget);
-        AddrIrqStatus: read_value = 32'(irq_status);
-        AddrIrqEnable: read_value = 32'(irq_enable_q);
-        AddrTblIndex: begin
-          read_value[TblIdxW-1:0]  = tbl_index_q;
-          read_value[TblSelLsb+:2] = tbl_sel_q;
-        end
+        AddrShedInputs:    sel = SelShedInputs;
+        AddrShedSpikes1:   sel = SelShedSpikes1;
+        AddrShedSpikes2:   sel = SelShedSpikes2;
+        AddrMaskCfg:       sel = SelMaskCfg;
+        AddrReleaseSteps:  sel = SelReleaseSteps;
+        AddrStepBudget:    sel = SelStepBudget;
+        AddrIrqStatus:     sel = SelIrqStatus;
+        AddrIrqEnable:     sel = SelIrqEnable;
+        AddrTblIndex:      sel = SelTblIndex;
         AddrTblData, AddrTblData + 16'h4, AddrTblData + 16'h8, AddrTblData + 16'hC: begin
-          read_value = tbl_data_q[32*data_word+:32];
+          sel  = SelTblData;
+          word = WordW'(addr[3:2] - 2'd1);
         end
         AddrTblCmd: begin
-          is_tbl_cmd  = 1'b1;
+          sel         = SelTblCmd;
           value_error = !paused || !tbl_index_ok || (wdata != CmdWriteRow && wdata != CmdReadRow);
         end
-        default: mapped = 1'b0;
+        default:           mapped = 1'b0;
       endcase
     end
   end
 
-  assign dec_rdata = read_value;
   assign dec_error = !mapped || (apb.pwrite && (apb.pstrb != 4'hF || read_only || value_error));
-  assign dec_wait  = is_tbl_cmd && apb.pwrite && !dec_error;
+  assign dec_wait  = sel == SelTblCmd && apb.pwrite && !dec_error;
   assign tbl_start = decode && dec_wait;
 
+  reg_sel_e             sel_q;
+  logic     [WordW-1:0] word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_q  <= SelNone;
+      word_q <= '0;
+    end else if (decode) begin
+      sel_q  <= mapped ? sel : SelNone;
+      word_q <= word;
+    end
+  end
+
   // ==========================================================================
-  // WRITES
+  // READ MULTIPLEXER, IN THE FIRST ACCESS CYCLE
+  // ==========================================================================
+  logic [32*StatusWords-1:0] mask_all;
+  logic [32*StatusWords-1:0] stuck_all;
+  logic [              31:0] read_value;
+
+  assign mask_all  = (32 * StatusWords)'(stat.mask_state);
+  assign stuck_all = (32 * StatusWords)'(stat.stuck_state);
+
+  // The threshold of a layer has its own register
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] layer_word(input layer_cfg_t layer);
+    logic [31:0] value;
+    value = '0;
+    value[DecayW-1:0] = layer.decay;
+    value[CfgIfBit] = layer.if_mode;
+    value[CfgResetZeroBit] = layer.reset_zero;
+    value[CfgPerNeuronDecayBit] = layer.per_neuron_decay;
+    value[CfgPerNeuronThrBit] = layer.per_neuron_thr;
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    read_value = '0;
+    case (sel_q)
+      SelId: read_value = IdValue;
+      SelCtrl: read_value = {30'd0, glob_q.scrub_en, pause_q};
+      SelStatus: begin
+        read_value[StPausedBit] = paused;
+        read_value[StWindowOpenBit] = stat.window_open;
+        read_value[StSeqBusyBit] = stat.seq_busy;
+        read_value[StInitBusyBit] = init_busy;
+        read_value[StCommitPendingBit] = commit_pending;
+        read_value[StBacklogLsb+:6] = stat.backlog;
+        read_value[StPqUsedLsb+:PqW+1] = pq_used;
+      end
+      SelWinLength: read_value = 32'(fe_q.length);
+      SelStepPeriod: read_value = 32'(fe_q.period);
+      SelHitLatency: read_value = 32'(fe_q.hit_latency);
+      SelReleaseDelay: read_value = 32'(fe_q.release_delay);
+      SelL1Cfg: read_value = layer_word(shadow_q.l1);
+      SelL1Thr: read_value = 32'(shadow_q.l1.thr);
+      SelL2Cfg: begin
+        read_value = layer_word(shadow_q.l2);
+        read_value[CfgRecurBit] = shadow_q.recur_en;
+      end
+      SelL2Thr: read_value = 32'(shadow_q.l2.thr);
+      SelRoCfg: begin
+        read_value = layer_word(shadow_q.ro);
+        read_value[CfgSpikeModeBit] = shadow_q.ro_spike_mode;
+        read_value[CfgRuleLsb+:2] = shadow_q.rule;
+      end
+      SelRoThr: read_value = 32'(shadow_q.ro.thr);
+      SelClassThr: read_value = 32'(shadow_q.class_thr);
+      SelTrigClassMask: read_value = 32'(shadow_q.trig_class_mask);
+      SelTrigLogitThr: read_value = 32'(shadow_q.trig_logit_thr);
+      SelTrigLatency: read_value = 32'(shadow_q.trig_latency);
+      SelShedInputs: read_value = 32'(shadow_q.shed_inputs);
+      SelShedSpikes1: read_value = 32'(shadow_q.shed_spikes1);
+      SelShedSpikes2: read_value = 32'(shadow_q.shed_spikes2);
+      SelMaskCfg: begin
+        read_value[MaskOnLsb+:7] = glob_q.mask_on;
+        read_value[MaskOffLsb+:7] = glob_q.mask_off;
+        read_value[StuckStepsLsb+:8] = glob_q.stuck_steps;
+      end
+      SelReleaseSteps: read_value = 32'(glob_q.release_steps);
+      SelStepBudget: read_value = 32'(glob_q.step_budget);
+      SelIrqStatus: read_value = 32'(irq_status);
+      SelIrqEnable: read_value = 32'(irq_enable_q);
+      SelCounter: begin
+        if (32'(word_q) < NumCounters) read_value = counters[word_q];
+      end
+      SelMaskStatus: read_value = mask_all[32*word_q[2:0]+:32];
+      SelStuckStatus: read_value = stuck_all[32*word_q[2:0]+:32];
+      SelTblIndex: begin
+        read_value[TblIdxW-1:0]  = tbl_index_q;
+        read_value[TblSelLsb+:2] = tbl_sel_q;
+      end
+      SelTblData: read_value = tbl_data_q[32*word_q[1:0]+:32];
+      default: ;
+    endcase
+  end
+
+  assign read_data = read_value;
+
+  // ==========================================================================
+  // WRITES, IN THE COMPLETING ACCESS CYCLE
   // ==========================================================================
   logic write_stuck;
 
-  assign write_stuck  = write_en && addr[15:5] == AddrStuckStatus[15:5] && addr[1:0] == 2'b00;
-  assign commit_set   = write_en && addr == AddrCommit && wdata[0];
-  assign irq_clear_en = write_en && addr == AddrIrqStatus;
+  assign write_stuck  = write_en && sel_q == SelStuckStatus;
+  assign commit_set   = write_en && sel_q == SelCommit && wdata[0];
+  assign irq_clear_en = write_en && sel_q == SelIrqStatus;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -463,24 +562,24 @@ module cb_regs
       tbl_data_q   <= '0;
     end else begin
       if (write_en) begin
-        case (addr)
-          AddrCtrl: begin
+        case (sel_q)
+          SelCtrl: begin
             pause_q         <= wdata[0];
             glob_q.scrub_en <= wdata[1];
           end
-          AddrWinLength:       fe_q.length <= wdata[LenW-1:0];
-          AddrStepPeriod:      fe_q.period <= wdata[PeriodW-1:0];
-          AddrHitLatency:      fe_q.hit_latency <= wdata[HitLatW-1:0];
-          AddrReleaseDelay:    fe_q.release_delay <= wdata[RelDelayW-1:0];
-          AddrL1Cfg: begin
+          SelWinLength:     fe_q.length <= wdata[LenW-1:0];
+          SelStepPeriod:    fe_q.period <= wdata[PeriodW-1:0];
+          SelHitLatency:    fe_q.hit_latency <= wdata[HitLatW-1:0];
+          SelReleaseDelay:  fe_q.release_delay <= wdata[RelDelayW-1:0];
+          SelL1Cfg: begin
             shadow_q.l1.decay            <= wdata[DecayW-1:0];
             shadow_q.l1.if_mode          <= wdata[CfgIfBit];
             shadow_q.l1.reset_zero       <= wdata[CfgResetZeroBit];
             shadow_q.l1.per_neuron_decay <= wdata[CfgPerNeuronDecayBit];
             shadow_q.l1.per_neuron_thr   <= wdata[CfgPerNeuronThrBit];
           end
-          AddrL1Thr:           shadow_q.l1.thr <= wdata[ThrW-1:0];
-          AddrL2Cfg: begin
+          SelL1Thr:         shadow_q.l1.thr <= wdata[ThrW-1:0];
+          SelL2Cfg: begin
             shadow_q.l2.decay            <= wdata[DecayW-1:0];
             shadow_q.l2.if_mode          <= wdata[CfgIfBit];
             shadow_q.l2.reset_zero       <= wdata[CfgResetZeroBit];
@@ -488,8 +587,8 @@ module cb_regs
             shadow_q.l2.per_neuron_thr   <= wdata[CfgPerNeuronThrBit];
             shadow_q.recur_en            <= wdata[CfgRecurBit];
           end
-          AddrL2Thr:           shadow_q.l2.thr <= wdata[ThrW-1:0];
-          AddrRoCfg: begin
+          SelL2Thr:         shadow_q.l2.thr <= wdata[ThrW-1:0];
+          SelRoCfg: begin
             shadow_q.ro.decay            <= wdata[DecayW-1:0];
             shadow_q.ro.if_mode          <= wdata[CfgIfBit];
             shadow_q.ro.reset_zero       <= wdata[CfgResetZeroBit];
@@ -498,31 +597,28 @@ module cb_regs
             shadow_q.ro_spike_mode       <= wdata[CfgSpikeModeBit];
             shadow_q.rule                <= rule_e'(wdata[CfgRuleLsb+:2]);
           end
-          AddrRoThr:           shadow_q.ro.thr <= wdata[ThrW-1:0];
-          AddrClassThr:        shadow_q.class_thr <= wdata[15:0];
-          AddrTrigClassMask:   shadow_q.trig_class_mask <= wdata[15:0];
-          AddrTrigLogitThr:    shadow_q.trig_logit_thr <= wdata[15:0];
-          AddrTrigLatency:     shadow_q.trig_latency <= wdata[TrigLatW-1:0];
-          AddrShedInputs:      shadow_q.shed_inputs <= wdata[8:0];
-          AddrShedSpikes1:     shadow_q.shed_spikes1 <= wdata[7:0];
-          AddrShedSpikes2:     shadow_q.shed_spikes2 <= wdata[6:0];
-          AddrMaskCfg: begin
+          SelRoThr:         shadow_q.ro.thr <= wdata[ThrW-1:0];
+          SelClassThr:      shadow_q.class_thr <= wdata[15:0];
+          SelTrigClassMask: shadow_q.trig_class_mask <= wdata[15:0];
+          SelTrigLogitThr:  shadow_q.trig_logit_thr <= wdata[15:0];
+          SelTrigLatency:   shadow_q.trig_latency <= wdata[TrigLatW-1:0];
+          SelShedInputs:    shadow_q.shed_inputs <= wdata[8:0];
+          SelShedSpikes1:   shadow_q.shed_spikes1 <= wdata[7:0];
+          SelShedSpikes2:   shadow_q.shed_spikes2 <= wdata[6:0];
+          SelMaskCfg: begin
             glob_q.mask_on     <= wdata[MaskOnLsb+:7];
             glob_q.mask_off    <= wdata[MaskOffLsb+:7];
             glob_q.stuck_steps <= wdata[StuckStepsLsb+:8];
           end
-          AddrReleaseSteps:    glob_q.release_steps <= wdata[15:0];
-          AddrStepBudget:      glob_q.step_budget <= wdata[15:0];
-          AddrIrqEnable:       irq_enable_q <= wdata[IrqW-1:0];
-          AddrTblIndex: begin
+          SelReleaseSteps:  glob_q.release_steps <= wdata[15:0];
+          SelStepBudget:    glob_q.step_budget <= wdata[15:0];
+          SelIrqEnable:     irq_enable_q <= wdata[IrqW-1:0];
+          SelTblIndex: begin
             tbl_index_q <= wdata[TblIdxW-1:0];
             tbl_sel_q   <= tbl_sel_e'(wdata[TblSelLsb+:2]);
           end
-          AddrTblData:         tbl_data_q[31:0] <= wdata;
-          AddrTblData + 16'h4: tbl_data_q[63:32] <= wdata;
-          AddrTblData + 16'h8: tbl_data_q[95:64] <= wdata;
-          AddrTblData + 16'hC: tbl_data_q[127:96] <= wdata;
-          default:             ;
+          SelTblData:       tbl_data_q[32*word_q[1:0]+:32] <= wdata;
+          default:          ;
         endcase
       end
 
@@ -535,7 +631,7 @@ module cb_regs
     if (!rst_n) begin
       stuck_clear_q <= '0;
     end else if (write_stuck) begin
-      stuck_clear_q <= NumCh'((32 * StatusWords)'(wdata) << (32 * status_word));
+      stuck_clear_q <= NumCh'((32 * StatusWords)'(wdata) << (32 * word_q[2:0]));
     end else begin
       stuck_clear_q <= '0;
     end

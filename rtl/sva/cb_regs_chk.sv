@@ -85,8 +85,11 @@ module cb_regs_chk
   a_error_with_ready :
   assert property (pslverr |-> pready);
 
-  a_register_no_wait :
-  assert property (psel && !penable && !apb_waiting |=> pready || apb_waiting);
+  a_write_no_wait :
+  assert property (psel && !penable && pwrite |=> pready || apb_waiting);
+
+  a_read_one_wait :
+  assert property (psel && !penable && !pwrite |=> !pready ##1 pready);
 
   // Checked without the disable, because reset is exactly where it matters
   a_ready_low_in_reset :

@@ -415,6 +415,9 @@ module tb_cb_regs;
     err = apb.pslverr;
     last_waits = waits;
     last_done_cycle = cycle;
+    // Wait states: one for every read, none for a write other than a table command
+    if (!write) check(waits == 1, $sformatf("read of %0h waited %0d cycles", addr, waits));
+    else if (addr != TblCmd) check(waits == 0, $sformatf("write of %0h waited %0d", addr, waits));
     @(posedge clk);
     @(negedge clk);
     apb.psel = 1'b0;
@@ -651,7 +654,8 @@ module tb_cb_regs;
     apb_xfer(0, Ctrl, '0, 4'h0, data, err);
     check_eq(data, 32'h2, "first write took effect");
 
-    // Setup sampled by the last reset edge, access by cycle 0: answered with one wait state
+    // Setup sampled by the last reset edge, access by cycle 0: decoded late, so a read answers
+    // after two wait states
     @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
@@ -664,6 +668,8 @@ module tb_cb_regs;
     rst_n = 1'b1;
     apb.penable = 1'b1;
     check(apb.pready == 1'b0, "late decode wait state");
+    @(negedge clk);
+    check(apb.pready == 1'b0, "read multiplexer wait state");
     @(negedge clk);
     check(apb.pready == 1'b1 && apb.prdata == 32'hCB5E_0100, "late decode answer");
     @(negedge clk);
@@ -894,19 +900,23 @@ module tb_cb_regs;
       check_eq(data, exp[i][31:0], $sformatf("counter %s", counter_e'(i)));
     end
 
-    // Visibility: an event in cycle t is seen by a read whose setup cycle is t + 2 or later
-    stat.hit_accepted = 1;
-    @(negedge clk);
-    stat.hit_accepted = 0;
-    apb_xfer(0, CounterBase, '0, 4'h0, data, err);
-    check_eq(data, exp[CAccepted][31:0], "event one cycle before the setup not yet counted");
+    // Visibility: a read returns the counter of its first access cycle, which holds the events
+    // up to two cycles before it
+    fork
+      apb_xfer(0, CounterBase, '0, 4'h0, data, err);
+      begin
+        stat.hit_accepted = 1;
+        @(negedge clk);
+        stat.hit_accepted = 0;
+      end
+    join
+    check_eq(data, exp[CAccepted][31:0], "event in the setup cycle not yet counted");
     rd_check(CounterBase, exp[CAccepted][31:0] + 1, "event counted");
     stat.hit_accepted = 1;
     @(negedge clk);
     stat.hit_accepted = 0;
-    @(negedge clk);
     apb_xfer(0, CounterBase, '0, 4'h0, data, err);
-    check_eq(data, exp[CAccepted][31:0] + 2, "event two cycles before the setup counted");
+    check_eq(data, exp[CAccepted][31:0] + 2, "event one cycle before the setup counted");
     finish_test("counters");
   endtask
 
@@ -1204,6 +1214,7 @@ module tb_cb_regs;
     wr(TblIndex, 0);
     requests_before = tbl_requests;
     wr(TblCmd, 1, 1);
+    check(last_waits == 0, "command refused in init waits");
     idle(InitCycles);
     check(cfg.paused, "paused after init");
     rd_check(Status, 32'h11, "STATUS paused");
@@ -1277,6 +1288,8 @@ module tb_cb_regs;
         wr(TblCmd, cmd, !probes[i].ok);
         check(tbl_requests == requests_before + int'(probes[i].ok), $sformatf(
               "table %0d index %0d cmd %0d", probes[i].sel, probes[i].index, cmd));
+        // A command refused at decode answers without a wait state
+        if (!probes[i].ok) check(last_waits == 0, "refused command waits");
       end
     end
     requests_before = tbl_requests;
@@ -1345,6 +1358,8 @@ module tb_cb_regs;
       wr(TblCmd, 1, ch == 4);
       check(tbl_requests == requests_before + (ch < 4), $sformatf(
             "channel %0d to input %0d", ch, in_a));
+      // The fan-in check takes the first access cycle, a refusal answers in the second
+      if (ch == 4) check(last_waits == 1, $sformatf("fan-in refusal waits %0d", last_waits));
     end
     // Rewriting a mapped channel with its own input is not a fifth
     wr(TblIndex, 2);
@@ -1451,7 +1466,7 @@ module tb_cb_regs;
     do_reset();
     apb_xfer(1, ReleaseSteps, 32'h1234, 4'hF, data, err);
     apb_xfer(0, ReleaseSteps, '0, 4'h0, data, err);
-    check(last_waits == 0 && data == 32'h1234, "read right after write");
+    check(last_waits == 1 && data == 32'h1234, "read right after write");
     apb_xfer(1, StepBudget, 32'h55, 4'hF, data, err);
     apb_xfer(1, 16'h0FF0, 32'h55, 4'hF, data, err);
     check(err, "error between good transfers");
