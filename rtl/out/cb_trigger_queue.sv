@@ -21,6 +21,7 @@ module cb_trigger_queue
   localparam int PtrW = $clog2(TrigQueueDepth);
   localparam int EntryW = TimeW + 1;
   localparam logic [FillW-1:0] Full = FillW'(TrigQueueDepth);
+  localparam logic [PtrW-1:0] LastEntry = PtrW'(TrigQueueDepth - 1);
 
   typedef struct packed {
     logic [TimeW-1:0] issue;
@@ -204,8 +205,8 @@ module cb_trigger_queue
       pending_q   <= '0;
       next_free_q <= '0;
     end else begin
-      if (push) write_ptr_q <= write_ptr_q + 1'b1;
-      if (pop) read_ptr_q <= read_ptr_q + 1'b1;
+      if (push) write_ptr_q <= (write_ptr_q == LastEntry) ? '0 : write_ptr_q + 1'b1;
+      if (pop) read_ptr_q <= (read_ptr_q == LastEntry) ? '0 : read_ptr_q + 1'b1;
       stored_q  <= stored_q + FillW'(push) - FillW'(pop);
       pending_q <= pending_q + FillW'(accept) - FillW'(pin_q);
       if (accept) next_free_q <= issue_next;

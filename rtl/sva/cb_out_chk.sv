@@ -26,6 +26,7 @@ module cb_out_chk
 
   localparam int MaxWait = (1 << TrigLatW) + TrigQueueDepth;
   localparam int PtrW = $clog2(TrigQueueDepth);
+  localparam logic [PtrW-1:0] LastEntry = PtrW'(TrigQueueDepth - 1);
   localparam int MinRecordGap = TrigPath - 1;
 
   function automatic logic later(input logic [TimeW-1:0] a, input logic [TimeW-1:0] b);
@@ -77,9 +78,9 @@ module cb_out_chk
         ref_due[ref_write]        <= due;
         ref_arrival[ref_write]    <= arrival;
         ref_no_latency[ref_write] <= no_latency;
-        ref_write                 <= ref_write + 1'b1;
+        ref_write                 <= (ref_write == LastEntry) ? '0 : ref_write + 1'b1;
       end
-      if (trigger) ref_read <= ref_read + 1'b1;
+      if (trigger) ref_read <= (ref_read == LastEntry) ? '0 : ref_read + 1'b1;
       ref_count <= ref_count + (PtrW + 1)'(accept) - (PtrW + 1)'(trigger);
 
       if (dec.rec_valid) window_decided <= 1'b0;

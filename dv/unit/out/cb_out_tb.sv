@@ -12,7 +12,7 @@ module cb_out_tb
 
   localparam int CountMax = 511;
   localparam int FieldMax = 4095;
-  localparam int QueueDepth = 32;
+  localparam int QueueDepth = TrigQueueDepth;
   localparam int FifoDepth = 8;
   localparam int Watchdog = 200000;
 
@@ -1034,8 +1034,8 @@ module cb_out_tb
     end_test("trigger_queue_full");
   endtask
 
-  // Thirty-two pending triggers, the oldest issuing in the cycle before (offset 1) or in the
-  // arrival cycle (offset 0) of the next decision.
+  // A full queue, the oldest trigger issuing in the cycle before (offset 1) or in the arrival
+  // cycle (offset 0) of the next decision.
   task automatic queue_boundary(int offset);
     int     v    [   CoreLanes];
     step_c  s    [QueueDepth+1];
