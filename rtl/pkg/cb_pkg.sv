@@ -44,7 +44,7 @@ package cb_pkg;
   localparam int PqDepth = 4;
   localparam int PqW = 2;
   localparam int RecFifoDepth = 8;
-  localparam int TrigQueueDepth = 32;
+  localparam int TrigQueueDepth = 14;
   localparam int HistSteps = 64;  // sliding rate window
 
   localparam int SynAw = 9;  // up to 512 rows per core
