@@ -474,10 +474,23 @@ A trigger is due at ``T_end(decision step) + TRIG_LATENCY`` and reaches the trig
 and the ``trigger`` pin is high exactly in cycle ``I``. The trigger is late when TRIG_LATENCY is
 not 0 and ``I > due``. It is then counted in TRIG_LATE and sets interrupt status ``TRIG_LATE``.
 With TRIG_LATENCY = 0 the trigger is issued at ``max(A, I(i - 1) + 1)`` and is never late, so a
-first-to-threshold decision reaches the pin three cycles after its step ends. Up to 32 triggers
-can be pending, counting each from its arrival to its issue cycle. A decision that arrives while
-32 are pending is dropped (TRIG_DROPPED, interrupt status ``TRIG_DROP``) and its record shows no
-trigger.
+first-to-threshold decision reaches the pin three cycles after its step ends.
+
+A trigger is pending from its arrival to its issue cycle, and at most 14 can be pending at once.
+The bound follows from the limits above. A step starts no earlier than its end in real time and
+takes at least 18 cycles, so a trigger arrives at least 21 cycles after the end of its step. A
+trigger issued in its arrival cycle is pending alone, because every earlier one has issued. Any
+other pending trigger issues at its due cycle, at most 1023 cycles after its step end, or one
+cycle after the trigger before it, whose step ended at least 72 cycles earlier. Such a chain
+cannot start at a trigger issued in its arrival cycle, because arrivals are at least 18 cycles
+apart. Following it back to a trigger issued at its due cycle shows that every trigger pending in
+cycle ``t`` ended its step between ``t - 1023`` and ``t - 21``. Step ends are at least 72 cycles apart (the
+shortest STEP_PERIOD), so these 1003 cycles hold at most 14 of them.
+
+The trigger queue has 14 entries. It keeps a guard for a bound that fails: a decision that
+arrives while 14 are pending is dropped, counted in TRIG_DROPPED, sets interrupt status
+``TRIG_DROP`` and its record shows no trigger. Within the limits the guard never acts, so
+TRIG_DROPPED reads 0 and ``TRIG_DROP`` stays clear.
 
 Record
 ------
@@ -736,7 +749,7 @@ cycle and takes one wait state more.
    * - 0x118
      - MASKED
      - 0x154
-     - TRIG_DROPPED
+     - TRIG_DROPPED (0 within the limits)
    * - 0x11C
      - BINNED (hits of processed events)
      - 0x158

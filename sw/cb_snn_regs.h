@@ -122,7 +122,7 @@
 #define CB_IRQ_PARITY              (1u << 1)
 #define CB_IRQ_REC_DROP            (1u << 2)
 #define CB_IRQ_TRIG_LATE           (1u << 3)
-#define CB_IRQ_TRIG_DROP           (1u << 4)
+#define CB_IRQ_TRIG_DROP           (1u << 4)  /* never set within the specified limits */
 #define CB_IRQ_WIN_REFUSED         (1u << 5)
 #define CB_IRQ_RELEASE_MISS        (1u << 6)
 #define CB_IRQ_OVERRUN             (1u << 7)
@@ -154,7 +154,7 @@
 #define CB_CNT_RECORDS_DROPPED     0x148u
 #define CB_CNT_TRIGGERS            0x14Cu
 #define CB_CNT_TRIG_LATE           0x150u
-#define CB_CNT_TRIG_DROPPED        0x154u
+#define CB_CNT_TRIG_DROPPED        0x154u  /* 0 within the specified limits */
 #define CB_CNT_SEC_CORRECTED       0x158u
 #define CB_CNT_DED                 0x15Cu
 #define CB_CNT_PARITY_ERRORS       0x160u

@@ -137,7 +137,8 @@ module cb_trigger_queue
   logic             immediate;
 
   // Entries issuing before arrival no longer count, and once none is left the previous issue
-  // cycle cannot be later than arrival.
+  // cycle cannot be later than arrival. Within the specified parameter limits no more than
+  // TrigQueueDepth triggers are ever pending, so the drop only guards against a broken bound.
   assign queue_busy = (pending_q - FillW'(pin_q)) != '0;
   assign drop = s2_valid && s2_trigger && (pending_q - FillW'(pin_q)) == Full;
   assign accept = s2_valid && s2_trigger && !drop;

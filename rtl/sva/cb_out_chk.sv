@@ -10,6 +10,8 @@ module cb_out_chk
     input logic               [     TimeW-1:0] now,
     input logic                                trigger,
     input logic                                accept,
+    input logic                                drop,
+    input logic                                push_entry,
     input logic               [     TimeW-1:0] due,
     input logic               [     TimeW-1:0] arrival,
     input logic                                no_latency,
@@ -143,6 +145,15 @@ module cb_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pending <= QueueFillW'(TrigQueueDepth) && stored <= pending);
 
+  // The specification's limits bound the pending triggers by the queue depth, so a decision
+  // never finds the queue full and the drop path stays unused.
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !drop);
+
+  a_entry_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_entry |-> stored < QueueFillW'(TrigQueueDepth));
+
   a_queue_tracks_reference :
   assert property (@(posedge clk) disable iff (!rst_n) (PtrW + 1)'(pending) == ref_count);
 
@@ -206,6 +217,8 @@ bind cb_trigger_out cb_out_chk u_out_chk (
     .now         (timer.now),
     .trigger     (trigger),
     .accept      (u_queue.accept),
+    .drop        (u_queue.drop),
+    .push_entry  (u_queue.push),
     .due         (u_queue.s2_due),
     .arrival     (u_queue.s2_arrival),
     .no_latency  (u_queue.s2_no_latency),

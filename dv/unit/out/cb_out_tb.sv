@@ -13,6 +13,7 @@ module cb_out_tb
   localparam int CountMax = 511;
   localparam int FieldMax = 4095;
   localparam int QueueDepth = TrigQueueDepth;
+  localparam int MinPeriod = 72;  // shortest STEP_PERIOD
   localparam int FifoDepth = 8;
   localparam int Watchdog = 200000;
 
@@ -108,6 +109,8 @@ module cb_out_tb
   int tests_passed;
   int tests_failed;
   int next_start;  // start cycle S of the next step
+  longint last_t_end;  // real-time end of the last step built
+  bit legal_timing;  // keep step ends at least MinPeriod apart
   longint now_offset;  // timer value minus cycle number
   int win_seq;
   params_c pq[PqDepth];
@@ -378,17 +381,24 @@ module cb_out_tb
   // ==========================================================================
   // STIMULUS BUILDING
   // ==========================================================================
-  // A step of the given length D; the real-time end lies backlog cycles before its start.
+  // A step of the given length D; the real-time end lies backlog cycles before its start. Step
+  // ends in real time are a step period apart, so a step that would end too early starts later.
   function automatic step_c new_step(int pq_idx, int step, bit last, int d, int backlog, int gap);
-    step_c s = new();
+    step_c  s = new();
+    longint t_end = longint'(next_start) - longint'(backlog);
+    if (legal_timing && t_end < last_t_end + longint'(MinPeriod)) begin
+      t_end = last_t_end + longint'(MinPeriod);
+      next_start = int'(t_end) + backlog;
+    end
     s.dc = next_start + d - 1;
     s.win_seq = win_seq;
     s.step = step;
     s.last = last;
     s.eos = 0;
     s.pq_idx = pq_idx;
-    s.t_end = longint'(next_start) - longint'(backlog);
+    s.t_end = t_end;
     if (s.t_end < 0) s.t_end = 0;
+    last_t_end = s.t_end;
     s.shed = 0;
     s.shed_hits = 0;
     s.masked_hits = 0;
@@ -1016,10 +1026,23 @@ module cb_out_tb
     end_test("trigger_latency");
   endtask
 
+  // The drop path is reached only by decisions closer together than the specification allows,
+  // so these tests turn off the bound that the checker holds the queue to.
+  task automatic limits_off();
+    legal_timing = 0;
+    $assertoff(0, cb_out_tb.u_trigger_out.u_out_chk.a_queue_no_overflow);
+  endtask
+
+  task automatic limits_on();
+    legal_timing = 1;
+    $asserton(0, cb_out_tb.u_trigger_out.u_out_chk.a_queue_no_overflow);
+  endtask
+
   task automatic test_trigger_queue_full();
     int    v [CoreLanes];
     step_c s;
     begin_test();
+    limits_off();
     set_pq(3, make_params(0, 0, 0, 16'hffff, 0, 1023));
     foreach (v[i]) v[i] = i;
     for (int k = 0; k < 70; k++) begin
@@ -1032,6 +1055,7 @@ module cb_out_tb
     run_until_idle();
     if (m_trig_dropped == 0) fail("no trigger dropped");
     end_test("trigger_queue_full");
+    limits_on();
   endtask
 
   // A full queue, the oldest trigger issuing in the cycle before (offset 1) or in the arrival
@@ -1056,11 +1080,45 @@ module cb_out_tb
 
   task automatic test_trigger_queue_boundary();
     begin_test();
+    limits_off();
     set_pq(3, make_params(0, 0, 0, 16'hffff, 0, 1023));
     queue_boundary(1);
     begin_test_round();
     queue_boundary(0);
     end_test("trigger_queue_boundary");
+    limits_on();
+  endtask
+
+  // The most triggers the limits allow: one-step windows a shortest period apart, each decided
+  // 18 cycles after its end, all due 1023 cycles after their step or waiting behind one that is.
+  task automatic queue_worst_case(bit chain);
+    int     v           [   CoreLanes];
+    step_c  s           [QueueDepth+1];
+    longint first_issue;
+    foreach (v[i]) v[i] = i;
+    for (int k = 0; k <= QueueDepth; k++) begin
+      s[k] = row_window((chain && k > 0) ? 1 : 3, v, 18, 0);
+    end
+    first_issue = s[0].t_end + 1023;
+    if (longint'(s[QueueDepth-1].dc) + 4 >= first_issue)
+      fail("the last queued decision does not arrive while the first is pending");
+    if (longint'(s[QueueDepth].dc) + 4 <= first_issue)
+      fail("one decision more than the queue arrives while the first is pending");
+    run_until_idle();
+    if (m_trig_dropped != 0) fail("decision dropped within the limits");
+    for (int k = 0; k <= QueueDepth; k++) begin
+      expect_pin(s[k].win_seq, chain ? first_issue + longint'(k) : s[k].t_end + 1023);
+    end
+  endtask
+
+  task automatic test_trigger_queue_worst_case();
+    begin_test();
+    set_pq(3, make_params(0, 0, 0, 16'hffff, 0, 1023));
+    set_pq(1, make_params(0, 0, 0, 16'hffff, 0, 0));
+    queue_worst_case(0);
+    begin_test_round();
+    queue_worst_case(1);
+    end_test("trigger_queue_worst_case");
   endtask
 
   task automatic test_record_fifo_full();
@@ -1211,6 +1269,8 @@ module cb_out_tb
     ro.ro_valid = 1'b0;
     win_seq = 0;
     now_offset = 0;
+    last_t_end = -longint'(MinPeriod);
+    legal_timing = 1;
     tests_passed = 0;
     tests_failed = 0;
     model_reset();
@@ -1229,6 +1289,7 @@ module cb_out_tb
     test_trigger_latency();
     test_trigger_queue_full();
     test_trigger_queue_boundary();
+    test_trigger_queue_worst_case();
     test_record_fifo_full();
     test_random();
     test_time_wrap();
