@@ -20,7 +20,7 @@ module cb_regs
   localparam int NumCh = NumPorts * ChPerPort;
   localparam int NumCounters = 29;
   localparam int StatusWords = 8;  // 32 channels per MASK_STATUS or STUCK_STATUS word
-  localparam int InitCntW = $clog2(InitCycles) + 1;
+  localparam int InitCntW = $clog2(InitCycles);
 
   // ==========================================================================
   // REGISTER MAP
@@ -148,17 +148,21 @@ module cb_regs
   // INIT WINDOW
   // ==========================================================================
   logic [InitCntW-1:0] init_count_q;
+  logic                init_busy_q;
   logic                init_busy;
 
+  // The busy level leaves a flip-flop of its own, because it fans out into every unit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_count_q <= '0;
-    end else if (init_busy) begin
+      init_busy_q  <= 1'b1;
+    end else if (init_busy_q) begin
       init_count_q <= init_count_q + 1'b1;
+      if (init_count_q == InitCntW'(InitCycles - 1)) init_busy_q <= 1'b0;
     end
   end
 
-  assign init_busy = ~init_count_q[InitCntW-1];
+  assign init_busy = init_busy_q;
 
   // ==========================================================================
   // STORAGE
