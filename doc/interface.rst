@@ -482,10 +482,23 @@ A trigger is due at ``T_end(decision step) + TRIG_LATENCY`` and reaches the trig
 and the ``trigger`` pin is high exactly in cycle ``I``. The trigger is late when TRIG_LATENCY is
 not 0 and ``I > due``. It is then counted in TRIG_LATE and sets interrupt status ``TRIG_LATE``.
 With TRIG_LATENCY = 0 the trigger is issued at ``max(A, I(i - 1) + 1)`` and is never late, so a
-first-to-threshold decision reaches the pin three cycles after its step ends. Up to 32 triggers
-can be pending, counting each from its arrival to its issue cycle. A decision that arrives while
-32 are pending is dropped (TRIG_DROPPED, interrupt status ``TRIG_DROP``) and its record shows no
-trigger.
+first-to-threshold decision reaches the pin three cycles after its step ends.
+
+A trigger is pending from its arrival to its issue cycle, and at most 14 can be pending at once.
+The bound follows from the limits above. A step starts no earlier than its end in real time and
+takes at least 18 cycles, so a trigger arrives at least 21 cycles after the end of its step. A
+trigger issued in its arrival cycle is pending alone, because every earlier one has issued. Any
+other pending trigger issues at its due cycle, at most 1023 cycles after its step end, or one
+cycle after the trigger before it, whose step ended at least 72 cycles earlier. Such a chain
+cannot start at a trigger issued in its arrival cycle, because arrivals are at least 18 cycles
+apart. Following it back to a trigger issued at its due cycle shows that every trigger pending in
+cycle ``t`` ended its step between ``t - 1023`` and ``t - 21``. Step ends are at least 72 cycles apart (the
+shortest STEP_PERIOD), so these 1003 cycles hold at most 14 of them.
+
+The trigger queue has 14 entries. It keeps a guard for a bound that fails: a decision that
+arrives while 14 are pending is dropped, counted in TRIG_DROPPED, sets interrupt status
+``TRIG_DROP`` and its record shows no trigger. Within the limits the guard never acts, so
+TRIG_DROPPED reads 0 and ``TRIG_DROP`` stays clear.
 
 Record
 ------
@@ -539,6 +552,35 @@ and read as 0. These accesses end in PSLVERR with no effect:
 - a write to a read-only register (reads of write-only registers return 0),
 - a shadow write whose field value is outside its range,
 - a refused COMMIT or table command (see below).
+
+Every access is decoded in its setup cycle, and PSLVERR is decided there. A write takes effect
+in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
+one wait state in the read multiplexer and returns the register, counter and status values of its
+first access cycle. The wait states of each kind of access are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Access
+     - Wait states
+   * - read of any address, also one that ends in PSLVERR
+     - 1
+   * - write other than an accepted TBL_CMD, also one that ends in PSLVERR
+     - 0
+   * - TBL_CMD refused at decode (not paused, bad command or index)
+     - 0
+   * - channel write refused by the fan-in check
+     - 1
+   * - accepted TBL_CMD
+     - until the cycle after the target acknowledges
+
+The table request is raised in the first access cycle, or in the second for a channel write,
+whose fan-in is checked first. The channel, neuron and weight write targets acknowledge one cycle
+after the request and a weight read three cycles after it, because the row passes the SRAM and
+the SECDED decoder. A channel write therefore takes 3 wait states, a weight read 4 and every other
+accepted command 2. An access whose setup cycle falls into reset is decoded in its first access
+cycle and takes one wait state more.
 
 .. list-table::
    :header-rows: 1
@@ -715,7 +757,7 @@ and read as 0. These accesses end in PSLVERR with no effect:
    * - 0x118
      - MASKED
      - 0x154
-     - TRIG_DROPPED
+     - TRIG_DROPPED (0 within the limits)
    * - 0x11C
      - BINNED (hits of processed events)
      - 0x158
@@ -779,7 +821,8 @@ Tables
 TBL_CMD acts on the table and index in TBL_INDEX. It ends in PSLVERR with no effect when the
 engine is not paused, when the command is not 1 or 2, when the index is out of range for the
 table, or when a channel write would give an input a fifth mapped channel or map a channel to an
-input that does not exist. The access completes when the target acknowledges.
+input that does not exist. The access completes in the cycle after the target acknowledges, and
+its wait states are given under Registers.
 
 .. list-table::
    :header-rows: 1

@@ -10,6 +10,8 @@ module cb_out_chk
     input logic               [     TimeW-1:0] now,
     input logic                                trigger,
     input logic                                accept,
+    input logic                                drop,
+    input logic                                push_entry,
     input logic               [     TimeW-1:0] due,
     input logic               [     TimeW-1:0] arrival,
     input logic                                no_latency,
@@ -26,6 +28,7 @@ module cb_out_chk
 
   localparam int MaxWait = (1 << TrigLatW) + TrigQueueDepth;
   localparam int PtrW = $clog2(TrigQueueDepth);
+  localparam logic [PtrW-1:0] LastEntry = PtrW'(TrigQueueDepth - 1);
   localparam int MinRecordGap = TrigPath - 1;
 
   function automatic logic later(input logic [TimeW-1:0] a, input logic [TimeW-1:0] b);
@@ -77,9 +80,9 @@ module cb_out_chk
         ref_due[ref_write]        <= due;
         ref_arrival[ref_write]    <= arrival;
         ref_no_latency[ref_write] <= no_latency;
-        ref_write                 <= ref_write + 1'b1;
+        ref_write                 <= (ref_write == LastEntry) ? '0 : ref_write + 1'b1;
       end
-      if (trigger) ref_read <= ref_read + 1'b1;
+      if (trigger) ref_read <= (ref_read == LastEntry) ? '0 : ref_read + 1'b1;
       ref_count <= ref_count + (PtrW + 1)'(accept) - (PtrW + 1)'(trigger);
 
       if (dec.rec_valid) window_decided <= 1'b0;
@@ -141,6 +144,15 @@ module cb_out_chk
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       pending <= QueueFillW'(TrigQueueDepth) && stored <= pending);
+
+  // The specification's limits bound the pending triggers by the queue depth, so a decision
+  // never finds the queue full and the drop path stays unused.
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !drop);
+
+  a_entry_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_entry |-> stored < QueueFillW'(TrigQueueDepth));
 
   a_queue_tracks_reference :
   assert property (@(posedge clk) disable iff (!rst_n) (PtrW + 1)'(pending) == ref_count);
@@ -205,6 +217,8 @@ bind cb_trigger_out cb_out_chk u_out_chk (
     .now         (timer.now),
     .trigger     (trigger),
     .accept      (u_queue.accept),
+    .drop        (u_queue.drop),
+    .push_entry  (u_queue.push),
     .due         (u_queue.s2_due),
     .arrival     (u_queue.s2_arrival),
     .no_latency  (u_queue.s2_no_latency),
