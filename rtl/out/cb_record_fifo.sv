@@ -51,7 +51,8 @@ module cb_record_fifo
   end
 
   // AXI4-STREAM
-  assign axis.tvalid = count_q != '0;
+  // Reset gates TVALID directly, because the count only clears at the first edge of the reset
+  assign axis.tvalid = (count_q != '0) & rst_n;
   assign axis.tlast  = 1'b1;
 
 endmodule

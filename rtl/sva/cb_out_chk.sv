@@ -112,7 +112,7 @@ module cb_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) axis.tvalid |-> axis.tlast);
 
   a_tvalid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !axis.tvalid);
+  assert property (@(posedge clk) !rst_n |-> !axis.tvalid);
 
   a_trigger_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !trigger);
