@@ -325,13 +325,10 @@ from the same state and drive the same stimulus, and a failure can be rerun exac
 
 The pin monitor checks that ``hit_ready``, ``m_axis_tvalid`` and ``pready`` are low in every
 cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included (reset
-cycle 0). With random initial state ``m_axis_tvalid`` is high in reset cycle 0 in almost every
-test, and a reset that meets a pending record shows the same, so the record output does not meet
-"Reset and init" of the specification in that cycle.
-
-The runner lists this fault in its ``KNOWN_ERRORS`` table. A test whose only errors are lines of
-that table, with no scoreboard mismatch, is reported as a known issue, and any other error still
-fails it.
+cycle 0). Random initial state found that ``m_axis_tvalid`` followed the record count, which
+clears only at the first edge of the reset, so it was high in reset cycle 0 after power-up and
+when a reset met a pending record. The record output now gates TVALID with ``rst_n``, as the
+APB port gates PREADY, and every test checks it.
 
 Random tests
 ~~~~~~~~~~~~

@@ -98,20 +98,7 @@ TESTS = [
 
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {
-    "stuck_clear_meets_seal": "a STUCK_STATUS clear that completes in the timer-seal cycle of a "
-                              "step is applied by that step's seal update, one step earlier than "
-                              "specified",
-}
-
-# Testbench errors caused by a listed design fault. A test whose every error is of these kinds,
-# with no scoreboard mismatch, is reported as a known issue; any other error still fails it.
-KNOWN_ERRORS = [
-    ("ERROR: m_axis_tvalid high in reset cycle 0",
-     "m_axis_tvalid keeps its value from before the reset (the power-up state, or a pending "
-     "record) in the first cycle with rst_n low and drops only at the first clock edge of the "
-     "reset"),
-]
+KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count
 SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
@@ -203,32 +190,6 @@ def run_test(binary, cfg_dir, name, seed, watchdog, extra, small, coverage=False
     return False, first[0] if first else "no result line"
 
 
-def known_errors(test_dir):
-    """Reasons of the known faults behind every error of a failed test, or None."""
-    path = os.path.join(test_dir, "pass2.log")
-    if not os.path.exists(path):
-        return None
-    with open(path) as log:
-        lines = log.read().splitlines()
-    errors = [l for l in lines
-              if l.startswith(("ERROR", "MISMATCH")) or "%Error" in l or "Assertion" in l]
-    counted = [l for l in lines if l.startswith("CHECKS ")]
-    compared = [l for l in lines if l.startswith("SCOREBOARD ") and "items compared" in l]
-    result = [l for l in lines if l.startswith("RESULT FAIL")]
-    if not errors or not counted or not compared or not result:
-        return None
-    if counted[-1].split()[1] != str(len(errors)) or not compared[-1].endswith(" 0 mismatches"):
-        return None
-    reasons = []
-    for line in errors:
-        match = [reason for prefix, reason in KNOWN_ERRORS if line == prefix]
-        if not match:
-            return None
-        if match[0] not in reasons:
-            reasons.append(match[0])
-    return reasons
-
-
 def outputs(path):
     lines = []
     if os.path.exists(path):
@@ -296,19 +257,11 @@ def main():
     passed = 0
     failed = 0
     known = []
-    known_faults = {}
     for name, seed, _ in tests:
         ok, reason = results[(name, seed)]
         print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
         if not ok and name in KNOWN_ISSUES:
             known.append(name)
-            continue
-        faults = None
-        if built and not ok:
-            faults = known_errors(os.path.join(cfg_dir, f"{name}_s{seed}"))
-        if faults:
-            for fault in faults:
-                known_faults.setdefault(fault, []).append(f"{name}:{seed}")
             continue
         passed += ok
         failed += not ok
@@ -321,10 +274,7 @@ def main():
                         print(f"{name}: {line[7:].strip()}")
     for name in known:
         print(f"KNOWN ISSUE {name}: {KNOWN_ISSUES[name]}")
-    for fault, tests in known_faults.items():
-        print(f"KNOWN ISSUE {fault}: {len(tests)} tests with no other error ({' '.join(tests)})")
-    known_count = len(known) + len({test for tests in known_faults.values() for test in tests})
-    print(f"{known_count} known issues")
+    print(f"{len(known)} known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
