@@ -376,6 +376,24 @@ Overload is handled in three stages, all decided by window timing and event coun
    counted in POOL_STALL cycles and appears as release misses. It needs sustained overload on
    all channels, with the pools holding the backlog plus the steps that wait for release.
 
+A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
+(``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
+after the hold starts and then ends within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After
+the end the lane needs its high pass, low pass and flush, the port's conditioner finishes its
+flush and seals, which takes at most ``4 * ChPerPort + 24`` cycles. With sustained hits on every
+channel of every port, ``hit_ready`` of a port is therefore never low for more than
+
+``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 24``
+
+consecutive cycles, where ``P_16`` is the real time of the 16 step periods that end the held
+step (``16 * P`` with one parameter set). At full size this is ``max(0, RELEASE_DELAY - 16 * P)
++ 746``, at most 1862 with one parameter set (``P = 186``, ``RELEASE_DELAY = 4092``) and 3689
+when the parameters change between windows (``RELEASE_DELAY = 4095`` followed by 16 steps of
+``P = 72``). At small size at most 37 steps (descriptor queue, done queue and the running step)
+hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is never low because of
+it. The bound assumes that the end of one step frees enough room and that the port has hits in
+every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
+
 The reference model covers stages 1 and 2 exactly. It counts a step's events in its lane's pool
 from ``T_end`` of the step until ``E``, and when that count can exceed 1024 in any lane it
 reports the case as outside its range instead of predicting the stall. Otherwise it expects
