@@ -10,7 +10,7 @@ run() {
   local name=$1
   shift
   local log="$out/$name.log"
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
       -f dv/unit/binner/binner.f rtl/sva/cb_binner_chk.sv rtl/sva/cb_bin_lane_chk.sv rtl/sva/cb_bin_desc_chk.sv \
       dv/unit/binner/tb_binner.sv --top-module tb_binner --Mdir "$out/$name" -o tb_binner "$@" \
       >"$out/$name.build.log" 2>&1; then
