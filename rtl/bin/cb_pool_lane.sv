@@ -265,6 +265,7 @@ module cb_pool_lane
   logic                     low_done;
   logic                     low_list_q;
   logic                     low_sorted_q;
+  logic                     low_src_en;
   logic        [LocalW-1:0] low_src_addr;
   pool_entry_t              low_dst_data;
   logic                     low_dst_en;
@@ -275,6 +276,7 @@ module cb_pool_lane
   logic                     high_idle;
   logic                     high_done;
   logic                     high_sorted_q;
+  logic                     high_src_en;
   logic        [LocalW-1:0] high_src_addr;
   pool_entry_t [       1:0] sorted_rd_data;
   logic                     high_dst_en;
@@ -282,7 +284,7 @@ module cb_pool_lane
   pool_entry_t              high_dst_data;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
-    cb_ram_ff #(
+    cb_ram_2p #(
         .Depth(ChPerPort),
         .Width($bits(pool_entry_t))
     ) u_list (
@@ -290,11 +292,12 @@ module cb_pool_lane
         .wr_en  (stage2_valid_q && flush_run_q && list_wr_q == 1'(s)),
         .wr_addr(flush_count_q[LocalW-1:0]),
         .wr_data(event_entry),
+        .rd_en  (low_src_en && (low_idle ? list_rd_q : low_list_q) == 1'(s)),
         .rd_addr(low_src_addr),
         .rd_data(list_rd_data[s])
     );
 
-    cb_ram_ff #(
+    cb_ram_2p #(
         .Depth(ChPerPort),
         .Width($bits(pool_entry_t))
     ) u_sorted (
@@ -302,6 +305,7 @@ module cb_pool_lane
         .wr_en  (low_dst_en && low_sorted_q == 1'(s)),
         .wr_addr(low_dst_addr),
         .wr_data(low_dst_data),
+        .rd_en  (high_src_en && (high_idle ? sorted_rd_q : high_sorted_q) == 1'(s)),
         .rd_addr(high_src_addr),
         .rd_data(sorted_rd_data[s])
     );
@@ -325,6 +329,7 @@ module cb_pool_lane
       .base    ('0),
       .idle    (low_idle),
       .done    (low_done),
+      .src_en  (low_src_en),
       .src_addr(low_src_addr),
       .src_data(list_rd_data[low_list_q]),
       .dst_en  (low_dst_en),
@@ -364,6 +369,7 @@ module cb_pool_lane
       .base    (wr_ptr_q),
       .idle    (high_idle),
       .done    (high_done),
+      .src_en  (high_src_en),
       .src_addr(high_src_addr),
       .src_data(sorted_rd_data[high_sorted_q]),
       .dst_en  (high_dst_en),

@@ -15,8 +15,9 @@ module cb_radix_pass
     input  logic        [   DstAw-1:0] base,
     output logic                       idle,
     output logic                       done,
+    output logic                       src_en,
     output logic        [   SrcAw-1:0] src_addr,
-    input  pool_entry_t                src_data,
+    input  pool_entry_t                src_data,  // registered read of the previous src_addr
     output logic                       dst_en,
     output logic        [   DstAw-1:0] dst_addr,
     output pool_entry_t                dst_data
@@ -34,10 +35,12 @@ module cb_radix_pass
   pass_state_e state_q;
   logic [PoolCntW-1:0] count_q;
   logic [PoolCntW-1:0] index_q;
+  logic [SrcAw-1:0] fetch_q;
   logic [DstAw-1:0] base_q;
   logic [NumGroups-1:0][3:0][PoolCntW-1:0] local_q;  // prefix inside a group of four digits
   logic [NumGroups-1:0][PoolCntW-1:0] group_sum_q;
   histogram_t offset_q;
+  pool_entry_t entry_q;
   logic dst_en_q;
   logic [DstAw-1:0] dst_addr_q;
   pool_entry_t dst_data_q;
@@ -80,24 +83,35 @@ module cb_radix_pass
   end
 
   // ==========================================================================
+  // SOURCE FETCH
+  // ==========================================================================
+  // Reads run two entries ahead of the scatter. Entry 0 is addressed with the start and is
+  // registered at the end of the prefix cycle, so the source read and the offset update sit
+  // in different cycles and the pass keeps its length.
+  assign src_en   = start | ~idle;
+  assign src_addr = idle ? '0 : fetch_q;
+
+  // ==========================================================================
   // PASS
   // ==========================================================================
   logic [DigitW-1:0] digit;
 
-  assign src_addr = SrcAw'(index_q);
-  assign digit = sort_digit(src_data.value, HighDigit);
+  assign digit = sort_digit(entry_q.value, HighDigit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q  <= PassIdle;
       count_q  <= '0;
       index_q  <= '0;
+      fetch_q  <= '0;
       base_q   <= '0;
       dst_en_q <= 1'b0;
     end else begin
       dst_en_q <= 1'b0;
+      fetch_q  <= fetch_q + 1'b1;
       unique case (state_q)
         PassIdle: begin
+          fetch_q <= SrcAw'(1);
           if (start) begin
             state_q <= PassPrefix;
             count_q <= count;
@@ -124,11 +138,12 @@ module cb_radix_pass
       local_q     <= local_sum;
       group_sum_q <= group_sum;
     end
+    entry_q <= src_data;
     if (state_q == PassPrefix) offset_q <= offset_start;
     if (state_q == PassRun) begin
       offset_q[digit] <= offset_q[digit] + 1'b1;
       dst_addr_q      <= base_q + DstAw'(offset_q[digit]);
-      dst_data_q      <= src_data;
+      dst_data_q      <= entry_q;
     end
   end
 
