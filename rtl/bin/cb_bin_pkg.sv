@@ -7,6 +7,7 @@ package cb_bin_pkg;
   localparam int SealCntW = 6;  // steps covered by one timer seal group
   localparam int InfoDepth = 64;  // started steps waiting for their descriptor
   localparam int DoneDepth = 4;  // finished steps waiting in each lane
+  localparam int PartHitsW = 14;  // hits of one port's samples in one step, at most 2046
 
   // Real-time facts of one step, written when the step ends
   typedef struct packed {

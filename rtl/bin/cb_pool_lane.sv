@@ -33,8 +33,8 @@ module cb_pool_lane
   localparam int SumW = ValW + $clog2(NumPorts) + 1;
 
   typedef struct packed {
-    logic [ValW-1:0]  value;
-    logic [HitsW-1:0] hits;
+    logic [ValW-1:0]      value;
+    logic [PartHitsW-1:0] hits;
   } partial_t;
 
   // Handoff between the flush and the two passes
@@ -57,6 +57,10 @@ module cb_pool_lane
   // ==========================================================================
   // PARTIAL TABLES
   // ==========================================================================
+  // A sample reads its entry in the cycle it is taken, registers the data in the next cycle
+  // and writes the sum in the cycle after. The tables have no read-during-write bypass, so a
+  // sample takes the sum of either of the two samples ahead of it from the forwarding register
+  // when they went to the same entry.
   logic     [NumPorts-1:0][       1:0][ChPerPort-1:0] touched_q;
   logic     [NumPorts-1:0][       1:0]                sealed_q;
   logic     [NumPorts-1:0][       1:0][    HitsW-1:0] seal_hits_q;
@@ -66,14 +70,33 @@ module cb_pool_lane
   logic     [NumPorts-1:0]                            accept_seal;
   logic     [NumPorts-1:0]                            in_buf;
   logic     [NumPorts-1:0][LocalW-1:0]                in_index;
+
+  logic     [NumPorts-1:0]                            rd_valid_q;
+  logic     [NumPorts-1:0]                            rd_buf_q;
+  logic     [NumPorts-1:0][LocalW-1:0]                rd_index_q;
+  partial_t [NumPorts-1:0]                            rd_sample_q;
+  logic     [NumPorts-1:0]                            rd_touched_q;
+  logic     [NumPorts-1:0]                            rd_forward_q;  // same entry two ahead
+
+  logic     [NumPorts-1:0]                            wr_valid_q;
+  logic     [NumPorts-1:0]                            wr_buf_q;
+  logic     [NumPorts-1:0][LocalW-1:0]                wr_index_q;
+  partial_t [NumPorts-1:0]                            wr_sample_q;
+  partial_t [NumPorts-1:0]                            wr_old_q;
+  logic     [NumPorts-1:0]                            wr_touched_q;
+  logic     [NumPorts-1:0]                            wr_forward_q;  // same entry one ahead
+  partial_t [NumPorts-1:0]                            wr_last_q;
   partial_t [NumPorts-1:0]                            merged;
 
+  logic                                               flush_run_q;
   logic                                               flush_done;
   logic                                               flush_buf_q;
+  logic     [  LocalW-1:0]                            flush_addr;
   logic     [  LocalW-1:0]                            flush_index_q;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic [ValW:0] value_sum;
+    logic     [ValW:0] value_sum;
+    partial_t          previous;
 
     assign in_buf[p] = in_data[p].gsn[0];
     assign in_index[p] = in_data[p].input_idx[LocalW-1:0];
@@ -82,28 +105,29 @@ module cb_pool_lane
     assign accept_seal[p] = in_valid[p] & in_ready[p] & (in_data[p].kind == SmpSeal);
 
     // Pile-up of several channels of one port into the same input
-    assign value_sum = {1'b0, table_rd[p][in_buf[p]].value} + {1'b0, in_data[p].value};
+    assign previous = wr_forward_q[p] ? wr_last_q[p] : wr_old_q[p];
+    assign value_sum = {1'b0, previous.value} + {1'b0, wr_sample_q[p].value};
     always_comb begin
-      if (touched_q[p][in_buf[p]][in_index[p]]) begin
+      if (wr_touched_q[p]) begin
         merged[p].value = value_sum[ValW] ? {ValW{1'b1}} : value_sum[ValW-1:0];
-        merged[p].hits  = table_rd[p][in_buf[p]].hits + in_data[p].hits;
+        merged[p].hits  = previous.hits + wr_sample_q[p].hits;
       end else begin
-        merged[p].value = in_data[p].value;
-        merged[p].hits  = in_data[p].hits;
+        merged[p] = wr_sample_q[p];
       end
     end
 
     for (genvar b = 0; b < 2; b++) begin : g_buf
       // A sealed buffer belongs to the flush, so the port never writes it.
-      cb_ram_ff #(
+      cb_ram_2p #(
           .Depth(ChPerPort),
           .Width($bits(partial_t))
       ) u_table (
           .clk    (clk),
-          .wr_en  (accept_data[p] && in_buf[p] == 1'(b)),
-          .wr_addr(in_index[p]),
+          .wr_en  (wr_valid_q[p] && wr_buf_q[p] == 1'(b)),
+          .wr_addr(wr_index_q[p]),
           .wr_data(merged[p]),
-          .rd_addr(sealed_q[p][b] ? flush_index_q : in_index[p]),
+          .rd_en  (sealed_q[p][b] ? flush_run_q : accept_data[p] && in_buf[p] == 1'(b)),
+          .rd_addr(sealed_q[p][b] ? flush_addr : in_index[p]),
           .rd_data(table_rd[p][b])
       );
     end
@@ -114,7 +138,11 @@ module cb_pool_lane
       touched_q   <= '0;
       sealed_q    <= '0;
       seal_hits_q <= '0;
+      rd_valid_q  <= '0;
+      wr_valid_q  <= '0;
     end else begin
+      rd_valid_q <= accept_data;
+      wr_valid_q <= rd_valid_q;
       for (int p = 0; p < NumPorts; p++) begin
         if (accept_data[p]) touched_q[p][in_buf[p]][in_index[p]] <= 1'b1;
         if (accept_seal[p]) begin
@@ -131,6 +159,31 @@ module cb_pool_lane
     end
   end
 
+  // Read and write stages of the port side
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (accept_data[p]) begin
+        rd_buf_q[p] <= in_buf[p];
+        rd_index_q[p] <= in_index[p];
+        rd_sample_q[p].value <= in_data[p].value;
+        rd_sample_q[p].hits <= PartHitsW'(in_data[p].hits);
+        rd_touched_q[p] <= touched_q[p][in_buf[p]][in_index[p]];
+        rd_forward_q[p]      <= wr_valid_q[p] && wr_buf_q[p] == in_buf[p]
+            && wr_index_q[p] == in_index[p];
+      end
+      if (rd_valid_q[p]) begin
+        wr_buf_q[p] <= rd_buf_q[p];
+        wr_index_q[p] <= rd_index_q[p];
+        wr_sample_q[p] <= rd_sample_q[p];
+        wr_touched_q[p] <= rd_touched_q[p];
+        wr_old_q[p] <= rd_forward_q[p] ? wr_last_q[p] : table_rd[p][rd_buf_q[p]];
+        wr_forward_q[p] <= wr_valid_q[p] && wr_buf_q[p] == rd_buf_q[p]
+            && wr_index_q[p] == rd_index_q[p];
+      end
+      if (wr_valid_q[p]) wr_last_q[p] <= merged[p];
+    end
+  end
+
   // ==========================================================================
   // FLUSH
   // ==========================================================================
@@ -141,7 +194,6 @@ module cb_pool_lane
   logic                                   list_rd_q;
   slot_t       [          1:0]            list_slot_q;
 
-  logic                                   flush_run_q;
   logic                                   flush_start;
   logic        [     GsnW-1:0]            flush_gsn_q;
   logic        [ChPerPort-1:0]            remaining_q;
@@ -182,6 +234,7 @@ module cb_pool_lane
   assign event_entry.value = (event_sum > SumW'({ValW{1'b1}})) ? {ValW{1'b1}} : event_sum[ValW-1:0];
   assign event_entry.hits = event_hits;
 
+  assign flush_addr = lowest_set(remaining_q);
   assign flush_start = ~flush_run_q & all_sealed & ~list_full_q[list_wr_q];
   assign flush_done = flush_run_q & (remaining_q == '0) & ~stage1_valid_q & ~stage2_valid_q;
 
@@ -239,12 +292,12 @@ module cb_pool_lane
 
   // Datapath registers of the flush pipeline
   always_ff @(posedge clk) begin
-    flush_index_q  <= lowest_set(remaining_q);
+    flush_index_q  <= flush_addr;
     stage2_index_q <= flush_index_q;
     for (int p = 0; p < NumPorts; p++) begin
       if (touched_q[p][flush_buf_q][flush_index_q]) begin
         stage2_value_q[p] <= table_rd[p][flush_buf_q].value;
-        stage2_hits_q[p]  <= table_rd[p][flush_buf_q].hits;
+        stage2_hits_q[p]  <= HitsW'(table_rd[p][flush_buf_q].hits);
       end else begin
         stage2_value_q[p] <= '0;
         stage2_hits_q[p]  <= '0;

@@ -101,6 +101,14 @@ module cb_bin_lane_chk
     end
   end
 
+  // A partial entry sums at most four channels in PartHitsW bits
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    a_sample_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept_data[p] |-> in_data[p].hits < HitsW'(1 << (PartHitsW - 2)))
+    else $error("port %0d sample carries %0d hits", p, in_data[p].hits);
+  end
+
   a_hits_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_done |-> flush_hits_q == in_hits_q[flush_buf_q])

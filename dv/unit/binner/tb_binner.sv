@@ -935,6 +935,23 @@ module tb_binner;
     void'(latency_exact(wins.size() - 1));
     end_test(2, 0, ok && miss_count - miss_before == 3);
 
+    // Four channels of a port into each input, taken back to back, so that pile-ups hit the
+    // entry written one and two samples earlier
+    begin_test("pileup_back_to_back");
+    for (int ch = 0; ch < NumCh; ch++) map[ch] = ch - ch % 4;
+    density_pct = 100;
+    jitter = 1'b0;
+    value_max = 90;
+    commit(3, 96, 96, 768);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    value_max = 255;
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    jitter = 1'b1;
+    identity_map();
+    end_test(2, 0);
+
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
     density_pct = 100;
