@@ -111,12 +111,25 @@ module cb_desc_queue
   // ==========================================================================
   // QUEUE
   // ==========================================================================
+  // Release times never decrease along the queue, so the released entries are a prefix. Only
+  // the first entry not yet released is compared with the clock. Entries with equal release
+  // times form a group whose size is kept at its first entry, so a whole group is released in
+  // the cycle its time is reached.
   entry_t                            head_entry;
-  logic   [DescDepth-1:0]            valid_q;
-  logic   [DescDepth-1:0]            released_q;  // entry valid and its release cycle reached
   logic   [DescDepth-1:0][TimeW-1:0] release_q;
-  logic   [DescDepth-1:0]            valid_next;
-  logic   [DescDepth-1:0][TimeW-1:0] release_next;
+  logic   [DescDepth-1:0][ DescAw:0] group_q;  // group size, kept at the group's first entry
+  logic   [     DescAw:0]            pend_q;  // first entry not yet released
+  logic   [     DescAw:0]            tail_q;  // first entry of the newest pending group
+  logic   [     DescAw:0]            tail_size_q;
+  logic   [    TimeW-1:0]            last_release_q;  // release time of the newest entry
+  logic   [     DescAw:0]            released;
+  logic                              pending;
+  logic                              pend_hit;
+  logic                              pend_all;  // the pending entries all go this cycle
+  logic   [     DescAw:0]            pend_size;
+  logic                              push_release;
+  logic                              push_join;
+  logic                              push_group;
   logic   [    TimeW-1:0]            now_next;
 
   cb_ram_ff #(
@@ -134,53 +147,54 @@ module cb_desc_queue
   assign pop = desc.valid & desc.ready;
   assign now_next = now + 1'b1;
 
-  always_comb begin
-    valid_next   = valid_q;
-    release_next = release_q;
-    if (pop) valid_next[rd_q[DescAw-1:0]] = 1'b0;
-    if (push) begin
-      valid_next[wr_q[DescAw-1:0]]   = 1'b1;
-      release_next[wr_q[DescAw-1:0]] = info_head.t_release;
+  assign pending = (pend_q != wr_q);
+  assign pend_size = group_q[pend_q[DescAw-1:0]];
+  assign pend_hit = pending & time_reached(now_next, release_q[pend_q[DescAw-1:0]]);
+  assign pend_all = ~pending | (pend_hit & (tail_q == pend_q));
+
+  assign push_release = push & pend_all & time_reached(now_next, info_head.t_release);
+  assign push_join = push & ~push_release & ~pend_all & (info_head.t_release == last_release_q);
+  assign push_group = push & ~push_release & ~push_join;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_wr_q      <= '0;
+      info_rd_q      <= '0;
+      wr_q           <= '0;
+      rd_q           <= '0;
+      pend_q         <= '0;
+      tail_q         <= '0;
+      tail_size_q    <= '0;
+      last_release_q <= '0;
+    end else begin
+      if (info_valid) info_wr_q <= info_wr_q + 1'b1;
+      if (push) begin
+        info_rd_q      <= info_rd_q + 1'b1;
+        wr_q           <= wr_q + 1'b1;
+        last_release_q <= info_head.t_release;
+      end
+      if (pop) rd_q <= rd_q + 1'b1;
+      pend_q <= pend_q + (pend_hit ? pend_size : '0) + (DescAw + 1)'(push_release);
+      if (push_join) tail_size_q <= tail_size_q + 1'b1;
+      if (push_group) begin
+        tail_q      <= wr_q;
+        tail_size_q <= (DescAw + 1)'(1);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      info_wr_q  <= '0;
-      info_rd_q  <= '0;
-      wr_q       <= '0;
-      rd_q       <= '0;
-      valid_q    <= '0;
-      released_q <= '0;
-      release_q  <= '0;
-    end else begin
-      if (info_valid) info_wr_q <= info_wr_q + 1'b1;
-      if (push) begin
-        info_rd_q <= info_rd_q + 1'b1;
-        wr_q      <= wr_q + 1'b1;
-      end
-      if (pop) rd_q <= rd_q + 1'b1;
-      valid_q   <= valid_next;
-      release_q <= release_next;
-      for (int i = 0; i < DescDepth; i++) begin
-        released_q[i] <= valid_next[i] & time_reached(now_next, release_next[i]);
-      end
-    end
+    if (push) release_q[wr_q[DescAw-1:0]] <= info_head.t_release;
+    if (push_join) group_q[tail_q[DescAw-1:0]] <= tail_size_q + 1'b1;
+    if (push_group) group_q[wr_q[DescAw-1:0]] <= (DescAw + 1)'(1);
   end
 
   // ==========================================================================
   // SEQUENCER SIDE
   // ==========================================================================
-  // Released entries form a prefix of the queue because R never decreases with GSN.
-  logic [5:0] released_count;
-
-  always_comb begin
-    released_count = '0;
-    for (int i = 0; i < DescDepth; i++) released_count = released_count + 6'(released_q[i]);
-  end
-
-  assign desc.valid   = released_q[rd_q[DescAw-1:0]];
-  assign desc.backlog = released_count - 6'(desc.valid);
+  assign released     = pend_q - rd_q;
+  assign desc.valid   = (pend_q != rd_q);
+  assign desc.backlog = 6'(released) - 6'(desc.valid);
 
   always_comb begin
     desc.head = '0;

@@ -21,6 +21,9 @@ module cb_bin_desc_chk
     input logic       [$clog2(DescDepth):0] rd_q,
     input step_info_t                       info_head,
     // verilator lint_on UNUSEDSIGNAL
+    input logic       [          TimeW-1:0] now,
+    input logic                             pending,
+    input logic       [          TimeW-1:0] pend_release,
     input lane_done_t [       NumLanes-1:0] done_data
 );
 
@@ -91,6 +94,12 @@ module cb_bin_desc_chk
       push |-> info_head.gsn == push_gsn_q && !info_empty)
   else $error("descriptor %0d pushed, %0d expected", info_head.gsn, push_gsn_q);
 
+  // Only the first pending entry is compared, so it must never be found already due
+  a_pend_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending |-> (pend_release - now - 1'b1) < 32'h8000_0000)
+  else $error("pending release %0d already due at %0d", pend_release, now);
+
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
     a_lane_step :
     assert property (@(posedge clk) disable iff (!rst_n) push |-> done_data[k].gsn == info_head.gsn)
@@ -105,18 +114,21 @@ endmodule
 bind cb_desc_queue cb_bin_desc_chk #(
     .NumLanes(NumLanes)
 ) u_desc_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .info_valid(info_valid),
-    .info      (info),
-    .info_empty(info_empty),
-    .info_wr_q (info_wr_q),
-    .info_rd_q (info_rd_q),
-    .push      (push),
-    .pop       (pop),
-    .full      (full),
-    .wr_q      (wr_q),
-    .rd_q      (rd_q),
-    .info_head (info_head),
-    .done_data (done_data)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .info_valid  (info_valid),
+    .info        (info),
+    .info_empty  (info_empty),
+    .info_wr_q   (info_wr_q),
+    .info_rd_q   (info_rd_q),
+    .push        (push),
+    .pop         (pop),
+    .full        (full),
+    .wr_q        (wr_q),
+    .rd_q        (rd_q),
+    .info_head   (info_head),
+    .now         (now),
+    .pending     (pending),
+    .pend_release(release_q[pend_q[$clog2(DescDepth)-1:0]]),
+    .done_data   (done_data)
 );

@@ -952,6 +952,20 @@ module tb_binner;
     identity_map();
     end_test(2, 0);
 
+    // A long release delay followed by a short one clamps several releases to the same cycle
+    begin_test("equal_releases");
+    density_pct = 30;
+    commit(2, 96, 0, 1000);
+    start_window_at(cyc + 5, next_tag());
+    commit(10, 96, 0, 300);
+    start_window_at(planned_end(wins.size() - 1), next_tag());
+    drain();
+    w  = wins.size() - 1;
+    ok = 1'b1;
+    for (int g = wins[w].base_gsn + 1; g < wins[w].base_gsn + 7; g++)
+    ok &= (steps[g].t_release == steps[g-1].t_release);
+    end_test(2, 0, ok);
+
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
     density_pct = 100;
