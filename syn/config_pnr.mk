@@ -7,7 +7,8 @@ PROJ_DIR := $(abspath $(SYN_DIR)/..)
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAMS := RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x16_c2_bm_bist \
          RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist \
-         RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
+         RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist \
+         RM_IHPSG13_2P_64x22_c2 RM_IHPSG13_2P_64x32_c2
 
 export VERILOG_FILES = $(addprefix $(PROJ_DIR)/,$(shell cat $(PROJ_DIR)/rtl/cb_snn.f))
 export VERILOG_DEFINES = -DCB_IHP_MACROS
