@@ -40,7 +40,7 @@ module cb_window_timer
   logic       [    PqW-1:0]            pq_q;
   logic       [  TimeW-1:0]            release_q;  // R of the previous step
   logic                                release_any_q;
-  logic       [  TimeW-1:0]            seal_last_q;  // Tseal of the previous step
+  logic       [  TimeW-1:0]            seal_last_q;  // Tseal of the previous step, minus one
   logic                                seal_any_q;
 
   logic                                rt_valid_q;
@@ -96,7 +96,7 @@ module cb_window_timer
   logic             eos_step;
   logic             last_step;
   logic [TimeW-1:0] t_end_next;
-  logic [TimeW-1:0] release_raw;
+  logic [TimeW-1:0] release_raw_q;
   logic [TimeW-1:0] release_now;
 
   assign last_programmed = StepW'(fe_q.length - 1'b1);
@@ -105,10 +105,12 @@ module cb_window_timer
   assign last_step = (step_q == last_programmed) | eos_step;
   assign t_end_next = t_end_q + TimeW'(fe_q.period);
 
-  assign release_raw = t_end_q + TimeW'(fe_q.release_delay);
+  // The sum is taken from the step's own registers, which are stable long before its boundary.
+  always_ff @(posedge clk) release_raw_q <= t_end_q + TimeW'(fe_q.release_delay);
+
   assign release_now = (release_any_q & ~time_reached(
-      release_raw, release_q
-  )) ? release_q : release_raw;
+      release_raw_q, release_q
+  )) ? release_q : release_raw_q;
 
   assign info_valid = boundary;
   assign info.gsn = gsn_q;
@@ -125,15 +127,18 @@ module cb_window_timer
   // ==========================================================================
   // Tseal(g) = max(T_end(g) + HIT_LATENCY, Tseal(g-1)). Steps whose seal is clamped to the
   // previous one join its group, so the seal pointer may advance by several steps at once.
-  // The group is written one cycle after the step starts to keep the adds out of the start
-  // path. Seals fall at least P cycles later, so the delay is never visible.
+  // The seal cycle minus one is summed in the cycle after the step starts and compared and
+  // written in the cycle after that, which keeps one add in each cycle. Seals fall at least P
+  // cycles after the start, so the delay is never visible.
   logic                       step_start;
+  logic                       seal_add_q;
   logic                       seal_push_q;
-  logic        [   TimeW-1:0] seal_t_end_q;
+  logic        [   TimeW-1:0] seal_t_last_q;
   logic        [ HitLatW-1:0] seal_latency_q;
+  logic        [   TimeW-1:0] seal_raw_q;  // seal cycle minus one, before the clamp
   logic        [   TimeW-1:0] start_t_end;
   logic        [ HitLatW-1:0] start_latency;
-  logic        [   TimeW-1:0] seal_raw;
+  logic        [   TimeW-1:0] seal_gap;
   logic                       seal_merge;
   logic        [   TimeW-1:0] seal_new;
 
@@ -150,16 +155,16 @@ module cb_window_timer
   assign step_start = accept | (boundary & ~last_step);
   assign start_t_end = accept ? now_q + TimeW'(fe_new.period) : t_end_next;
   assign start_latency = accept ? fe_new.hit_latency : fe_q.hit_latency;
-  assign seal_raw = seal_t_end_q + TimeW'(seal_latency_q);
-  assign seal_merge = seal_any_q & ~time_reached(seal_raw, seal_last_q + 1'b1);
-  assign seal_new = seal_merge ? seal_last_q : seal_raw;
+  assign seal_gap = seal_raw_q + ~seal_last_q;  // raw - last - 1
+  assign seal_merge = seal_any_q & seal_gap[TimeW-1];
+  assign seal_new = seal_merge ? seal_last_q : seal_raw_q;
 
   assign seal_empty = (seal_wr_q == seal_rd_q);
   assign seal_pop = ~seal_empty & time_reached(now_q, seal_head.due);
 
   assign seal_wr_en = seal_push_q;
   assign seal_wr_addr = seal_merge ? SealAw'(seal_wr_q - 1'b1) : seal_wr_q[SealAw-1:0];
-  assign seal_wr_data.due = seal_new - 1'b1;
+  assign seal_wr_data.due = seal_new;
   assign seal_wr_data.count = seal_merge ? seal_tail_count_q + 1'b1 : SealCntW'(1);
 
   cb_ram_ff #(
@@ -176,9 +181,10 @@ module cb_window_timer
 
   always_ff @(posedge clk) begin
     if (step_start) begin
-      seal_t_end_q   <= start_t_end;
+      seal_t_last_q  <= start_t_end - 1'b1;
       seal_latency_q <= start_latency;
     end
+    if (seal_add_q) seal_raw_q <= seal_t_last_q + TimeW'(seal_latency_q);
   end
 
   always_ff @(posedge clk) begin
@@ -189,9 +195,11 @@ module cb_window_timer
       seal_last_q       <= '0;
       seal_any_q        <= 1'b0;
       seal_ptr_q        <= '0;
+      seal_add_q        <= 1'b0;
       seal_push_q       <= 1'b0;
     end else begin
-      seal_push_q <= step_start;
+      seal_add_q  <= step_start;
+      seal_push_q <= seal_add_q;
       if (seal_push_q) begin
         if (!seal_merge) seal_wr_q <= seal_wr_q + 1'b1;
         seal_tail_count_q <= seal_wr_data.count;
