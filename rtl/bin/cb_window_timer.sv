@@ -25,6 +25,7 @@ module cb_window_timer
   // STATE
   // ==========================================================================
   logic       [  TimeW-1:0]            now_q;
+  logic       [  TimeW-1:0]            now_prev_q;  // now_q - 1
   logic                                open_q;
   logic       [   TagW-1:0]            tag_q;
   fe_params_t                          fe_q;  // parameters of the open or most recent window
@@ -95,7 +96,8 @@ module cb_window_timer
   logic             boundary;
   logic             eos_step;
   logic             last_step;
-  logic [TimeW-1:0] t_end_next;
+  logic [TimeW-1:0] t_end_next_q;
+  logic [TimeW-1:0] t_last_next_q;
   logic [TimeW-1:0] release_raw_q;
   logic [TimeW-1:0] release_now;
 
@@ -103,7 +105,13 @@ module cb_window_timer
   assign boundary = open_q & (now_q == t_last_q);
   assign eos_step = eos_q | eos;
   assign last_step = (step_q == last_programmed) | eos_step;
-  assign t_end_next = t_end_q + TimeW'(fe_q.period);
+
+  // The next step's end and last cycle are summed ahead from the registers of the step in
+  // progress, which are stable long before its boundary.
+  always_ff @(posedge clk) begin
+    t_end_next_q  <= t_end_q + TimeW'(fe_q.period);
+    t_last_next_q <= t_last_q + TimeW'(fe_q.period);
+  end
 
   // The sum is taken from the step's own registers, which are stable long before its boundary.
   always_ff @(posedge clk) release_raw_q <= t_end_q + TimeW'(fe_q.release_delay);
@@ -137,6 +145,7 @@ module cb_window_timer
   logic        [ HitLatW-1:0] seal_latency_q;
   logic        [   TimeW-1:0] seal_raw_q;  // seal cycle minus one, before the clamp
   logic        [   TimeW-1:0] start_t_end;
+  logic        [   TimeW-1:0] start_t_last;
   logic        [ HitLatW-1:0] start_latency;
   logic        [   TimeW-1:0] seal_gap;
   logic                       seal_merge;
@@ -153,7 +162,8 @@ module cb_window_timer
   seal_group_t                seal_head;
 
   assign step_start = accept | (boundary & ~last_step);
-  assign start_t_end = accept ? now_q + TimeW'(fe_new.period) : t_end_next;
+  assign start_t_end = accept ? now_q + TimeW'(fe_new.period) : t_end_next_q;
+  assign start_t_last = accept ? now_prev_q + TimeW'(fe_new.period) : t_last_next_q;
   assign start_latency = accept ? fe_new.hit_latency : fe_q.hit_latency;
   assign seal_gap = seal_raw_q + ~seal_last_q;  // raw - last - 1
   assign seal_merge = seal_any_q & seal_gap[TimeW-1];
@@ -181,7 +191,7 @@ module cb_window_timer
 
   always_ff @(posedge clk) begin
     if (step_start) begin
-      seal_t_last_q  <= start_t_end - 1'b1;
+      seal_t_last_q  <= start_t_last;
       seal_latency_q <= start_latency;
     end
     if (seal_add_q) seal_raw_q <= seal_t_last_q + TimeW'(seal_latency_q);
@@ -219,6 +229,7 @@ module cb_window_timer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now_q         <= '0;
+      now_prev_q    <= '1;
       open_q        <= 1'b0;
       tag_q         <= '0;
       fe_q          <= '0;
@@ -237,7 +248,8 @@ module cb_window_timer
       rt_valid_q    <= 1'b0;
       rt_gsn_q      <= '0;
     end else begin
-      now_q <= now_q + 1'b1;
+      now_q      <= now_q + 1'b1;
+      now_prev_q <= now_q;
 
       if (accept) begin
         open_q      <= 1'b1;
@@ -248,7 +260,7 @@ module cb_window_timer
         gsn_next_q  <= gsn_next_q + 1'b1;
         step_q      <= '0;
         t_end_q     <= start_t_end;
-        t_last_q    <= start_t_end - 1'b1;
+        t_last_q    <= start_t_last;
         eos_q       <= eos;
         wseq_q      <= wseq_next_q;
         wseq_next_q <= wseq_next_q + 1'b1;
@@ -265,8 +277,8 @@ module cb_window_timer
           gsn_q      <= gsn_next_q;
           gsn_next_q <= gsn_next_q + 1'b1;
           step_q     <= step_q + 1'b1;
-          t_end_q    <= t_end_next;
-          t_last_q   <= t_end_next - 1'b1;
+          t_end_q    <= t_end_next_q;
+          t_last_q   <= t_last_next_q;
           rt_gsn_q   <= gsn_next_q;
         end
       end else if (open_q && eos) begin
