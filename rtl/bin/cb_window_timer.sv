@@ -26,6 +26,7 @@ module cb_window_timer
   // ==========================================================================
   logic       [  TimeW-1:0]            now_q;
   logic       [  TimeW-1:0]            now_prev_q;  // now_q - 1
+  logic                                init_q;
   logic                                open_q;
   logic       [   TagW-1:0]            tag_q;
   fe_params_t                          fe_q;  // parameters of the open or most recent window
@@ -74,6 +75,9 @@ module cb_window_timer
     return ~diff[TimeW-1];
   endfunction
 
+  // The init window is rebuilt here from the cycle count instead of taking the register
+  // block's init_busy, which fans out to every unit. Both cover cycles 0 to InitCycles - 1.
+
   // The first window after reset always takes the shadows, even if no commit is flagged.
   assign fe_new = (cfg.ws_commit_pending | ~fe_loaded_q) ? cfg.ws_fe : fe_q;
 
@@ -82,8 +86,7 @@ module cb_window_timer
       seal_ptr_q, tag_last_gsn_q[window_tag]
   ));
 
-  assign accept = window_start & ~open_q & ~cfg.ws_pause & ~cfg.init_busy & ~tag_live
-      & ~cfg.ws_pq_full;
+  assign accept = window_start & ~open_q & ~cfg.ws_pause & ~init_q & ~tag_live & ~cfg.ws_pq_full;
 
   assign cfg.ws_accept = accept;
   assign cfg.ws_refuse = window_start & ~accept;
@@ -230,6 +233,7 @@ module cb_window_timer
     if (!rst_n) begin
       now_q         <= '0;
       now_prev_q    <= '1;
+      init_q        <= 1'b1;
       open_q        <= 1'b0;
       tag_q         <= '0;
       fe_q          <= '0;
@@ -250,6 +254,7 @@ module cb_window_timer
     end else begin
       now_q      <= now_q + 1'b1;
       now_prev_q <= now_q;
+      if (now_q == TimeW'(InitCycles - 1)) init_q <= 1'b0;
 
       if (accept) begin
         open_q      <= 1'b1;

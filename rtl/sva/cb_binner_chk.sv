@@ -17,7 +17,9 @@ module cb_binner_chk
     input logic    [   TimeW-1:0] now,
     input logic                   rt_valid,
     input logic    [    GsnW-1:0] rt_gsn,
-    input logic    [    GsnW-1:0] seal_ptr
+    input logic    [    GsnW-1:0] seal_ptr,
+    input logic                   init_busy,
+    input logic                   timer_init
 );
 
   localparam int NumInputs = NumPorts * ChPerPort;
@@ -131,6 +133,13 @@ module cb_binner_chk
   ) + 1'b1)
   else $error("step in progress jumped from %0d to %0d", $past(rt_gsn), rt_gsn);
 
+  // ==========================================================================
+  // INIT
+  // ==========================================================================
+  a_init_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_init == init_busy)
+  else $error("timer init window %0b, init_busy %0b", timer_init, init_busy);
+
 endmodule
 
 bind cb_time_binner cb_binner_chk #(
@@ -149,5 +158,7 @@ bind cb_time_binner cb_binner_chk #(
     .now         (timer.now),
     .rt_valid    (timer.rt_valid),
     .rt_gsn      (timer.rt_gsn),
-    .seal_ptr    (timer.seal_ptr)
+    .seal_ptr    (timer.seal_ptr),
+    .init_busy   (cfg.init_busy),
+    .timer_init  (u_timer.init_q)
 );
