@@ -379,7 +379,7 @@ Overload is handled in three stages, all decided by window timing and event coun
 A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
 (``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
 after the hold starts and then ends within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After
-the end the lane needs its high pass, low pass and flush, the port's conditioner finishes its
+that end the lane runs its high pass, low pass and flush, and the port's conditioner finishes its
 flush and seals, which takes at most ``4 * ChPerPort + 24`` cycles. With sustained hits on every
 channel of every port, ``hit_ready`` of a port is therefore never low for more than
 
