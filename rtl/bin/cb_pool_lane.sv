@@ -87,6 +87,8 @@ module cb_pool_lane
   logic     [NumPorts-1:0]                            wr_forward_q;  // same entry one ahead
   partial_t [NumPorts-1:0]                            wr_last_q;
   partial_t [NumPorts-1:0]                            merged;
+  logic     [NumPorts-1:0]                            in_matches_wr;
+  logic     [NumPorts-1:0]                            rd_matches_wr;
 
   logic                                               flush_run_q;
   logic                                               flush_done;
@@ -103,6 +105,11 @@ module cb_pool_lane
     assign in_ready[p] = ~sealed_q[p][in_buf[p]];
     assign accept_data[p] = in_valid[p] & in_ready[p] & (in_data[p].kind == SmpData);
     assign accept_seal[p] = in_valid[p] & in_ready[p] & (in_data[p].kind == SmpSeal);
+
+    assign in_matches_wr[p] = wr_valid_q[p] & (wr_buf_q[p] == in_buf[p])
+        & (wr_index_q[p] == in_index[p]);
+    assign rd_matches_wr[p] = wr_valid_q[p] & (wr_buf_q[p] == rd_buf_q[p])
+        & (wr_index_q[p] == rd_index_q[p]);
 
     // Pile-up of several channels of one port into the same input
     assign previous = wr_forward_q[p] ? wr_last_q[p] : wr_old_q[p];
@@ -163,22 +170,20 @@ module cb_pool_lane
   always_ff @(posedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (accept_data[p]) begin
-        rd_buf_q[p] <= in_buf[p];
-        rd_index_q[p] <= in_index[p];
+        rd_buf_q[p]          <= in_buf[p];
+        rd_index_q[p]        <= in_index[p];
         rd_sample_q[p].value <= in_data[p].value;
-        rd_sample_q[p].hits <= PartHitsW'(in_data[p].hits);
-        rd_touched_q[p] <= touched_q[p][in_buf[p]][in_index[p]];
-        rd_forward_q[p]      <= wr_valid_q[p] && wr_buf_q[p] == in_buf[p]
-            && wr_index_q[p] == in_index[p];
+        rd_sample_q[p].hits  <= PartHitsW'(in_data[p].hits);
+        rd_touched_q[p]      <= touched_q[p][in_buf[p]][in_index[p]];
+        rd_forward_q[p]      <= in_matches_wr[p];
       end
       if (rd_valid_q[p]) begin
-        wr_buf_q[p] <= rd_buf_q[p];
-        wr_index_q[p] <= rd_index_q[p];
-        wr_sample_q[p] <= rd_sample_q[p];
+        wr_buf_q[p]     <= rd_buf_q[p];
+        wr_index_q[p]   <= rd_index_q[p];
+        wr_sample_q[p]  <= rd_sample_q[p];
         wr_touched_q[p] <= rd_touched_q[p];
-        wr_old_q[p] <= rd_forward_q[p] ? wr_last_q[p] : table_rd[p][rd_buf_q[p]];
-        wr_forward_q[p] <= wr_valid_q[p] && wr_buf_q[p] == rd_buf_q[p]
-            && wr_index_q[p] == rd_index_q[p];
+        wr_old_q[p]     <= rd_forward_q[p] ? wr_last_q[p] : table_rd[p][rd_buf_q[p]];
+        wr_forward_q[p] <= rd_matches_wr[p];
       end
       if (wr_valid_q[p]) wr_last_q[p] <= merged[p];
     end
