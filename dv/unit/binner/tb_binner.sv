@@ -935,6 +935,37 @@ module tb_binner;
     void'(latency_exact(wins.size() - 1));
     end_test(2, 0, ok && miss_count - miss_before == 3);
 
+    // Four channels of a port into each input, taken back to back, so that pile-ups hit the
+    // entry written one and two samples earlier
+    begin_test("pileup_back_to_back");
+    for (int ch = 0; ch < NumCh; ch++) map[ch] = ch - ch % 4;
+    density_pct = 100;
+    jitter = 1'b0;
+    value_max = 90;
+    commit(3, 96, 96, 768);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    value_max = 255;
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    jitter = 1'b1;
+    identity_map();
+    end_test(2, 0);
+
+    // A long release delay followed by a short one clamps several releases to the same cycle
+    begin_test("equal_releases");
+    density_pct = 30;
+    commit(2, 96, 0, 1000);
+    start_window_at(cyc + 5, next_tag());
+    commit(10, 96, 0, 300);
+    start_window_at(planned_end(wins.size() - 1), next_tag());
+    drain();
+    w  = wins.size() - 1;
+    ok = 1'b1;
+    for (int g = wins[w].base_gsn + 1; g < wins[w].base_gsn + 7; g++)
+    ok &= (steps[g].t_release == steps[g-1].t_release);
+    end_test(2, 0, ok);
+
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
     density_pct = 100;
