@@ -213,6 +213,167 @@ module cb_step_sequencer_fv
   assign step_cycles = CntW'(StepOverhead) + step_in + step_s1 + step_s2;
 
   // ==========================================================================
+  // INDUCTION INVARIANTS
+  // ==========================================================================
+  // These tie the sequencer's phase, counters, prefetch and router to the reference state, so
+  // that the properties below are inductive and the proof holds for steps of any length.
+  localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StL1Fetch = 4'd1;
+  localparam logic [3:0] StL1Events = 4'd2;
+  localparam logic [3:0] StL1Drain = 4'd3;
+  localparam logic [3:0] StL2Events = 4'd4;
+  localparam logic [3:0] StL2Drain = 4'd5;
+  localparam logic [3:0] StRoEvents = 4'd6;
+  localparam logic [3:0] StRoDrain = 4'd7;
+  localparam logic [3:0] StDecide = 4'd8;
+
+  logic [3:0] state;
+  logic [CntW-1:0] n_in;
+  logic [CntW-1:0] n_s1;
+  logic [CntW-1:0] n_s2;
+  logic ev_l1;
+  logic ev_l2;
+  logic ev_ro;
+  logic [CntW-1:0] drain_base;  // elapsed of the first drain cycle of the current phase
+  logic [CntW-1:0] lanes_left;
+  logic [CntW-1:0] pending_s1;
+  logic [CntW-1:0] row_l1_now;
+  logic [CntW-1:0] row_l2_now;
+  logic [CntW-1:0] left;  // entries of a lane not yet taken
+  logic [CntW-1:0] near;  // entries of a lane prefetched or in flight
+  logic fetch_lanes_ok;
+  logic l1_lanes_ok;
+
+  assign state = u_seq.state_q;
+  assign n_in = CntW'(u_seq.n_in_q);
+  assign n_s1 = CntW'(u_seq.n_s1_q);
+  assign n_s2 = CntW'(u_seq.n_s2_q);
+  assign ev_l1 = bus.ev_valid && bus.ev_phase == PhaseL1;
+  assign ev_l2 = bus.ev_valid && bus.ev_phase == PhaseL2;
+  assign ev_ro = bus.ev_valid && bus.ev_phase == PhaseRo;
+
+  always_comb begin
+    unique case (state)
+      StL1Drain: drain_base = CntW'(3) + n_in;
+      StL2Drain: drain_base = CntW'(8) + n_in + n_s1;
+      default:   drain_base = CntW'(13) + n_in + n_s1 + n_s2;
+    endcase
+
+    lanes_left = '0;
+    for (int k = 0; k < NumLanes; k++) begin
+      lanes_left = lanes_left + CntW'(u_seq.u_merge.count_q[k]) -
+          CntW'(u_seq.u_merge.issued_q[k]) + CntW'(u_seq.u_merge.occ_q[k]) +
+          CntW'(u_seq.u_merge.inflight_q[k]);
+    end
+
+    // Prefetch state of each lane
+    fetch_lanes_ok = 1'b1;
+    l1_lanes_ok = 1'b1;
+    for (int k = 0; k < NumLanes; k++) begin
+      left = CntW'(u_seq.u_merge.count_q[k]) - CntW'(u_seq.u_merge.issued_q[k]) +
+          CntW'(u_seq.u_merge.occ_q[k]) + CntW'(u_seq.u_merge.inflight_q[k]);
+      near = CntW'(u_seq.u_merge.occ_q[k]) + CntW'(u_seq.u_merge.inflight_q[k]);
+      fetch_lanes_ok &= u_seq.u_merge.count_q[k] == u_seq.step_q.lane_count[k] &&
+          u_seq.u_merge.occ_q[k] == '0 &&
+          u_seq.u_merge.inflight_q[k] == (u_seq.u_merge.count_q[k] != '0) &&
+          u_seq.u_merge.issued_q[k] == PoolCntW'(u_seq.u_merge.count_q[k] != '0);
+      l1_lanes_ok &= u_seq.u_merge.count_q[k] == u_seq.step_q.lane_count[k] &&
+          u_seq.u_merge.issued_q[k] <= u_seq.u_merge.count_q[k] && near <= CntW'(3) &&
+          (left == '0 || u_seq.u_merge.occ_q[k] != '0) && (left < CntW'(2) || near >= CntW'(2));
+    end
+
+    pending_s1 = '0;
+    row_l1_now = '0;
+    row_l2_now = '0;
+    for (int i = 0; i < NumL1; i++) begin
+      pending_s1 = pending_s1 + CntW'(u_seq.u_router.pending_q[i]);
+      row_l1_now = row_l1_now + CntW'(spk_q[i/CoreLanes][i%CoreLanes]);
+      if (i < NumL2) row_l2_now = row_l2_now + CntW'(spk_q[i/CoreLanes][i%CoreLanes]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Phase state and event counts
+      h_busy : assert (busy == (state != StIdle) && state <= StDecide);
+      h_event_phase : assert (!bus.ev_valid || bus.ev_phase inside {PhaseL1, PhaseL2, PhaseRo});
+      h_counts : assert (n_in == step_in + CntW'(ev_l1) && n_s1 == step_s1 + CntW'(ev_l2) &&
+                         n_s2 == step_s2 + CntW'(ev_ro));
+
+      if (busy) begin
+        h_cycles : assert (u_seq.cycles_q == 16'(elapsed) + 16'd1);
+        h_step_copy : assert (total_in == CntW'(u_seq.total_in) && shed == u_seq.shed_q &&
+                              pq_idx == u_seq.step_q.pq_idx);
+      end
+      if (busy && state != StL1Fetch) begin
+        h_caps : assert (u_seq.cap_s1_q == cap_s1[7:0] && u_seq.cap_s2_q == cap_s2[7:0]);
+      end
+
+      // Compare pipeline, empty outside the drain states
+      if (state inside {StL1Drain, StL2Drain, StRoDrain}) begin
+        h_drain : assert (!bus.ev_valid && elapsed >= drain_base && elapsed <= drain_base + 3'd3 &&
+                          u_seq.done_q == (elapsed == drain_base) &&
+                          u_seq.fire_d1_q == (elapsed == drain_base + 1'b1) &&
+                          u_seq.fire_d2_q == (elapsed == drain_base + 2'd2) &&
+                          u_seq.fire_valid_q == (elapsed == drain_base + 2'd3) &&
+                          !u_seq.route_first_q);
+        h_drain_phase : assert (!u_seq.fire_valid_q ||
+                                u_seq.fire_phase_q == phase_e'(state[2:1]));
+      end else begin
+        h_no_compare : assert (!u_seq.done_q && !u_seq.fire_d1_q && !u_seq.fire_d2_q &&
+                               !u_seq.fire_valid_q);
+      end
+
+      unique case (state)
+        StIdle: h_idle : assert (!bus.ev_valid && !u_seq.route_first_q);
+        StL1Fetch: begin
+          h_fetch : assert (elapsed == CntW'(1) && n_in == '0 && n_s1 == '0 && n_s2 == '0 &&
+                            !bus.ev_valid && !u_seq.route_first_q);
+          h_fetch_lanes : assert (fetch_lanes_ok);
+        end
+        StL1Events: begin
+          h_l1 : assert (elapsed == CntW'(2) + n_in && n_s1 == '0 && n_s2 == '0 &&
+                         CntW'(u_seq.remaining_q) + n_in == kept_in &&
+                         bus.ev_valid == (n_in != '0) && !u_seq.route_first_q);
+          // Entries not yet taken are either prefetched or still in the pool, and a lane
+          // with entries left always shows one, and a second in flight when it has two.
+          h_l1_left : assert (lanes_left == total_in - n_in);
+          h_l1_lanes : assert (l1_lanes_ok);
+        end
+        StL1Drain: h_l1_drain : assert (u_seq.remaining_q == '0 && n_in == kept_in &&
+                                        n_s1 == '0 && n_s2 == '0);
+        StL2Events: begin
+          h_l2 : assert (elapsed == CntW'(7) + n_in + n_s1 && n_in == kept_in && n_s2 == '0 &&
+                         bus.ev_valid == (n_s1 != '0) &&
+                         u_seq.route_first_q == (n_s1 == '0) && row_s1 == row_l1_now);
+          if (!u_seq.route_first_q) begin
+            h_l2_router : assert (pending_s1 + n_s1 == row_s1 &&
+                                  CntW'(u_seq.u_router.issued_q) == n_s1 &&
+                                  (!shed || n_s1 <= cap_s1));
+          end
+        end
+        StL2Drain: h_l2_drain : assert (n_in == kept_in && n_s1 == kept_s1 && n_s2 == '0);
+        StRoEvents: begin
+          h_ro : assert (elapsed == CntW'(12) + n_in + n_s1 + n_s2 && n_in == kept_in &&
+                         n_s1 == kept_s1 && bus.ev_valid == (n_s2 != '0) &&
+                         u_seq.route_first_q == (n_s2 == '0) && row_s2 == row_l2_now);
+          if (!u_seq.route_first_q) begin
+            h_ro_router : assert (pending_s1 + n_s2 == row_s2 &&
+                                  CntW'(u_seq.u_router.issued_q) == n_s2 &&
+                                  (!shed || n_s2 <= cap_s2));
+          end
+        end
+        StRoDrain: h_ro_drain : assert (n_in == kept_in && n_s1 == kept_s1 && n_s2 == kept_s2);
+        default: begin
+          h_decide : assert (elapsed == CntW'(17) + n_in + n_s1 + n_s2 && !bus.ev_valid &&
+                             n_in == kept_in && n_s1 == kept_s1 && n_s2 == kept_s2 &&
+                             !u_seq.route_first_q);
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // PROPERTIES
   // ==========================================================================
   always_comb begin

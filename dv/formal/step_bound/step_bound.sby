@@ -1,6 +1,7 @@
+# Unbounded: k-induction over 4 cycles, with the harness invariants as induction lemmas
 [options]
-mode bmc
-depth 40
+mode prove
+depth 4
 timeout 600
 
 [engines]
