@@ -24,14 +24,14 @@ module cb_hit_port_fv
     input logic [(1<<TagW)-1:0][StepW-1:0] win_last_step,
 
     // CONFIGURATION
-    input logic                             init_busy,
-    input glob_cfg_t                        glob,
+    input logic                               init_busy,
+    input glob_cfg_t                          glob,
     input logic      [NumPorts*ChPerPort-1:0] stuck_clear,
 
     // TABLE HOST
     input logic                tbl_req,
     input logic                tbl_we,
-    input logic [TblIdxW-1:0]  tbl_index,
+    input logic [ TblIdxW-1:0] tbl_index,
     input logic [TblDataW-1:0] tbl_wdata,
 
     // SAMPLE SINK
@@ -111,20 +111,20 @@ module cb_hit_port_fv
   // ==========================================================================
   // PREVIOUS CYCLE
   // ==========================================================================
-  logic                      started = 1'b0;
-  logic                      past_rst_n;
-  logic                      past_hit_valid;
-  logic                      past_hit_ready;
-  hit_word_t                 past_hit_data;
-  logic                      past_rt_valid;
-  logic      [    GsnW-1:0]  past_rt_gsn;
-  logic      [    GsnW-1:0]  past_seal_ptr;
-  logic                      past_init_busy;
-  logic                      past_tbl_req;
-  logic                      past_tbl_we;
-  logic      [ TblIdxW-1:0]  past_tbl_index;
-  logic      [TblDataW-1:0]  past_tbl_wdata;
-  logic                      past_tbl_ack;
+  logic                     started = 1'b0;
+  logic                     past_rst_n;
+  logic                     past_hit_valid;
+  logic                     past_hit_ready;
+  hit_word_t                past_hit_data;
+  logic                     past_rt_valid;
+  logic      [    GsnW-1:0] past_rt_gsn;
+  logic      [    GsnW-1:0] past_seal_ptr;
+  logic                     past_init_busy;
+  logic                     past_tbl_req;
+  logic                     past_tbl_we;
+  logic      [ TblIdxW-1:0] past_tbl_index;
+  logic      [TblDataW-1:0] past_tbl_wdata;
+  logic                     past_tbl_ack;
 
   always_ff @(posedge clk) begin
     started        <= 1'b1;
@@ -204,6 +204,14 @@ module cb_hit_port_fv
     end
     if (!rst_n) assume (!tbl_req);
     if (tbl_req) assume (tbl_index[TblIdxW-1:ChLocalW] == (TblIdxW - ChLocalW)'(Port));
+
+    // The registers refuse a channel mapped to an input that does not exist, and they accept
+    // table commands only while paused, when no step is open. The conditioner reads a
+    // channel's input at the flush, so a write under an open step would move its sample.
+    if (tbl_req && tbl_we && tbl_wdata[ChMappedBit]) begin
+      assume (tbl_wdata[ChInputLsb+:InW] < InW'(NumCh));
+    end
+    if (tbl_req) assume (!hit_valid && u_port.ingest_idle && u_port.conditioner_idle);
   end
 
   // ==========================================================================
@@ -234,10 +242,67 @@ module cb_hit_port_fv
     end
   end
 
+  // ==========================================================================
+  // SAMPLE STREAM
+  // ==========================================================================
+  // The binner proof assumes these of every port. A masked hit belongs to the step that the
+  // conditioner has open when it is counted, and that step's seal token carries it. The flush
+  // of a step can overlap the next step's hits, so counts are kept for four steps.
+  localparam int StepSlots = 4;
+
+  logic                                  smp_take;
+  logic                                  seal_take;
+  logic                                  past_smp_valid;
+  logic                                  past_smp_ready;
+  sample_t                               past_smp_data;
+  logic    [     GsnW-1:0]               next_seal;
+  logic    [     GsnW-1:0]               cond_open;
+  logic    [StepSlots-1:0][BalanceW-1:0] masked_step;
+  logic    [     GsnW-1:0]               steps_ahead;
+
+  assign smp_take = smp.valid & smp.ready;
+  assign seal_take = smp_take & (smp.data.kind == SmpSeal);
+  assign cond_open = u_port.u_conditioner.cond_open;
+  assign steps_ahead = cond_open - next_seal;
+
+  always_ff @(posedge clk) begin
+    past_smp_valid <= smp.valid;
+    past_smp_ready <= smp.ready;
+    past_smp_data  <= smp.data;
+    if (!rst_n) begin
+      next_seal   <= '0;
+      masked_step <= '0;
+    end else begin
+      if (seal_take) begin
+        next_seal <= next_seal + 1'b1;
+        masked_step[next_seal[1:0]] <= '0;
+      end
+      if (stat.masked[Port]) begin
+        masked_step[cond_open[1:0]] <= masked_step[cond_open[1:0]] + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PROPERTIES
+  // ==========================================================================
   always_comb begin
     if (rst_n) begin
       a_never_over_resolved : assert (outstanding >= 0);
       if (port_idle && idle_before) a_conserved_at_rest : assert (outstanding == 0);
+      if (started && past_rst_n && past_smp_valid && !past_smp_ready) begin
+        a_sample_held : assert (smp.valid && smp.data == past_smp_data);
+      end
+      if (smp.valid) a_sample_of_open_step : assert (smp.data.gsn == next_seal);
+      if (smp.valid && smp.data.kind == SmpData) begin
+        a_sample_input : assert (smp.data.hits != '0 && smp.data.input_idx < InW'(NumCh));
+      end
+      if (seal_take) begin
+        a_seal_carries_masked : assert (BalanceW'(smp.data.hits) == masked_step[next_seal[1:0]]);
+      end
+      a_seal_lag :
+      assert (steps_ahead < GsnW'(StepSlots) &&
+                           !(seal_take && stat.masked[Port] && cond_open[1:0] == next_seal[1:0]));
     end
   end
 

@@ -1,3 +1,5 @@
+# Bounded: depth 20, which takes a hit through a timer seal and the flush of a step with a few
+# channels
 [options]
 mode bmc
 depth 20

@@ -2,21 +2,21 @@
 module cb_step_sequencer_fv
   import cb_pkg::*;
 #(
-    parameter int NumPorts = 2,
+    parameter int NumPorts  = 2,
     parameter int ChPerPort = 8,
-    parameter int NumCores = 2,
+    parameter int NumCores  = 2,
     parameter int CoreLanes = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // DESCRIPTOR SOURCE
-    input logic       desc_valid,
-    input desc_t      desc_head,
-    input logic [5:0] desc_backlog,
+    input logic        desc_valid,
+    input desc_t       desc_head,
+    input logic  [5:0] desc_backlog,
 
     // POOLS AND CORES
-    input pool_entry_t [NumPorts-1:0]               pool_data,
+    input pool_entry_t [NumPorts-1:0]                pool_data,
     input logic        [NumCores-1:0][CoreLanes-1:0] spikes,
 
     // CONFIGURATION
@@ -124,20 +124,20 @@ module cb_step_sequencer_fv
   // ==========================================================================
   // REFERENCE STATE
   // ==========================================================================
-  logic                pop;
-  logic                step_end;
-  logic [    CntW-1:0] elapsed;  // cycles since the pop
-  logic [    CntW-1:0] step_in;
-  logic [    CntW-1:0] step_s1;
-  logic [    CntW-1:0] step_s2;
-  logic [    CntW-1:0] total_in;
-  logic                shed;
-  logic [     PqW-1:0] pq_idx;
-  logic [    CntW-1:0] row_s1;  // layer 1 spikes offered to the layer 2 phase
-  logic [    CntW-1:0] row_s2;  // layer 2 spikes offered to the readout phase
-  logic [    CntW-1:0] head_in;
-  logic [    CntW-1:0] spikes_l1;
-  logic [    CntW-1:0] spikes_l2;
+  logic            pop;
+  logic            step_end;
+  logic [CntW-1:0] elapsed;  // cycles since the pop
+  logic [CntW-1:0] step_in;
+  logic [CntW-1:0] step_s1;
+  logic [CntW-1:0] step_s2;
+  logic [CntW-1:0] total_in;
+  logic            shed;
+  logic [ PqW-1:0] pq_idx;
+  logic [CntW-1:0] row_s1;  // layer 1 spikes offered to the layer 2 phase
+  logic [CntW-1:0] row_s2;  // layer 2 spikes offered to the readout phase
+  logic [CntW-1:0] head_in;
+  logic [CntW-1:0] spikes_l1;
+  logic [CntW-1:0] spikes_l2;
 
   assign pop = desc.valid & desc.ready;
   assign step_end = stat.step_done;
@@ -245,9 +245,9 @@ module cb_step_sequencer_fv
   logic l1_lanes_ok;
 
   assign state = u_seq.state_q;
-  assign n_in = CntW'(u_seq.n_in_q);
-  assign n_s1 = CntW'(u_seq.n_s1_q);
-  assign n_s2 = CntW'(u_seq.n_s2_q);
+  assign n_in  = CntW'(u_seq.n_in_q);
+  assign n_s1  = CntW'(u_seq.n_s1_q);
+  assign n_s2  = CntW'(u_seq.n_s2_q);
   assign ev_l1 = bus.ev_valid && bus.ev_phase == PhaseL1;
   assign ev_l2 = bus.ev_valid && bus.ev_phase == PhaseL2;
   assign ev_ro = bus.ev_valid && bus.ev_phase == PhaseRo;
@@ -297,12 +297,14 @@ module cb_step_sequencer_fv
       // Phase state and event counts
       h_busy : assert (busy == (state != StIdle) && state <= StDecide);
       h_event_phase : assert (!bus.ev_valid || bus.ev_phase inside {PhaseL1, PhaseL2, PhaseRo});
-      h_counts : assert (n_in == step_in + CntW'(ev_l1) && n_s1 == step_s1 + CntW'(ev_l2) &&
+      h_counts :
+      assert (n_in == step_in + CntW'(ev_l1) && n_s1 == step_s1 + CntW'(ev_l2) &&
                          n_s2 == step_s2 + CntW'(ev_ro));
 
       if (busy) begin
         h_cycles : assert (u_seq.cycles_q == 16'(elapsed) + 16'd1);
-        h_step_copy : assert (total_in == CntW'(u_seq.total_in) && shed == u_seq.shed_q &&
+        h_step_copy :
+        assert (total_in == CntW'(u_seq.total_in) && shed == u_seq.shed_q &&
                               pq_idx == u_seq.step_q.pq_idx);
       end
       if (busy && state != StL1Fetch) begin
@@ -311,28 +313,30 @@ module cb_step_sequencer_fv
 
       // Compare pipeline, empty outside the drain states
       if (state inside {StL1Drain, StL2Drain, StRoDrain}) begin
-        h_drain : assert (!bus.ev_valid && elapsed >= drain_base && elapsed <= drain_base + 3'd3 &&
+        h_drain :
+        assert (!bus.ev_valid && elapsed >= drain_base && elapsed <= drain_base + 3'd3 &&
                           u_seq.done_q == (elapsed == drain_base) &&
                           u_seq.fire_d1_q == (elapsed == drain_base + 1'b1) &&
                           u_seq.fire_d2_q == (elapsed == drain_base + 2'd2) &&
                           u_seq.fire_valid_q == (elapsed == drain_base + 2'd3) &&
                           !u_seq.route_first_q);
-        h_drain_phase : assert (!u_seq.fire_valid_q ||
-                                u_seq.fire_phase_q == phase_e'(state[2:1]));
+        h_drain_phase : assert (!u_seq.fire_valid_q || u_seq.fire_phase_q == phase_e'(state[2:1]));
       end else begin
-        h_no_compare : assert (!u_seq.done_q && !u_seq.fire_d1_q && !u_seq.fire_d2_q &&
-                               !u_seq.fire_valid_q);
+        h_no_compare :
+        assert (!u_seq.done_q && !u_seq.fire_d1_q && !u_seq.fire_d2_q && !u_seq.fire_valid_q);
       end
 
       unique case (state)
         StIdle: h_idle : assert (!bus.ev_valid && !u_seq.route_first_q);
         StL1Fetch: begin
-          h_fetch : assert (elapsed == CntW'(1) && n_in == '0 && n_s1 == '0 && n_s2 == '0 &&
+          h_fetch :
+          assert (elapsed == CntW'(1) && n_in == '0 && n_s1 == '0 && n_s2 == '0 &&
                             !bus.ev_valid && !u_seq.route_first_q);
           h_fetch_lanes : assert (fetch_lanes_ok);
         end
         StL1Events: begin
-          h_l1 : assert (elapsed == CntW'(2) + n_in && n_s1 == '0 && n_s2 == '0 &&
+          h_l1 :
+          assert (elapsed == CntW'(2) + n_in && n_s1 == '0 && n_s2 == '0 &&
                          CntW'(u_seq.remaining_q) + n_in == kept_in &&
                          bus.ev_valid == (n_in != '0) && !u_seq.route_first_q);
           // Entries not yet taken are either prefetched or still in the pool, and a lane
@@ -340,32 +344,38 @@ module cb_step_sequencer_fv
           h_l1_left : assert (lanes_left == total_in - n_in);
           h_l1_lanes : assert (l1_lanes_ok);
         end
-        StL1Drain: h_l1_drain : assert (u_seq.remaining_q == '0 && n_in == kept_in &&
-                                        n_s1 == '0 && n_s2 == '0);
+        StL1Drain:
+        h_l1_drain :
+        assert (u_seq.remaining_q == '0 && n_in == kept_in && n_s1 == '0 && n_s2 == '0);
         StL2Events: begin
-          h_l2 : assert (elapsed == CntW'(7) + n_in + n_s1 && n_in == kept_in && n_s2 == '0 &&
+          h_l2 :
+          assert (elapsed == CntW'(7) + n_in + n_s1 && n_in == kept_in && n_s2 == '0 &&
                          bus.ev_valid == (n_s1 != '0) &&
                          u_seq.route_first_q == (n_s1 == '0) && row_s1 == row_l1_now);
           if (!u_seq.route_first_q) begin
-            h_l2_router : assert (pending_s1 + n_s1 == row_s1 &&
+            h_l2_router :
+            assert (pending_s1 + n_s1 == row_s1 &&
                                   CntW'(u_seq.u_router.issued_q) == n_s1 &&
                                   (!shed || n_s1 <= cap_s1));
           end
         end
         StL2Drain: h_l2_drain : assert (n_in == kept_in && n_s1 == kept_s1 && n_s2 == '0);
         StRoEvents: begin
-          h_ro : assert (elapsed == CntW'(12) + n_in + n_s1 + n_s2 && n_in == kept_in &&
+          h_ro :
+          assert (elapsed == CntW'(12) + n_in + n_s1 + n_s2 && n_in == kept_in &&
                          n_s1 == kept_s1 && bus.ev_valid == (n_s2 != '0) &&
                          u_seq.route_first_q == (n_s2 == '0) && row_s2 == row_l2_now);
           if (!u_seq.route_first_q) begin
-            h_ro_router : assert (pending_s1 + n_s2 == row_s2 &&
+            h_ro_router :
+            assert (pending_s1 + n_s2 == row_s2 &&
                                   CntW'(u_seq.u_router.issued_q) == n_s2 &&
                                   (!shed || n_s2 <= cap_s2));
           end
         end
         StRoDrain: h_ro_drain : assert (n_in == kept_in && n_s1 == kept_s1 && n_s2 == kept_s2);
         default: begin
-          h_decide : assert (elapsed == CntW'(17) + n_in + n_s1 + n_s2 && !bus.ev_valid &&
+          h_decide :
+          assert (elapsed == CntW'(17) + n_in + n_s1 + n_s2 && !bus.ev_valid &&
                              n_in == kept_in && n_s1 == kept_s1 && n_s2 == kept_s2 &&
                              !u_seq.route_first_q);
         end
@@ -382,13 +392,12 @@ module cb_step_sequencer_fv
       a_busy_status : assert (stat.seq_busy == busy);
       a_take_has_winner : assert (!u_seq.merge_take || u_seq.merge_valid);
       if (step_end) begin
-        a_step_length : assert (busy && elapsed + 1'b1 == step_cycles &&
-                                stat.step_cycles == step_cycles);
+        a_step_length :
+        assert (busy && elapsed + 1'b1 == step_cycles && stat.step_cycles == step_cycles);
         a_n_in_bound : assert (step_in <= total_in && (!shed || step_in <= cap_in));
         a_n_s1_bound : assert (step_s1 <= row_s1 && (!shed || step_s1 <= cap_s1));
         a_n_s2_bound : assert (step_s2 <= row_s2 && (!shed || step_s2 <= cap_s2));
-        a_counts_exact : assert (step_in == kept_in && step_s1 == kept_s1 &&
-                                 step_s2 == kept_s2);
+        a_counts_exact : assert (step_in == kept_in && step_s1 == kept_s1 && step_s2 == kept_s2);
       end
     end
   end
