@@ -9,3 +9,4 @@ rtl/sva/cb_out_chk.sv
 rtl/sva/cb_seq_chk.sv
 rtl/sva/cb_core_chk.sv
 rtl/sva/cb_bin_conservation_chk.sv
+rtl/sva/cb_seal_masked_chk.sv
