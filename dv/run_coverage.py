@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run the top-level tests with coverage, merge the results and check the RTL against the targets."""
+"""Run the top-level tests and the unit testbenches with coverage, merge the results and check
+the RTL against the targets."""
 
 import argparse
 import glob
@@ -11,12 +12,16 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EXCLUSIONS = "dv/coverage/exclusions"
+FILELIST = "dv/coverage/cb_snn_cov.f"
 COVER_FILE = "dv/tb/cb_tb_cover.sv"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
 # Comments of the points that stand for one arm of an if, case or conditional operator
 ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
+
+# Unit testbenches of dv/run_unit.py, each run at full and small size
+UNITS = ("hit_port", "binner", "seq", "core", "out", "regs")
 
 
 def parse_key(key):
@@ -48,7 +53,11 @@ def read_points(path):
             key, _, count = text[3:].rstrip("\n").rpartition("' ")
             fields = parse_key("\x01" + key.lstrip("\x01"))
             line = int(fields.get("l", "0"))
-            ident = (fields.get("f", ""), line, fields.get("n", ""), fields.get("t", ""),
+            # Some unit builds name their sources by absolute path
+            source = fields.get("f", "")
+            if os.path.isabs(source):
+                source = os.path.relpath(source, ROOT)
+            ident = (source, line, fields.get("n", ""), fields.get("t", ""),
                      fields.get("o", ""))
             entry = points.setdefault(ident, {"count": 0, "lines": set()})
             entry["count"] += int(count)
@@ -100,7 +109,7 @@ def percent(hit, total):
 
 def run_top(build, small, jobs):
     name = "small" if small else "full"
-    command = [sys.executable, "dv/run_top.py", "--coverage", "--build",
+    command = [sys.executable, "dv/run_top.py", "--coverage", "--filelist", FILELIST, "--build",
                os.path.join(build, "top"), "-j", str(jobs)] + (["--small"] if small else [])
     log_path = os.path.join(ROOT, build, f"top_{name}.log")
     with open(log_path, "w") as log:
@@ -110,6 +119,19 @@ def run_top(build, small, jobs):
     summary = next((l for l in reversed(lines) if l.endswith(" failed")), "no summary line")
     failures = [l for l in lines if l.startswith("FAIL ")]
     return name, summary, failures
+
+
+def run_units(build, jobs):
+    command = [sys.executable, "dv/run_unit.py", "--build", os.path.join(build, "unit_logs"),
+               "--coverage", os.path.join(build, "unit"), "-j", str(jobs)]
+    log_path = os.path.join(ROOT, build, "unit.log")
+    with open(log_path, "w") as log:
+        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    with open(log_path) as log:
+        lines = log.read().splitlines()
+    summary = next((l for l in reversed(lines) if l.endswith(" failed")), "no summary line")
+    failures = [l for l in lines if l.startswith("FAIL ")]
+    return summary, failures
 
 
 def main():
@@ -134,11 +156,27 @@ def main():
             for line in failures:
                 print(f"  {line}")
 
+        # UNIT TESTBENCHES
+        for stale in glob.glob(os.path.join(ROOT, build, "unit", "*", "*.dat")):
+            os.remove(stale)
+        summary, failures = run_units(build, args.jobs)
+        print(f"unit testbenches: {summary}")
+        for line in failures:
+            print(f"  {line}")
+
     # MERGE
     data = sorted(glob.glob(os.path.join(ROOT, build, "top", "*", "*", "coverage.dat")))
+    unit_data = sorted(glob.glob(os.path.join(ROOT, build, "unit", "*", "*.dat")))
+    print(f"coverage files: {len(data)} from top-level tests, {len(unit_data)} from unit runs")
+    data += unit_data
     tests = sorted(glob.glob(os.path.join(ROOT, build, "top", "*", "*_s*", "pass1.log")))
     missing = [os.path.relpath(os.path.dirname(t), ROOT) for t in tests
                if not os.path.exists(os.path.join(os.path.dirname(t), "coverage.dat"))]
+    for unit in UNITS:
+        for size in ("full", "small"):
+            path = os.path.join(ROOT, build, "unit", unit, f"{size}.dat")
+            if not os.path.exists(path):
+                missing.append(os.path.relpath(path, ROOT))
     for folder in missing:
         print(f"no coverage data from {folder}")
     merged = os.path.join(build, "merged.dat")

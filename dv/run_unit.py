@@ -21,10 +21,15 @@ UNITS = {
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 
 
-def run(name, build):
+def run(name, build, coverage=None):
     log = os.path.join(build, name + ".log")
+    env = dict(os.environ)
+    # Each unit builds its coverage variant in a folder of its own and writes one file per size
+    if coverage:
+        env["COV_DIR"] = os.path.join(coverage, name)
     with open(log, "w") as handle:
-        result = subprocess.run(UNITS[name], cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(UNITS[name], cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                env=env)
     text = open(log).read()
     counts = [(int(p), int(f)) for p, f in SUMMARY.findall(text)]
     passed = sum(p for p, _ in counts)
@@ -39,14 +44,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/unit")
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with line and user coverage, data files under DIR")
     parser.add_argument("units", nargs="*", default=list(UNITS))
     args = parser.parse_args()
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
+    coverage = os.path.join(ROOT, args.coverage) if args.coverage else None
 
     total_passed = total_failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, passed, failed, log in pool.map(lambda unit: run(unit, build), args.units):
+        for name, passed, failed, log in pool.map(lambda unit: run(unit, build, coverage),
+                                                       args.units):
             state = "PASS" if failed == 0 else "FAIL"
             print("%s %-9s %4d passed, %d failed  (%s)" % (state, name, passed, failed,
                                                           os.path.relpath(log, ROOT)))

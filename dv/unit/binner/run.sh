@@ -3,6 +3,15 @@
 set -u
 cd "$(dirname "$0")/../../.."
 out=build/bin
+
+# With COV_DIR set, the build takes line and user coverage and each size writes its own file.
+# The instrumented C++ is compiled without optimization, because its compile time dominates.
+coverage=()
+if [[ -n ${COV_DIR:-} ]]; then
+  out=$COV_DIR
+  coverage=(--coverage-line --coverage-user -j 2 -CFLAGS -O0
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+fi
 mkdir -p "$out"
 passed=0
 failed=0
@@ -12,9 +21,11 @@ run() {
   local log="$out/$name.log"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
       -f dv/unit/binner/binner.f rtl/sva/cb_binner_chk.sv rtl/sva/cb_bin_lane_chk.sv rtl/sva/cb_bin_desc_chk.sv \
-      dv/unit/binner/tb_binner.sv --top-module tb_binner --Mdir "$out/$name" -o tb_binner "$@" \
+      dv/unit/binner/tb_binner.sv --top-module tb_binner --Mdir "$out/$name" -o tb_binner "${coverage[@]}" "$@" \
       >"$out/$name.build.log" 2>&1; then
-    "$out/$name/tb_binner" >"$log" 2>&1
+    local cover_file=()
+    [[ -n ${COV_DIR:-} ]] && cover_file=("+verilator+coverage+file+$out/$name.dat")
+    "$out/$name/tb_binner" "${cover_file[@]}" >"$log" 2>&1
   else
     echo "build failed, see $out/$name.build.log" >"$log"
   fi

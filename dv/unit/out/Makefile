@@ -29,13 +29,23 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wall --top-module cb_out_tb -j 
 full_PARAMS := -GCoreLanes=16 -GNumCores=8
 small_PARAMS := -GCoreLanes=4 -GNumCores=2
 
+# COVERAGE
+# With COV_DIR set, the build takes line and user coverage and each size writes its own file.
+# The instrumented C++ is compiled without optimization, because its compile time dominates.
+ifdef COV_DIR
+BUILD := $(COV_DIR)
+VFLAGS += --coverage-line --coverage-user -j 2 -CFLAGS -O0 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_RUN = +verilator+coverage+file+$(BUILD)/$(1).dat
+endif
+
 .PHONY: test run-full run-small
 
 test: run-full run-small
 
 # A failing assertion stops the run before the summary line, so the target fails.
 run-full run-small: run-%: $(BUILD)/%/Vcb_out_tb
-	cd $(BUILD)/$* && ./Vcb_out_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+quiet > run.log 2>&1; \
+	cd $(BUILD)/$* && ./Vcb_out_tb $(call COV_RUN,$*) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+quiet > run.log 2>&1; \
 	  grep -E '^(PASS|FAIL|ERROR|%)' run.log; tail -n 1 run.log
 	@tail -n 1 $(BUILD)/$*/run.log | grep -q '^[0-9]* passed, 0 failed$$'
 

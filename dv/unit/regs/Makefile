@@ -20,6 +20,16 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 
+# COVERAGE
+# With COV_DIR set, the build takes line and user coverage and each size writes its own file.
+# The instrumented C++ is compiled without optimization, because its compile time dominates.
+ifdef COV_DIR
+BUILD := $(COV_DIR)
+VFLAGS += --coverage-line --coverage-user -j 2 -CFLAGS -O0 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_RUN = +verilator+coverage+file+$(BUILD)/$(1).dat
+endif
+
 .PHONY: all full small
 all: full small
 
@@ -27,11 +37,11 @@ all: full small
 full:
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/full $(SRCS)
-	$(BUILD)/full/Vtb_cb_regs | tee $(BUILD)/full.log
+	$(BUILD)/full/Vtb_cb_regs $(call COV_RUN,full) | tee $(BUILD)/full.log
 	grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/full.log
 
 small:
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(SMALL) --Mdir $(BUILD)/small $(SRCS)
-	$(BUILD)/small/Vtb_cb_regs | tee $(BUILD)/small.log
+	$(BUILD)/small/Vtb_cb_regs $(call COV_RUN,small) | tee $(BUILD)/small.log
 	grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/small.log

@@ -1,0 +1,2 @@
+-f rtl/cb_snn.f
+-f rtl/cb_snn_sva.f
