@@ -261,52 +261,131 @@ ones.
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs at two ports of eight channels and two cores of four
-lanes. Each harness drives its unit from free inputs that keep the interface rules and states its
-properties as immediate assertions. The same properties are concurrent assertions in the bound
-checkers of ``rtl/sva/`` for simulation.
+``make formal`` runs five SymbiYosys proofs at two ports of eight channels and two cores of four
+lanes, two at a time. Each harness drives its unit from free inputs that keep the interface rules
+and states its properties as immediate assertions. The same properties are concurrent assertions
+in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner in
+``cb_bin_conservation_chk.sv``, the masked count of a seal token in ``cb_seal_masked_chk.sv``).
+The run times below are wall-clock times of ``dv/formal/run_formal.py`` with two proofs in
+parallel on the shared machine under heavy load. The last two proofs were not rerun with these
+changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 16 16 16
+   :widths: 20 36 14 14 16
 
    * - Proof
      - Property
      - Engine
      - Depth
-     - Result
+     - Run time
+   * - step_bound
+     - a step lasts exactly 18 + n_in + n_s1 + n_s2 cycles, each count is the descriptor's count
+       or its shed cap, no event while idle
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 18 s
    * - hit_conservation
-     - every accepted hit of a port ends exactly once
+     - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
+       every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - pass
-   * - step_bound
-     - a step lasts exactly 18 + n_in + n_s1 + n_s2 cycles within the caps, no event while idle
+     - 195 s
+   * - bin_conservation
+     - every hit count taken by the binner in a sample leaves exactly once in a popped
+       descriptor, as total or masked hits
      - smtbmc bitwuzla
-     - 40
-     - pass
+     - 21
+     - 122 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
      - unbounded
-     - pass
+     - not rerun
    * - scrub_exclusion
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - pass
+     - not rerun
 
-Depth 40 of the step bound covers steps of up to about 39 cycles, so the longest step at this
-size (46 cycles) is not reached.
+Step bound
+~~~~~~~~~~
+
+The step bound is proved by k-induction over four cycles. The harness carries invariants that
+tie the sequencer's phase state, step counters, compare pipeline, lane prefetch and spike router
+to the reference counts of the harness, so that the properties are inductive and hold for a step
+of any length and for every step after the first. The longest step at this size takes 46 cycles
+(16 input events, 8 layer 1 and 4 layer 2 spikes). A cover run of the same harness reaches a
+46-cycle step end in cycle 46, so the assumptions allow it.
+
+Hit conservation
+~~~~~~~~~~~~~~~~
+
+Conservation from a hit port to the step descriptor is proved in two parts that meet at the
+sample stream between the conditioner and the binner:
+
+- ``hit_conservation`` takes one port with a free window timer. Accepted hits equal rejected,
+  masked and sampled hits at rest. It also proves what the binner part assumes of each port: a
+  sample holds until it is taken, samples carry the step that the port flushes, seals come once
+  per step in order, a data sample has hits and an existing input, and a seal token carries the
+  masked hits of its own step. Table writes come only while the port is idle and no hit is
+  offered, as the paused condition guarantees.
+- ``bin_conservation`` takes the whole binner (crossbar, both pooling lanes with their partial
+  tables, flush and both radix passes, the done queues and the descriptor queue) with free sample
+  streams that keep that protocol and a free descriptor sink. The hit and masked counts of the
+  popped descriptors never exceed the counts taken, and they are equal once the binner is empty.
+
+Together with the ingest and conditioner counters, the descriptors' total and masked hits plus the
+rejected hits equal the accepted hits.
+
+Two abstractions keep the binner part within reach of the solver. The window timer is cut at its
+step info, time and release outputs, which become free values. It carries no hit count, and free
+values let step info and releases come in any cycle, which covers every order the real timer can
+produce. Hit counts only pass through adders and storage in the binner and no control decision
+reads them, so conservation follows from conservation of each single hit. The harness therefore
+gives one freely chosen sample of the run (data or seal, any port, input and step) a count of one
+and every other sample a count of zero.
+
+Both parts are bounded. With the free timer a step can seal one cycle after its first hit, so
+depth 20 of ``hit_conservation`` takes hits through a timer seal and the flush of two or three
+channels (a cover run reaches a seal after two data samples in cycle 18). Depth 21 of
+``bin_conservation`` takes a step of up to two events per lane from its first sample to its
+popped descriptor (a cover run pops a descriptor with data and masked hits in cycle 18).
+
+Neither reaches the step that the specification allows at this size. From a hit in ``T0 + 1``,
+a step at the minimum STEP_PERIOD of 72 with HIT_LATENCY 0 is sealed in ``T0 + 72``, its last
+seal token reaches the binner by ``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by
+``T0 + 123`` (3 * ChPerPort + 13 cycles), which is 126 cycles from reset with a one-cycle init.
+On the binner side alone a step of eight events per lane needs about 46 cycles from its first
+sample. A run to depth 48 was stopped after five minutes in its first checked step, and a k-induction of
+the binner with the held counts of every buffer as invariant did not finish within ten minutes.
 
 Coverage and planted faults
 ---------------------------
 
-``make coverage`` rebuilds the top-level testbench with line and user coverage, runs every test
-at both sizes, merges the results and measures ``rtl/`` without the checkers. The exclusions in
-``dv/coverage/exclusions`` each carry a reason. The unit testbenches are not included.
+``make coverage`` builds the top-level testbench and every unit testbench with Verilator line and
+user coverage (``--coverage-line --coverage-user``) and runs them at both sizes:
 
-The last ``make coverage`` run gave the figures below (all 54 cover points hit).
+- The top-level tests run as in ``make test``, with the file list ``dv/coverage/cb_snn_cov.f``,
+  which adds every bound checker of ``rtl/cb_snn_sva.f``. The concurrent assertions therefore run
+  in every top-level test of the coverage run, and a failing one fails its test.
+- The unit testbenches run through ``dv/run_unit.py --coverage DIR``. It sets ``COV_DIR`` for each
+  unit, whose Makefile or ``run.sh`` then builds a coverage variant in a folder of its own and
+  writes one data file per size.
+
+``verilator_coverage`` merges all data files. Lines and branches are counted over ``rtl/``
+without ``rtl/sva/``, summed over instances, sizes and testbenches, and a branch is one arm of an
+``if``, ``case`` or conditional operator. Every exclusion in ``dv/coverage/exclusions`` carries
+its reason, and an exclusion that matches no point is reported. The run fails below 90% of lines
+or of branches, when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test
+or unit run writes no data.
+
+The figures below come from the last merge (``dv/run_coverage.py --reuse``) of every top-level
+test at both sizes, run with the bound checkers (all but ``cb_seal_masked_chk.sv``, which came
+later and has only been linted), and of the unit runs that had finished: binner
+and seq at both sizes and hit_port at full size. The core, out and regs unit builds had not
+finished on the loaded machine, so their data is missing and that run reports a failure. The unit
+data added no line or branch to these figures. All 54 cover points are hit.
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +418,11 @@ The last ``make coverage`` run gave the figures below (all 54 cover points hit).
    * - total
      - 845 of 850 (99.4%)
      - 727 of 746 (97.5%)
+
+The run time is far above the ten-minute aim on the shared machine under heavy load (load average
+above 20 on 8 cores). The top-level part took about 17 minutes and the unit part more than 40
+minutes. Most of it is C++ compile time of the instrumented models, so the unit coverage builds are
+now compiled without optimization. Their simulations take seconds.
 
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
