@@ -382,7 +382,8 @@ or unit run writes no data.
 
 The figures below come from the last merge (``dv/run_coverage.py --reuse``) of every top-level
 test at both sizes, run with the bound checkers (all but ``cb_seal_masked_chk.sv``, which came
-later and has only been linted), and of the unit runs that had finished: binner
+later and ran in five top-level tests at full size: pileup, stuck_eight_masked,
+mask_release_burst and random_showers with two seeds, all passing), and of the unit runs that had finished: binner
 and seq at both sizes and hit_port at full size. The core, out and regs unit builds had not
 finished on the loaded machine, so their data is missing and that run reports a failure. The unit
 data added no line or branch to these figures. All 54 cover points are hit.
