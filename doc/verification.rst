@@ -266,9 +266,8 @@ lanes, two at a time. Each harness drives its unit from free inputs that keep th
 and states its properties as immediate assertions. The same properties are concurrent assertions
 in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner in
 ``cb_bin_conservation_chk.sv``, the masked count of a seal token in ``cb_seal_masked_chk.sv``).
-The run times below are wall-clock times of ``dv/formal/run_formal.py`` with two proofs in
-parallel on the shared machine under heavy load. The last two proofs were not rerun with these
-changes.
+The run times below are from one ``make formal`` with two proofs in parallel on the shared
+machine under heavy load. The whole run took 2 minutes 15 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -284,29 +283,29 @@ changes.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 18 s
+     - 10 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 195 s
+     - 135 s
    * - bin_conservation
      - every hit count taken by the binner in a sample leaves exactly once in a popped
        descriptor, as total or masked hits
      - smtbmc bitwuzla
      - 21
-     - 122 s
+     - 85 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
      - unbounded
-     - not rerun
+     - 29 s
    * - scrub_exclusion
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - not rerun
+     - 3 s
 
 Step bound
 ~~~~~~~~~~
