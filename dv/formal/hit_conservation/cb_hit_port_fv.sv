@@ -193,6 +193,16 @@ module cb_hit_port_fv
   // ==========================================================================
   // HIT AND TABLE PROTOCOL
   // ==========================================================================
+  // Pipeline state of the port, read by name
+  logic ingest_idle;
+  logic conditioner_idle;
+
+  assign ingest_idle = !u_port.u_ingest.s1_valid & !u_port.u_ingest.s2_valid &
+      (u_port.u_ingest.count == '0);
+  assign conditioner_idle = !u_port.u_conditioner.h1_valid & !u_port.u_conditioner.h2_valid &
+      (u_port.u_conditioner.seal_state == 2'd0) & !u_port.u_conditioner.flush_active &
+      !u_port.u_conditioner.pick_valid & !smp.valid & (u_port.u_conditioner.touched == '0);
+
   always_comb begin
     if (started && past_rst_n) begin
       if (past_hit_valid && !past_hit_ready) assume (hit_valid && hit_data == past_hit_data);
@@ -211,7 +221,7 @@ module cb_hit_port_fv
     if (tbl_req && tbl_we && tbl_wdata[ChMappedBit]) begin
       assume (tbl_wdata[ChInputLsb+:InW] < InW'(NumCh));
     end
-    if (tbl_req) assume (!hit_valid && u_port.ingest_idle && u_port.conditioner_idle);
+    if (tbl_req) assume (!hit_valid && ingest_idle && conditioner_idle);
   end
 
   // ==========================================================================
@@ -229,7 +239,7 @@ module cb_hit_port_fv
       4'(stat.rej_timestamp[Port]) + 4'(stat.rej_duplicate[Port]) +
       4'(stat.rej_threshold[Port]) + 4'(stat.masked[Port]);
   assign sampled_now = (smp.valid && smp.ready && smp.data.kind == SmpData) ? smp.data.hits : '0;
-  assign port_idle = u_port.ingest_idle & u_port.conditioner_idle;
+  assign port_idle = ingest_idle & conditioner_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
