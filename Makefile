@@ -54,6 +54,8 @@ formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal
 
 # SYNTHESIS AND LAYOUT
+include syn/srams.mk
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -65,7 +67,7 @@ sta:
 
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_pnr.mk \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
 
 clean:

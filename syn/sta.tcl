@@ -1,16 +1,11 @@
 # Post-synthesis static timing at the slow and fast corners, without wire parasitics.
 set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 set std_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib
-set srams {
-  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x16_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist
-  RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
-}
 
 define_corners slow fast
 read_liberty -corner slow $std_dir/sg13g2_stdcell_slow_1p08V_125C.lib
 read_liberty -corner fast $std_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
-foreach macro $srams {
+foreach macro [split [string trim $::env(CB_SRAMS)]] {
   read_liberty -corner slow $sram_dir/${macro}_slow_1p08V_125C.lib
   read_liberty -corner fast $sram_dir/${macro}_fast_1p32V_m55C.lib
 }
