@@ -9,7 +9,7 @@ SVA_SRC := $(shell cat $(SVA_F))
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta pnr quant clean
+.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta area pnr quant clean
 
 all: lint elab test
 
@@ -54,21 +54,29 @@ formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal
 
 # SYNTHESIS AND LAYOUT
+FLOW_JOBS ?= 4
+SYNTH_WORK ?= $(CURDIR)/$(BUILD)/synth
+SYNTH_OUT := $(SYNTH_WORK)/results/ihp-sg13g2/cb_snn/base
+STA_OUT ?= $(BUILD)/sta
 include syn/srams.mk
 
 synth:
-	@mkdir -p $(BUILD)/synth
+	@mkdir -p $(SYNTH_WORK)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth NUM_CORES=$(JOBS) synth
+	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(FLOW_JOBS) synth
 
 sta:
-	NETLIST=$(BUILD)/synth/results/ihp-sg13g2/cb_snn/base/1_2_yosys.v SDC=syn/constraint.sdc \
-	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
+	@mkdir -p $(STA_OUT)
+	set -o pipefail; NETLIST=$(SYNTH_OUT)/1_2_yosys.v SDC=syn/constraint.sdc STA_OUT=$(STA_OUT) \
+	  sta -no_init -exit syn/sta.tcl 2>&1 | tee $(STA_OUT)/sta.log
 
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
+
+area:
+	python3 syn/flow_report.py area $(SYNTH_WORK)/reports/ihp-sg13g2/cb_snn/base/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD)

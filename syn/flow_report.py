@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+"""Figures read from the flow's reports: unit area from a hierarchical synthesis statistic
+(area) and the layout figures of flow work folders (layout). A missing report, section or
+line that cannot be parsed is an error."""
+
+import argparse
+import glob
+import json
+import os
+import re
+import sys
+
+
+class ReportError(Exception):
+    pass
+
+
+# AREA
+UNITS = [
+    ("hit port", [r"\.g_port\[0\]\.u_hit_port$"]),
+    ("binner and pooling lanes", [r"\.u_binner$"]),
+    ("sequencer", [r"\.u_sequencer$"]),
+    ("core slice 0", [r"\.g_core\[0\]\.u_core$"]),
+    ("readout and output", [r"\.u_readout$", r"\.u_trigger_out$"]),
+    ("registers", [r"\.u_regs$"]),
+]
+ITEM = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
+
+
+def read_stat(path):
+    modules = {}
+    name = None
+    group = None
+    with open(path) as handle:
+        for line in handle:
+            header = re.match(r"^=== (.+) ===$", line.strip())
+            if header:
+                name = header.group(1)
+                group = None
+                if name != "design hierarchy":
+                    modules[name] = {"cells": {}, "submodules": {}}
+                else:
+                    name = None
+                continue
+            if name is None:
+                continue
+            fields = line.split()
+            if len(fields) == 3 and fields[2] in ("cells", "submodules"):
+                group = fields[2]
+                continue
+            item = ITEM.match(line)
+            if item and group:
+                modules[name][group][item.group(3)] = (int(item.group(1)), item.group(2))
+            elif item:
+                raise ReportError(f"{os.path.basename(path)}: item outside a group: {line.strip()}")
+    if not modules:
+        raise ReportError(f"{os.path.basename(path)} has no module section")
+    return modules
+
+
+def cell_areas():
+    """The statistic rounds areas to three digits, so areas come from the Liberty files."""
+    libs = [os.path.join(os.environ["FLOW_HOME"], "platforms", "ihp-sg13g2", "lib",
+                         "sg13g2_stdcell_typ_1p20V_25C.lib")]
+    sram = os.path.join(os.environ["PDK_ROOT"], "ihp-sg13g2", "libs.ref", "sg13g2_sram", "lib")
+    libs += [os.path.join(sram, f"{m}_typ_1p20V_25C.lib") for m in os.environ["CB_SRAMS"].split()]
+    areas = {}
+    for lib in libs:
+        with open(lib) as handle:
+            text = handle.read()
+        pattern = r'\bcell\s*\(\s*"?(\w+)"?\s*\)'
+        starts = [(m.start(), m.group(1)) for m in re.finditer(pattern, text)]
+        for index, (start, cell) in enumerate(starts):
+            end = starts[index + 1][0] if index + 1 < len(starts) else len(text)
+            match = re.search(r"\barea\s*:\s*([0-9.]+)", text[start:end])
+            if match:
+                areas[cell] = float(match.group(1))
+    return areas
+
+
+def totals(modules, name, memo, areas):
+    if name in memo:
+        return memo[name]
+    if name not in modules:
+        raise ReportError(f"no statistic for module {name}")
+    result = {"cells": 0, "flops": 0, "area": 0.0, "macros": 0, "macro_area": 0.0}
+    for cell, (count, _) in modules[name]["cells"].items():
+        if cell not in areas:
+            raise ReportError(f"no Liberty area for {cell}")
+        area = count * areas[cell]
+        if cell.startswith("RM_IHPSG13_"):
+            result["macros"] += count
+            result["macro_area"] += area
+        elif cell.startswith("sg13g2_"):
+            result["cells"] += count
+            result["area"] += area
+            if re.match(r"sg13g2_s?df", cell):
+                result["flops"] += count
+        else:
+            raise ReportError(f"unknown cell type {cell} in {name}")
+    for sub, (count, _) in modules[name]["submodules"].items():
+        part = totals(modules, sub, memo, areas)
+        for key in result:
+            result[key] += count * part[key]
+    memo[name] = result
+    return result
+
+
+def area(args):
+    modules = read_stat(args.stat)
+    memo = {}
+    areas = cell_areas()
+    rows = []
+    for unit, patterns in UNITS:
+        names = [m for m in modules for p in patterns if re.search(p, m.replace("\\", ""))]
+        if len(names) != len(patterns):
+            raise ReportError(f"{unit}: expected {len(patterns)} kept modules, found {names}")
+        parts = [totals(modules, n, memo, areas) for n in names]
+        rows.append((unit, {k: sum(p[k] for p in parts) for k in parts[0]}))
+    print(f"{'unit':<26} {'cells':>8} {'flops':>7} {'cell um2':>11} {'macros':>6} {'macro um2':>10}")
+    for unit, row in rows:
+        print(f"{unit:<26} {row['cells']:>8} {row['flops']:>7} {row['area']:>11.0f} "
+              f"{row['macros']:>6} {row['macro_area']:>10.0f}")
+    return 0
+
+
+# LAYOUT
+def one_file(pattern):
+    matches = sorted(glob.glob(pattern))
+    if len(matches) != 1:
+        raise ReportError(f"expected one file for {pattern}, found {len(matches)}")
+    return matches[0]
+
+
+def metric(path, key):
+    with open(path) as handle:
+        data = json.load(handle)
+    if key not in data:
+        raise ReportError(f"{os.path.basename(path)} has no {key}")
+    return data[key]
+
+
+def corner_slack(path):
+    slack = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if len(fields) != 3 or fields[0] not in ("setup", "hold"):
+                    raise ValueError
+                slack[(fields[0], fields[1])] = float(fields[2])
+            except ValueError:
+                raise ReportError(f"{os.path.basename(path)}: cannot parse '{line.strip()}'")
+    for key in (("setup", "slow"), ("hold", "fast")):
+        if key not in slack:
+            raise ReportError(f"{os.path.basename(path)} has no {key[0]} slack at {key[1]}")
+    return slack
+
+
+def design(work):
+    final = one_file(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
+    logs = os.path.dirname(final)
+    reports = os.path.join(work, "reports", *logs.split(os.sep)[-3:])
+    route = os.path.join(logs, "5_2_route.json")
+    slack = corner_slack(os.path.join(reports, "6_corner_slack.rpt"))
+    return {
+        "design": logs.split(os.sep)[-2],
+        "cells": int(metric(final, "finish__design__instance__count__stdcell")),
+        "core_area": float(metric(final, "finish__design__core__area")),
+        "utilization": float(metric(final, "finish__design__instance__utilization")),
+        "setup_slow": slack[("setup", "slow")],
+        "hold_fast": slack[("hold", "fast")],
+        "drc": int(metric(route, "detailedroute__route__drc_errors")),
+    }
+
+
+def layout(args):
+    rows = []
+    failed = False
+    for work in args.work:
+        try:
+            rows.append(design(work))
+        except (ReportError, OSError, ValueError) as error:
+            print(f"{work}: {error}")
+            failed = True
+    print(f"{'design':<16} {'cells':>8} {'core um2':>10} {'util':>6} {'setup slow':>10} "
+          f"{'hold fast':>9} {'DRC':>5}")
+    for row in rows:
+        print(f"{row['design']:<16} {row['cells']:>8} {row['core_area']:>10.0f} "
+              f"{row['utilization'] * 100:>5.1f}% {row['setup_slow']:>10.3f} "
+              f"{row['hold_fast']:>9.3f} {row['drc']:>5}")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    stat = sub.add_parser("area", help="area per unit from a hierarchical synth_stat.txt")
+    stat.add_argument("stat")
+    work = sub.add_parser("layout", help="layout figures of flow work folders")
+    work.add_argument("work", nargs="+")
+    args = parser.parse_args()
+    try:
+        return area(args) if args.command == "area" else layout(args)
+    except (ReportError, OSError) as error:
+        print(f"error: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
