@@ -9,7 +9,8 @@ SVA_SRC := $(shell cat $(SVA_F))
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta area pnr quant clean
+.PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta pnr \
+  pnr-report area quant clean
 
 all: lint elab test
 
@@ -58,6 +59,7 @@ FLOW_JOBS ?= 4
 SYNTH_WORK ?= $(CURDIR)/$(BUILD)/synth
 SYNTH_OUT := $(SYNTH_WORK)/results/ihp-sg13g2/cb_snn/base
 STA_OUT ?= $(BUILD)/sta
+PNR_DESIGNS := core hit small
 include syn/srams.mk
 
 synth:
@@ -70,10 +72,16 @@ sta:
 	set -o pipefail; NETLIST=$(SYNTH_OUT)/1_2_yosys.v SDC=syn/constraint.sdc STA_OUT=$(STA_OUT) \
 	  sta -no_init -exit syn/sta.tcl 2>&1 | tee $(STA_OUT)/sta.log
 
-pnr:
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
+pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))
+
+pnr-%:
+	@mkdir -p $(BUILD)/pnr/$*
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_$*.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* NUM_CORES=$(FLOW_JOBS)
+
+pnr-report:
+	python3 syn/flow_report.py layout $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS)))
 
 area:
 	python3 syn/flow_report.py area $(SYNTH_WORK)/reports/ihp-sg13g2/cb_snn/base/synth_stat.txt

@@ -22,3 +22,6 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_fast_1p3
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS = $(foreach m,$(SRAMS),$(SRAM_DIR)/gds/$(m).gds)
 
+# LAYOUT
+export PDN_TCL = $(PROJ_DIR)/syn/pdn.tcl
+export POST_FINAL_REPORT_TCL = $(PROJ_DIR)/syn/corner_slack.tcl

@@ -23,6 +23,7 @@ UNITS = [
     ("core slice 0", [r"\.g_core\[0\]\.u_core$"]),
     ("readout and output", [r"\.u_readout$", r"\.u_trigger_out$"]),
     ("registers", [r"\.u_regs$"]),
+    ("whole design", [r"^cb_snn$"]),
 ]
 ITEM = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
 
@@ -83,7 +84,7 @@ def totals(modules, name, memo, areas):
         return memo[name]
     if name not in modules:
         raise ReportError(f"no statistic for module {name}")
-    result = {"cells": 0, "flops": 0, "area": 0.0, "macros": 0, "macro_area": 0.0}
+    result = {"cells": 0, "buffers": 0, "flops": 0, "area": 0.0, "macros": 0, "macro_area": 0.0}
     for cell, (count, _) in modules[name]["cells"].items():
         if cell not in areas:
             raise ReportError(f"no Liberty area for {cell}")
@@ -96,6 +97,8 @@ def totals(modules, name, memo, areas):
             result["area"] += area
             if re.match(r"sg13g2_s?df", cell):
                 result["flops"] += count
+            elif cell.startswith("sg13g2_buf_"):
+                result["buffers"] += count
         else:
             raise ReportError(f"unknown cell type {cell} in {name}")
     for sub, (count, _) in modules[name]["submodules"].items():
@@ -117,10 +120,11 @@ def area(args):
             raise ReportError(f"{unit}: expected {len(patterns)} kept modules, found {names}")
         parts = [totals(modules, n, memo, areas) for n in names]
         rows.append((unit, {k: sum(p[k] for p in parts) for k in parts[0]}))
-    print(f"{'unit':<26} {'cells':>8} {'flops':>7} {'cell um2':>11} {'macros':>6} {'macro um2':>10}")
+    print(f"{'unit':<26} {'cells':>8} {'buffers':>8} {'flops':>7} {'cell um2':>11} "
+          f"{'macros':>6} {'macro um2':>10}")
     for unit, row in rows:
-        print(f"{unit:<26} {row['cells']:>8} {row['flops']:>7} {row['area']:>11.0f} "
-              f"{row['macros']:>6} {row['macro_area']:>10.0f}")
+        print(f"{unit:<26} {row['cells']:>8} {row['buffers']:>8} {row['flops']:>7} "
+              f"{row['area']:>11.0f} {row['macros']:>6} {row['macro_area']:>10.0f}")
     return 0
 
 

@@ -1,0 +1,16 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
+
+export DESIGN_NAME = cb_core_slice_flat
+export DESIGN_NICKNAME = cb_core_slice
+export VERILOG_FILES += $(PROJ_DIR)/syn/cb_core_slice_flat.sv
+export SYNTH_HIERARCHICAL = 0
+
+# Core 0 hosts layers 1 and 2, so it has the deepest synapse store (448 rows). Its two
+# 512x64 macros sit on the bottom and top edges and the 512x16 macro beside the top one.
+# The die is sized for the cells left once the synthesis buffers are removed.
+export DIE_AREA = 0 0 1340 1300
+export CORE_AREA = 20 20 1320 1280
+export REMOVE_ABC_BUFFERS = 1
+export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_core.tcl
+export MACRO_PLACE_HALO = 10 10
+export PLACE_DENSITY = 0.65

@@ -1,0 +1,12 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
+
+export DESIGN_NAME = cb_hit_port_flat
+export DESIGN_NICKNAME = cb_hit_port
+export VERILOG_FILES += $(PROJ_DIR)/syn/cb_hit_port_flat.sv
+export SYNTH_HIERARCHICAL = 0
+
+# The die is sized for the cells left once the synthesis buffers are removed
+export DIE_AREA = 0 0 1400 1400
+export CORE_AREA = 20 20 1380 1380
+export REMOVE_ABC_BUFFERS = 1
+export PLACE_DENSITY = 0.65
