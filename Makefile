@@ -10,7 +10,7 @@ SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta pnr \
-  pnr-report area quant clean
+  pnr-report area gls quant clean
 
 all: lint elab test
 
@@ -80,8 +80,29 @@ pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_$*.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* NUM_CORES=$(FLOW_JOBS)
 
+# GATE-LEVEL SIMULATION
+GLS_SIZE ?= small
+GLS_TEST ?= reset_mid_traffic
+ifeq ($(GLS_SIZE),full)
+GLS_NETLIST ?= $(SYNTH_OUT)/1_2_yosys.v
+GLS_FLAGS :=
+else
+GLS_NETLIST ?= $(CURDIR)/$(BUILD)/pnr/small/results/ihp-sg13g2/cb_snn_small/base/1_2_yosys.v
+GLS_FLAGS := --small
+endif
+
+gls:
+	@test -f $(GLS_NETLIST) || $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/small \
+	  NUM_CORES=$(FLOW_JOBS) synth
+	@mkdir -p $(BUILD)/gls/$(GLS_SIZE)
+	GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(BUILD)/gls/$(GLS_SIZE)/cb_snn_gl.v \
+	  yosys -q -l $(BUILD)/gls/$(GLS_SIZE)/flatten.log -c dv/gls/flatten.tcl
+	python3 dv/gls/run_gls.py --netlist $(GLS_NETLIST) --flat $(BUILD)/gls/$(GLS_SIZE)/cb_snn_gl.v \
+	  $(GLS_FLAGS) -t $(GLS_TEST) --build $(BUILD)/gls
+
 pnr-report:
-	python3 syn/flow_report.py layout $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS)))
+	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))
 
 area:
 	python3 syn/flow_report.py area $(SYNTH_WORK)/reports/ihp-sg13g2/cb_snn/base/synth_stat.txt

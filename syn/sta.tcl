@@ -67,38 +67,38 @@ proc endpoint_unit {name} {
   return top
 }
 
-set paths [find_timing_paths -path_delay max -scenes slow -group_path_count 5000 \
-  -endpoint_path_count 1 -sort_by_slack]
+# Every flop data pin and macro input is sorted into its unit, and the output ports go to top
 foreach unit {hit bin seq core regs out top} {
   set endpoints($unit) {}
 }
-foreach path $paths {
-  set pin [get_property $path endpoint]
-  set unit [endpoint_unit [get_full_name $pin]]
-  if {[llength $endpoints($unit)] < $paths_per_unit} {
-    lappend endpoints($unit) $pin
-  }
+set candidates [all_registers -data_pins]
+set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]
+if {[llength $macros] > 0} {
+  set candidates [concat $candidates [get_pins -of_objects $macros -filter "direction == input"]]
 }
+foreach pin $candidates {
+  lappend endpoints([endpoint_unit [get_full_name $pin]]) $pin
+}
+set endpoints(top) [concat $endpoints(top) [all_outputs]]
 
 puts "worst setup slack by unit (slow):"
 foreach unit {hit bin seq core regs out top} {
   set file [file join $out_dir $unit.txt]
-  set pins $endpoints($unit)
-  if {[llength $pins] == 0} {
-    puts [format "  %-5s no constrained endpoint" $unit]
-    set channel [open $file w]
-    puts $channel "No constrained endpoint."
-    close $channel
-    continue
+  set paths {}
+  if {[llength $endpoints($unit)] > 0} {
+    set paths [find_timing_paths -to $endpoints($unit) -path_delay max -scenes slow \
+      -group_path_count $paths_per_unit -endpoint_path_count 1 -sort_by_slack]
   }
-  set worst [get_property [lindex [find_timing_paths -to [lindex $pins 0] -path_delay max \
-    -scenes slow] 0] slack]
-  puts [format "  %-5s %9.3f ns" $unit $worst]
+  if {[llength $paths] == 0} {
+    error "no constrained endpoint in unit $unit"
+  }
+  puts [format "  %-5s %9.3f ns" $unit [get_property [lindex $paths 0] slack]]
   set channel [open $file w]
   puts $channel "Worst $paths_per_unit setup endpoints, slow corner, 10.4 ns, after synthesis."
   close $channel
-  foreach pin $pins {
-    report_checks -to $pin -path_delay max -scenes slow -fields {fanout} -digits 3 >> $file
+  foreach path $paths {
+    report_checks -to [get_property $path endpoint] -path_delay max -scenes slow \
+      -fields {fanout} -digits 3 >> $file
   }
 }
 

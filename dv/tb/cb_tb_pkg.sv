@@ -781,6 +781,8 @@ package cb_tb_pkg;
       int fd;
       string line;
       string tokens[$];
+      // A netlist run has no hooks, so only port results are compared
+      bit ports_only = $test$plusargs("ports_only");
       fd = $fopen(path, "r");
       if (fd == 0) begin
         fail($sformatf("no expect file %s", path));
@@ -791,6 +793,7 @@ package cb_tb_pkg;
       )) begin
         split(line, tokens);
         if (tokens.size() == 0) continue;
+        if (ports_only && tokens[0] inside {"STEP", "MEM", "SPK", "RO"}) continue;
         if (tokens[0] == "STEP" && tokens.size() == 10) begin
           // win_seq and step are not visible at the hooks
           exp_lines[{

@@ -18,12 +18,17 @@ module tb_cb_snn;
   // ==========================================================================
   logic [NumPorts-1:0] dut_hit_ready;
 
+  // A netlist has its sizes fixed and no parameters
+`ifdef CB_GLS
+  cb_snn u_dut (
+`else
   cb_snn #(
       .NumPorts (NumPorts),
       .ChPerPort(ChPerPort),
       .NumCores (NumCores),
       .CoreLanes(CoreLanes)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (pins.rst_n),
       .hit_valid    (pins.hit_valid[NumPorts-1:0]),
@@ -147,7 +152,9 @@ module tb_cb_snn;
   // ==========================================================================
   // TEST
   // ==========================================================================
+`ifndef CB_GLS
   cb_tb_binds u_binds ();
+`endif
 
   initial begin
     cb_tb_tests_pkg::cb_tb_env env;
