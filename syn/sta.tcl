@@ -96,10 +96,8 @@ foreach unit {hit bin seq core regs out top} {
   set channel [open $file w]
   puts $channel "Worst $paths_per_unit setup endpoints, slow corner, 10.4 ns, after synthesis."
   close $channel
-  foreach path $paths {
-    report_checks -to [get_property $path endpoint] -path_delay max -scenes slow \
-      -fields {fanout} -digits 3 >> $file
-  }
+  report_checks -to $endpoints($unit) -path_delay max -scenes slow \
+    -group_path_count $paths_per_unit -endpoint_path_count 1 -fields {fanout} -digits 3 >> $file
 }
 
 puts "worst hold paths (fast):"
