@@ -379,13 +379,12 @@ its reason, and an exclusion that matches no point is reported. The run fails be
 or of branches, when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test
 or unit run writes no data.
 
-The figures below come from the last merge (``dv/run_coverage.py --reuse``) of every top-level
-test at both sizes, run with the bound checkers (all but ``cb_seal_masked_chk.sv``, which came
-later and ran in five top-level tests at full size: pileup, stuck_eight_masked,
-mask_release_burst and random_showers with two seeds, all passing), and of the unit runs that had finished: binner
-and seq at both sizes and hit_port at full size. The core, out and regs unit builds had not
-finished on the loaded machine, so their data is missing and that run reports a failure. The unit
-data added no line or branch to these figures. All 54 cover points are hit.
+The figures below come from merging every top-level test at both sizes, run with the bound
+checkers (all but ``cb_seal_masked_chk.sv``, which came later and ran in five top-level tests at
+full size: pileup, stuck_eight_masked, mask_release_burst and random_showers with two seeds, all
+passing), with every unit testbench at both sizes. All 54 cover points are hit. The unit runs
+reach the default arm of the scrubber's state decode before reset and the saturation of a
+32-bit counter, so those two exclusions were dropped.
 
 .. list-table::
    :header-rows: 1
@@ -398,8 +397,8 @@ data added no line or branch to these figures. All 54 cover points are hit.
      - 141 of 141 (100.0%)
      - 127 of 129 (98.4%)
    * - core
-     - 173 of 175 (98.9%)
-     - 142 of 151 (94.0%)
+     - 175 of 176 (99.4%)
+     - 149 of 152 (98.0%)
    * - hit
      - 83 of 83 (100.0%)
      - 122 of 124 (98.4%)
@@ -408,21 +407,22 @@ data added no line or branch to these figures. All 54 cover points are hit.
      - 10 of 10 (100.0%)
    * - out
      - 90 of 90 (100.0%)
-     - 75 of 77 (97.4%)
+     - 77 of 77 (100.0%)
    * - regs
-     - 262 of 265 (98.9%)
-     - 158 of 162 (97.5%)
+     - 265 of 265 (100.0%)
+     - 163 of 164 (99.4%)
    * - seq
      - 93 of 93 (100.0%)
      - 93 of 93 (100.0%)
    * - total
-     - 845 of 850 (99.4%)
-     - 727 of 746 (97.5%)
+     - 850 of 851 (99.9%)
+     - 741 of 749 (98.9%)
 
 The run time is far above the ten-minute aim on the shared machine under heavy load (load average
 above 20 on 8 cores). The top-level part took about 17 minutes and the unit part more than 40
-minutes. Most of it is C++ compile time of the instrumented models, so the unit coverage builds are
-now compiled without optimization. Their simulations take seconds.
+minutes with optimized builds. Most of it is C++ compile time of the instrumented models, so the
+unit coverage builds are now compiled without optimization, which brought the core, out and regs
+units down to about five minutes together. Their simulations take seconds.
 
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
