@@ -421,8 +421,8 @@ reach the default arm of the scrubber's state decode before reset and the satura
 The run time is far above the ten-minute aim on the shared machine under heavy load (load average
 above 20 on 8 cores). The top-level part took about 17 minutes and the unit part more than 40
 minutes with optimized builds. Most of it is C++ compile time of the instrumented models, so the
-unit coverage builds are now compiled without optimization, which brought the core, out and regs
-units down to about five minutes together. Their simulations take seconds.
+unit coverage builds are now compiled without optimization, which brought the hit_port, core, out
+and regs units at both sizes down to about five minutes together. Their simulations take seconds.
 
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
