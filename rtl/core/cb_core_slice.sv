@@ -31,34 +31,21 @@ module cb_core_slice
   end
 
   // ==========================================================================
-  // VERIFICATION HOOKS
-  // ==========================================================================
-  // Read only by the bound monitor of the top-level testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             mon_wb_valid;
-  layer_e                           mon_wb_layer;
-  logic   [CoreLanes-1:0][MemW-1:0] mon_wb_row;
-  logic                             mon_fire_valid;
-  layer_e                           mon_fire_layer;
-  logic   [CoreLanes-1:0]           mon_fire_spikes;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
   // TABLE DECODE
   // ==========================================================================
   // One acknowledge per request: a request still high after its acknowledge is ignored.
-  logic                             served_q;
-  logic                             wgt_req;
-  logic                             wgt_ack;
-  logic   [ TblDataW-1:0]           wgt_rdata;
-  logic                             nrn_req;
-  logic                             nrn_ack;
-  logic   [     ThrW-1:0]           nrn_rd_thr;
-  logic   [   DecayW-1:0]           nrn_rd_decay;
-  logic   [ TblDataW-1:0]           nrn_rdata;
-  layer_e                           nrn_layer;
-  logic   [  NeuronW-1:0]           nrn_neuron;
-  logic                             nrn_hosted;
+  logic                  served_q;
+  logic                  wgt_req;
+  logic                  wgt_ack;
+  logic   [TblDataW-1:0] wgt_rdata;
+  logic                  nrn_req;
+  logic                  nrn_ack;
+  logic   [    ThrW-1:0] nrn_rd_thr;
+  logic   [  DecayW-1:0] nrn_rd_decay;
+  logic   [TblDataW-1:0] nrn_rdata;
+  layer_e                nrn_layer;
+  logic   [ NeuronW-1:0] nrn_neuron;
+  logic                  nrn_hosted;
 
   assign nrn_layer  = layer_e'(tbl.index[NeuronW+:2]);
   assign nrn_neuron = tbl.index[NeuronW-1:0];
@@ -97,20 +84,6 @@ module cb_core_slice
   // ==========================================================================
   cb_wgt_if #(.CoreLanes(CoreLanes)) wgt ();
 
-  // Read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             chk_dp_access;
-  logic             chk_tbl_access;
-  logic             chk_tbl_write;
-  logic             chk_scrub_access;
-  logic             chk_scrub_write;
-  logic             chk_scrub_busy;
-  logic [SynAw-1:0] chk_scrub_row;
-  logic [SynAw-1:0] chk_tbl_row;
-  logic             chk_acc_valid;
-  logic             chk_carry_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   cb_synapse_mem #(
       .Core     (Core),
       .NumPorts (NumPorts),
@@ -118,33 +91,25 @@ module cb_core_slice
       .NumCores (NumCores),
       .CoreLanes(CoreLanes)
   ) u_syn (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .scrub_en        (cfg.glob.scrub_en),
-      .ev_valid        (bus.ev_valid),
-      .ev_phase        (bus.ev_phase),
-      .ev_src          (bus.ev_src),
-      .ev_value        (bus.ev_value),
-      .ev_carry        (bus.ev_carry),
-      .tbl_req         (wgt_req),
-      .tbl_we          (tbl.we),
-      .tbl_row         (tbl.index[SynAw-1:0]),
-      .tbl_wdata       (tbl.wdata),
-      .tbl_ack         (wgt_ack),
-      .tbl_rdata       (wgt_rdata),
-      .wgt             (wgt),
-      .sec             (stat.sec[Core]),
-      .ded             (stat.ded[Core]),
-      .scrub_sec       (stat.scrub_sec[Core]),
-      .scrub_ded       (stat.scrub_ded[Core]),
-      .chk_dp_access   (chk_dp_access),
-      .chk_tbl_access  (chk_tbl_access),
-      .chk_tbl_write   (chk_tbl_write),
-      .chk_scrub_access(chk_scrub_access),
-      .chk_scrub_write (chk_scrub_write),
-      .chk_scrub_busy  (chk_scrub_busy),
-      .chk_scrub_row   (chk_scrub_row),
-      .chk_tbl_row     (chk_tbl_row)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .scrub_en (cfg.glob.scrub_en),
+      .ev_valid (bus.ev_valid),
+      .ev_phase (bus.ev_phase),
+      .ev_src   (bus.ev_src),
+      .ev_value (bus.ev_value),
+      .ev_carry (bus.ev_carry),
+      .tbl_req  (wgt_req),
+      .tbl_we   (tbl.we),
+      .tbl_row  (tbl.index[SynAw-1:0]),
+      .tbl_wdata(tbl.wdata),
+      .tbl_ack  (wgt_ack),
+      .tbl_rdata(wgt_rdata),
+      .wgt      (wgt),
+      .sec      (stat.sec[Core]),
+      .ded      (stat.ded[Core]),
+      .scrub_sec(stat.scrub_sec[Core]),
+      .scrub_ded(stat.scrub_ded[Core])
   );
 
   // ==========================================================================
@@ -162,32 +127,24 @@ module cb_core_slice
       .NumCores (NumCores),
       .CoreLanes(CoreLanes)
   ) u_neuron (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .bus            (bus),
-      .wgt            (wgt),
-      .nrn_req        (nrn_req),
-      .nrn_we         (tbl.we),
-      .nrn_slot       (nrn_layer != LayerL1),
-      .nrn_lane       (nrn_neuron[LaneW-1:0]),
-      .nrn_thr        (tbl.wdata[NrnThrLsb+:ThrW]),
-      .nrn_decay      (tbl.wdata[NrnDecayLsb+:DecayW]),
-      .nrn_ack        (nrn_ack),
-      .nrn_rd_thr     (nrn_rd_thr),
-      .nrn_rd_decay   (nrn_rd_decay),
-      .ro_valid       (ro_valid),
-      .ro_v           (ro_v),
-      .ro_spike       (ro_spike),
-      .parity_error   (stat.parity[Core]),
-      .mon_wb_valid   (mon_wb_valid),
-      .mon_wb_layer   (mon_wb_layer),
-      .mon_wb_row     (mon_wb_row),
-      .mon_fire_valid (mon_fire_valid),
-      .mon_fire_layer (mon_fire_layer),
-      .mon_fire_spikes(mon_fire_spikes),
-      .chk_acc_valid  (chk_acc_valid),
-      .chk_carry_zero (chk_carry_zero)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bus         (bus),
+      .wgt         (wgt),
+      .nrn_req     (nrn_req),
+      .nrn_we      (tbl.we),
+      .nrn_slot    (nrn_layer != LayerL1),
+      .nrn_lane    (nrn_neuron[LaneW-1:0]),
+      .nrn_thr     (tbl.wdata[NrnThrLsb+:ThrW]),
+      .nrn_decay   (tbl.wdata[NrnDecayLsb+:DecayW]),
+      .nrn_ack     (nrn_ack),
+      .nrn_rd_thr  (nrn_rd_thr),
+      .nrn_rd_decay(nrn_rd_decay),
+      .ro_valid    (ro_valid),
+      .ro_v        (ro_v),
+      .ro_spike    (ro_spike),
+      .parity_error(stat.parity[Core])
   );
 
   if (Core == RoCore) begin : g_ro

@@ -29,19 +29,7 @@ module cb_neuron_core
     output logic [CoreLanes-1:0][MemW-1:0] ro_v,
     output logic [CoreLanes-1:0]           ro_spike,
 
-    output logic parity_error,
-
-    // VERIFICATION HOOKS
-    output logic                             mon_wb_valid,
-    output layer_e                           mon_wb_layer,
-    output logic   [CoreLanes-1:0][MemW-1:0] mon_wb_row,
-    output logic                             mon_fire_valid,
-    output layer_e                           mon_fire_layer,
-    output logic   [CoreLanes-1:0]           mon_fire_spikes,
-
-    // CHECKER VIEW
-    output logic chk_acc_valid,
-    output logic chk_carry_zero
+    output logic parity_error
 );
 
   localparam int RoCore = NumCores / 2;
@@ -392,18 +380,5 @@ module cb_neuron_core
       .done_layer(wb_layer),
       .result    (wb_row)
   );
-
-  // ==========================================================================
-  // HOOKS
-  // ==========================================================================
-  assign mon_wb_valid = wb_valid & ~cfg.init_busy;
-  assign mon_wb_layer = wb_layer;
-  assign mon_wb_row = wb_row;
-  assign mon_fire_valid = fire_now;
-  assign mon_fire_layer = fire_layer;
-  assign mon_fire_spikes = fire_spike;
-
-  assign chk_acc_valid = p3_valid_q;
-  assign chk_carry_zero = carry_q == '0;
 
 endmodule

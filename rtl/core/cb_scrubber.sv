@@ -17,9 +17,9 @@ module cb_scrubber
     input  logic                grant,
 
     // DECODED READ, two cycles after the granted read
-    input logic [RowDataW-1:0] chk_data,
-    input logic                chk_single,
-    input logic                chk_double,
+    input logic [RowDataW-1:0] decoded_data,
+    input logic                decoded_single,
+    input logic                decoded_double,
 
     // TABLE WRITES
     input logic             load_valid,
@@ -68,7 +68,7 @@ module cb_scrubber
       ScrubRead: if (grant) state_d = ScrubWait;
       ScrubWait: state_d = ScrubCheck;
       ScrubCheck: begin
-        if (chk_single && !chk_double && !cancel_q && !cancel_now) begin
+        if (decoded_single && !decoded_double && !cancel_q && !cancel_now) begin
           state_d = ScrubWrite;
         end else begin
           advance = 1'b1;
@@ -95,7 +95,7 @@ module cb_scrubber
     end else begin
       state_q   <= state_d;
       scrub_sec <= wr_req & grant & ~cancel_q & ~cancel_now;
-      scrub_ded <= (state_q == ScrubCheck) & chk_double;
+      scrub_ded <= (state_q == ScrubCheck) & decoded_double;
       if (advance) row_q <= (row_q == LastRow) ? '0 : row_q + 1'b1;
       if (state_q == ScrubRead) cancel_q <= 1'b0;
       else if (cancel_now) cancel_q <= 1'b1;
@@ -104,7 +104,7 @@ module cb_scrubber
 
   // Corrected row held for the write-back
   always_ff @(posedge clk) begin
-    if (state_q == ScrubCheck) data_q <= chk_data;
+    if (state_q == ScrubCheck) data_q <= decoded_data;
   end
 
 endmodule

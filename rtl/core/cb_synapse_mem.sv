@@ -34,17 +34,7 @@ module cb_synapse_mem
     output logic sec,
     output logic ded,
     output logic scrub_sec,
-    output logic scrub_ded,
-
-    // CHECKER VIEW
-    output logic             chk_dp_access,
-    output logic             chk_tbl_access,
-    output logic             chk_tbl_write,
-    output logic             chk_scrub_access,
-    output logic             chk_scrub_write,
-    output logic             chk_scrub_busy,
-    output logic [SynAw-1:0] chk_scrub_row,
-    output logic [SynAw-1:0] chk_tbl_row
+    output logic scrub_ded
 );
 
   localparam int NumInputs = NumPorts * ChPerPort;
@@ -304,34 +294,22 @@ module cb_synapse_mem
       .Rows (Rows),
       .AddrW(AddrW)
   ) u_scrub (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (scrub_en),
-      .rd_req    (scrub_rd_req),
-      .wr_req    (scrub_wr_req),
-      .row       (scrub_row),
-      .wdata     (scrub_wdata),
-      .grant     (scrub_grant),
-      .chk_data  (fixed_data),
-      .chk_single(|half_single),
-      .chk_double(|half_double),
-      .load_valid(tbl_access & tbl_we),
-      .load_row  (tbl_row[AddrW-1:0]),
-      .busy      (scrub_busy),
-      .scrub_sec (scrub_sec),
-      .scrub_ded (scrub_ded)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (scrub_en),
+      .rd_req        (scrub_rd_req),
+      .wr_req        (scrub_wr_req),
+      .row           (scrub_row),
+      .wdata         (scrub_wdata),
+      .grant         (scrub_grant),
+      .decoded_data  (fixed_data),
+      .decoded_single(|half_single),
+      .decoded_double(|half_double),
+      .load_valid    (tbl_access & tbl_we),
+      .load_row      (tbl_row[AddrW-1:0]),
+      .busy          (scrub_busy),
+      .scrub_sec     (scrub_sec),
+      .scrub_ded     (scrub_ded)
   );
-
-  // ==========================================================================
-  // CHECKER VIEW
-  // ==========================================================================
-  assign chk_dp_access = dp_req;
-  assign chk_tbl_access = tbl_access;
-  assign chk_tbl_write = tbl_access & tbl_we;
-  assign chk_scrub_access = scrub_grant;
-  assign chk_scrub_write = scrub_grant & scrub_wr_req;
-  assign chk_scrub_busy = scrub_busy;
-  assign chk_scrub_row = SynAw'(scrub_row);
-  assign chk_tbl_row = tbl_row;
 
 endmodule

@@ -19,11 +19,8 @@ module cb_lane_merge
     input  pool_entry_t [NumLanes-1:0]             rd_data,
 
     // MERGED STREAM
-    input  logic                            take,       // consume the winner this cycle
-    output logic                            win_valid,
-    output pool_entry_t                     win_entry,
-    output logic        [NumLanes-1:0]      lane_pop,
-    output logic        [NumLanes-1:0][1:0] lane_occ
+    input  logic        take,      // consume the winner this cycle
+    output pool_entry_t win_entry
 );
 
   // Three entries per lane cover the two-cycle read loop (pool read, then the registered
@@ -40,6 +37,7 @@ module cb_lane_merge
   logic        [NumLanes-1:0]               inflight_q;
   logic        [NumLanes-1:0][    OccW-1:0] occ_q;
   logic        [NumLanes-1:0]               lane_valid;
+  logic        [NumLanes-1:0]               lane_pop;
   pool_entry_t [NumLanes-1:0][   Depth-1:0] entry_q;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
@@ -104,7 +102,6 @@ module cb_lane_merge
     end
 
     assign lane_valid[k] = occ_q[k] != '0;
-    assign lane_occ[k]   = occ_q[k];
   end
 
   // ==========================================================================
@@ -141,7 +138,6 @@ module cb_lane_merge
     end
   end
 
-  assign win_valid = |lane_valid;
-  assign lane_pop  = take ? win : '0;
+  assign lane_pop = take ? win : '0;
 
 endmodule

@@ -117,10 +117,7 @@ module cb_step_sequencer
   pool_entry_t [NumLanes-1:0]               pool_rd_data;
   logic                                     merge_take;
   logic                                     merge_done;
-  logic                                     merge_valid;
   pool_entry_t                              merge_entry;
-  logic        [NumLanes-1:0]               lane_pop;
-  logic        [NumLanes-1:0][         1:0] lane_occ;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_pool
     assign head_base[k]    = desc.head.lane_base[k];
@@ -146,10 +143,7 @@ module cb_step_sequencer
       .rd_addr   (pool_rd_addr),
       .rd_data   (pool_rd_data),
       .take      (merge_take),
-      .win_valid (merge_valid),
-      .win_entry (merge_entry),
-      .lane_pop  (lane_pop),
-      .lane_occ  (lane_occ)
+      .win_entry (merge_entry)
   );
 
   // ==========================================================================
@@ -379,7 +373,7 @@ module cb_step_sequencer
   // ==========================================================================
   // VERIFICATION HOOKS
   // ==========================================================================
-  // Read only by bound monitors
+  // Step summary under the names the top-level coverage collector reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic             mon_step_valid;
   logic [ GsnW-1:0] mon_step_gsn;

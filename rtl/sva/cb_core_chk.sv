@@ -114,6 +114,8 @@ module cb_core_chk
 
 endmodule
 
+// The weight pipeline and macro sharing are observed inside the synapse memory and the
+// neuron core, so the checker reaches into both instances of the slice.
 bind cb_core_slice cb_core_chk #(
     .Core      (Core),
     .NumCores  (NumCores),
@@ -129,17 +131,17 @@ bind cb_core_slice cb_core_chk #(
     .fire_valid  (bus.fire_valid),
     .fire_phase  (bus.fire_phase),
     .fire_last   (bus.fire_last),
-    .dp_access   (chk_dp_access),
-    .tbl_access  (chk_tbl_access),
-    .tbl_write   (chk_tbl_write),
-    .scrub_access(chk_scrub_access),
-    .scrub_write (chk_scrub_write),
-    .scrub_busy  (chk_scrub_busy),
-    .scrub_row   (chk_scrub_row),
-    .tbl_row     (chk_tbl_row),
+    .dp_access   (u_syn.dp_req),
+    .tbl_access  (u_syn.tbl_access),
+    .tbl_write   (u_syn.tbl_access & u_syn.tbl_we),
+    .scrub_access(u_syn.scrub_grant),
+    .scrub_write (u_syn.scrub_grant & u_syn.scrub_wr_req),
+    .scrub_busy  (u_syn.scrub_busy),
+    .scrub_row   (SynAw'(u_syn.scrub_row)),
+    .tbl_row     (u_syn.tbl_row),
     .wgt_valid   (wgt.valid),
-    .acc_valid   (chk_acc_valid),
-    .fire_hosted (mon_fire_valid),
-    .wb_valid    (mon_wb_valid),
-    .carry_zero  (chk_carry_zero)
+    .acc_valid   (u_neuron.p3_valid_q),
+    .fire_hosted (u_neuron.fire_now),
+    .wb_valid    (u_neuron.wb_valid & ~cfg.init_busy),
+    .carry_zero  (u_neuron.carry_q == '0)
 );

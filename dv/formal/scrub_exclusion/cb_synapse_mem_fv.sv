@@ -62,34 +62,36 @@ module cb_synapse_mem_fv
       .NumCores (NumCores),
       .CoreLanes(CoreLanes)
   ) u_syn (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .scrub_en        (scrub_en),
-      .ev_valid        (ev_valid),
-      .ev_phase        (ev_phase),
-      .ev_src          (ev_src),
-      .ev_value        (ev_value),
-      .ev_carry        (ev_carry),
-      .tbl_req         (tbl_req),
-      .tbl_we          (tbl_we),
-      .tbl_row         (tbl_row),
-      .tbl_wdata       (tbl_wdata),
-      .tbl_ack         (tbl_ack),
-      .tbl_rdata       (tbl_rdata),
-      .wgt             (wgt),
-      .sec             (sec),
-      .ded             (ded),
-      .scrub_sec       (scrub_sec),
-      .scrub_ded       (scrub_ded),
-      .chk_dp_access   (dp_access),
-      .chk_tbl_access  (tbl_access),
-      .chk_tbl_write   (tbl_write),
-      .chk_scrub_access(scrub_access),
-      .chk_scrub_write (scrub_write),
-      .chk_scrub_busy  (scrub_busy),
-      .chk_scrub_row   (scrub_row),
-      .chk_tbl_row     (chk_tbl_row)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .scrub_en (scrub_en),
+      .ev_valid (ev_valid),
+      .ev_phase (ev_phase),
+      .ev_src   (ev_src),
+      .ev_value (ev_value),
+      .ev_carry (ev_carry),
+      .tbl_req  (tbl_req),
+      .tbl_we   (tbl_we),
+      .tbl_row  (tbl_row),
+      .tbl_wdata(tbl_wdata),
+      .tbl_ack  (tbl_ack),
+      .tbl_rdata(tbl_rdata),
+      .wgt      (wgt),
+      .sec      (sec),
+      .ded      (ded),
+      .scrub_sec(scrub_sec),
+      .scrub_ded(scrub_ded)
   );
+
+  // Arbitration and scrubber state, read by name
+  assign dp_access    = u_syn.dp_req;
+  assign tbl_access   = u_syn.tbl_access;
+  assign tbl_write    = u_syn.tbl_access & u_syn.tbl_we;
+  assign scrub_access = u_syn.scrub_grant;
+  assign scrub_write  = u_syn.scrub_grant & u_syn.scrub_wr_req;
+  assign scrub_busy   = u_syn.scrub_busy;
+  assign scrub_row    = SynAw'(u_syn.scrub_row);
+  assign chk_tbl_row  = u_syn.tbl_row;
 
   // ==========================================================================
   // TABLE PROTOCOL
@@ -199,11 +201,12 @@ module cb_synapse_mem_fv
     if (rst_n) begin
       a_scrub_exclusive : assert (!scrub_access || (!dp_access && !tbl_access));
       a_tbl_exclusive : assert (!tbl_access || !dp_access);
-      a_datapath_first : assert (!dp_need || (dp_access && u_syn.ram_en && !u_syn.ram_we &&
+      a_datapath_first :
+      assert (!dp_need || (dp_access && u_syn.ram_en && !u_syn.ram_we &&
                                  u_syn.ram_addr == AddrW'(dp_row)));
       a_read_to_weight : assert (wgt.valid == need_d2);
-      a_writeback_while_busy : assert (!scrub_write || (scrub_busy && window_open &&
-                                       scrub_row == window_row));
+      a_writeback_while_busy :
+      assert (!scrub_write || (scrub_busy && window_open && scrub_row == window_row));
       a_cancelled_no_writeback : assert (!scrub_write || !stale);
     end
   end

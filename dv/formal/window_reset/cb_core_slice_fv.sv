@@ -154,13 +154,20 @@ module cb_core_slice_fv
   // ==========================================================================
   logic   fire_hosted;
   layer_e fire_layer;
+  logic   wb_valid;
+  layer_e wb_layer;
+  logic   carry_zero;
   logic   last_l1;  // latest compare of the layer was in a last step
   logic   last_l2;
   logic   window_first;  // no layer 2 compare since the window's last readout compare
   logic   carry_quiet;  // after the last layer 2 compare of a window, before the next one
 
-  assign fire_layer  = u_core.mon_fire_layer;
-  assign fire_hosted = u_core.mon_fire_valid;
+  // Neuron core state, read by name
+  assign fire_layer  = u_core.u_neuron.fire_layer;
+  assign fire_hosted = u_core.u_neuron.fire_now;
+  assign wb_valid    = u_core.u_neuron.wb_valid & ~init_busy;
+  assign wb_layer    = u_core.u_neuron.wb_layer;
+  assign carry_zero  = u_core.u_neuron.carry_q == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,16 +193,16 @@ module cb_core_slice_fv
   // ==========================================================================
   always_comb begin
     if (rst_n) begin
-      if (u_core.mon_wb_valid && u_core.mon_wb_layer == LayerL1 && last_l1) begin
-        a_last_writeback_zero_l1 : assert (u_core.mon_wb_row == '0);
+      if (wb_valid && wb_layer == LayerL1 && last_l1) begin
+        a_last_writeback_zero_l1 : assert (u_core.u_neuron.wb_row == '0);
       end
-      if (u_core.mon_wb_valid && u_core.mon_wb_layer == LayerL2 && last_l2) begin
-        a_last_writeback_zero_l2 : assert (u_core.mon_wb_row == '0);
+      if (wb_valid && wb_layer == LayerL2 && last_l2) begin
+        a_last_writeback_zero_l2 : assert (u_core.u_neuron.wb_row == '0);
       end
       if (fire_valid && phase_q == PhaseL2 && window_first) begin
-        a_carry_zero_first : assert (u_core.chk_carry_zero);
+        a_carry_zero_first : assert (carry_zero);
       end
-      if (carry_quiet) a_carry_zero_between : assert (u_core.chk_carry_zero);
+      if (carry_quiet) a_carry_zero_between : assert (carry_zero);
       a_fire_hosted : assert (fire_hosted == (fire_valid && phase_q != PhaseRo) &&
                               (!fire_hosted || fire_layer == layer_e'(phase_q - 1'b1)));
     end

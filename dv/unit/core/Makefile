@@ -3,7 +3,7 @@ BUILD := $(ROOT)/build/core
 SEED  ?= 1
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_core \
-          --x-assign unique --x-initial unique -O2 -j 4
+          --x-assign unique --x-initial unique -O2 -j 2
 
 .PHONY: all full small clean
 

@@ -253,12 +253,12 @@ module tb_core;
     layer_e  wb_layer_c;
     row_t    wb_row_c;
 
-    assign fire_valid_c  = g_core[c].u_core.mon_fire_valid;
-    assign fire_layer_c  = g_core[c].u_core.mon_fire_layer;
-    assign fire_spikes_c = g_core[c].u_core.mon_fire_spikes;
-    assign wb_valid_c    = g_core[c].u_core.mon_wb_valid;
-    assign wb_layer_c    = g_core[c].u_core.mon_wb_layer;
-    assign wb_row_c      = g_core[c].u_core.mon_wb_row;
+    assign fire_valid_c  = g_core[c].u_core.u_neuron.fire_now;
+    assign fire_layer_c  = g_core[c].u_core.u_neuron.fire_layer;
+    assign fire_spikes_c = g_core[c].u_core.u_neuron.fire_spike;
+    assign wb_valid_c    = g_core[c].u_core.u_neuron.wb_valid & ~init_busy;
+    assign wb_layer_c    = g_core[c].u_core.u_neuron.wb_layer;
+    assign wb_row_c      = g_core[c].u_core.u_neuron.wb_row;
 
     always @(posedge clk) begin
       if (rst_n && fire_valid_c) begin
@@ -754,8 +754,8 @@ module tb_core;
     do begin
       @(posedge clk);
       waited++;
-    end while (!(g_core[0].u_core.chk_scrub_busy && g_core[0].u_core.chk_scrub_row == 9'(row)) &&
-               waited < 8 * MaxRows);
+    end while (!(g_core[0].u_core.u_syn.scrub_busy &&
+                 9'(g_core[0].u_core.u_syn.scrub_row) == 9'(row)) && waited < 8 * MaxRows);
     fresh = random_row();
     load_row(0, row, fresh);
     repeat (20) @(posedge clk);

@@ -18,7 +18,7 @@ SOURCES := \
 	cb_seq_tb.sv
 
 VFLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	--top-module cb_seq_tb -j 0
+	--top-module cb_seq_tb -j 2
 RUNFLAGS := +verilator+error+limit+1000 +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4

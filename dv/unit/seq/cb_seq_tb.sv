@@ -193,13 +193,13 @@ module cb_seq_tb
       if (stat.step_done) begin
         done_t got;
         got.cycle     = cyc;
-        got.gsn       = dut.mon_step_gsn;
-        got.start     = dut.mon_step_start;
-        got.cycles    = dut.mon_step_cycles;
-        got.shed      = dut.mon_step_shed;
-        got.n_in      = dut.mon_n_in;
-        got.n_s1      = dut.mon_n_s1;
-        got.n_s2      = dut.mon_n_s2;
+        got.gsn       = dut.step_q.gsn;
+        got.start     = dut.start_q;
+        got.cycles    = dut.cycles_q;
+        got.shed      = dut.shed_q;
+        got.n_in      = dut.n_in_q;
+        got.n_s1      = dut.n_s1_q;
+        got.n_s2      = dut.n_s2_q;
         got.binned    = stat.binned_hits;
         got.shed_hits = stat.shed_hits;
         got.dropped   = stat.spikes_dropped;
@@ -211,8 +211,8 @@ module cb_seq_tb
         got.t_end     = ro.t_end;
         got.masked    = ro.masked_hits;
         got.free_sum  = 0;
-        if (!desc.free_valid || !dut.mon_step_valid || stat.step_cycles != dut.mon_step_cycles
-            || stat.shed_step != dut.mon_step_shed || ro.shed_mode != dut.mon_step_shed
+        if (!desc.free_valid || !dut.step_end || stat.step_cycles != dut.cycles_q
+            || stat.shed_step != dut.shed_q || ro.shed_mode != dut.shed_q
             || ro.shed_hits != stat.shed_hits) begin
           got.free_sum = 32'hdead;
         end else begin
