@@ -59,14 +59,6 @@ module cb_neuron_core
     endcase
   endfunction
 
-  function automatic layer_e phase_layer(input phase_e phase);
-    unique case (phase)
-      PhaseL2: return LayerL2;
-      PhaseRo: return LayerRo;
-      default: return LayerL1;
-    endcase
-  endfunction
-
   function automatic logic hosted(input layer_e layer);
     unique case (layer)
       LayerL1: return 1'b1;
@@ -80,13 +72,39 @@ module cb_neuron_core
     return SlotW'(layer != LayerL1 && Slots > 1);
   endfunction
 
+  function automatic layer_e next_layer(input layer_e layer);
+    unique case (layer)
+      LayerL1: return LayerL2;
+      LayerL2: return LayerRo;
+      default: return LayerL1;
+    endcase
+  endfunction
+
+  // One carry-save level, so a sum of three words costs a single carry-propagate adder
+  typedef struct packed {
+    logic [SumW-1:0] value;
+    logic [SumW-1:0] carry;  // already weighted, bit 0 free for a carry-in
+  } csa_t;
+
+  function automatic csa_t csa(input logic [SumW-1:0] a, input logic [SumW-1:0] b,
+                               input logic [SumW-1:0] c, input logic carry_in);
+    csa_t result;
+    result.value = a ^ b ^ c;
+    result.carry = {
+      (a[SumW-2:0] & b[SumW-2:0]) | (a[SumW-2:0] & c[SumW-2:0]) | (b[SumW-2:0] & c[SumW-2:0]),
+      carry_in
+    };
+    return result;
+  endfunction
+
   // ==========================================================================
   // PRODUCT, event cycle t+2
   // ==========================================================================
   // The product is taken on the raw weight. A corrected bit k changes the weight by +-2^k
   // (the sign bit the other way), so the correction is the multiplicand shifted by k, kept
   // in ones' complement with its carry in. Spike weights use 256 as multiplicand, which makes
-  // the rounding in the next stage leave w << 6 exact.
+  // the rounding in the next stage leave w << 6 exact. The multiplier sees only input values,
+  // and the spike product is selected behind it as a shift.
   localparam int CorrW = ProdW + 2;
   localparam int MultW = ValW + 1;
 
@@ -106,13 +124,15 @@ module cb_neuron_core
       logic [CorrW-1:0] magnitude;
       logic negative;
       weight = ProdW'($signed(wgt.weight[l]));
-      factor = ProdW'(multiplicand);
+      factor = ProdW'(wgt.value);
       magnitude = '0;
       for (int k = 0; k < WgtW; k++) begin
         if (wgt.flip[l][k]) magnitude |= CorrW'(multiplicand) << k;
       end
       negative = |(wgt.flip[l] & wgt.weight[l] & 8'h7f) | |(wgt.flip[l] & ~wgt.weight[l] & 8'h80);
-      prod_q[l] <= wgt.drop[l] ? '0 : weight * factor;
+      if (wgt.drop[l]) prod_q[l] <= '0;
+      else if (wgt.spike) prod_q[l] <= {wgt.weight[l], ValW'(0)};
+      else prod_q[l] <= weight * factor;
       corr_q[l] <= (wgt.drop[l] || wgt.flip[l] == '0) ? '0 : (negative ? ~magnitude : magnitude);
       corr_neg_q[l] <= ~wgt.drop[l] & (wgt.flip[l] != '0) & negative;
     end
@@ -133,25 +153,44 @@ module cb_neuron_core
   // ==========================================================================
   logic [CoreLanes-1:0][AccW-1:0] acc_q;
   logic [CoreLanes-1:0][AccW-1:0] carry_q;
-  logic [CoreLanes-1:0][AccW-1:0] contribution;
-  logic [CoreLanes-1:0] round_up;
+  logic [CoreLanes-1:0][AccW-1:0] acc_sum;
   logic fire_now;
   layer_e fire_layer;
+  layer_e cmp_layer_q;
 
-  assign fire_layer = phase_layer(bus.fire_phase);
+  // Compares always run layer 1, layer 2, readout, so the layer of the next one is kept here
+  // instead of decoded from the bus. The slot selects fan out to every lane and would
+  // otherwise wait for the broadcast phase.
+  always_ff @(posedge clk) begin
+    if (!rst_n) cmp_layer_q <= LayerL1;
+    else if (bus.fire_valid) cmp_layer_q <= next_layer(cmp_layer_q);
+  end
+
+  assign fire_layer = cmp_layer_q;
   assign fire_now   = bus.fire_valid & hosted(fire_layer);
 
   // Contribution round_half_even((product + correction) / 4). Only the two low bits are added
-  // ahead of the accumulator, and their carry and the rounding enter its adder directly.
+  // ahead of the accumulator. The accumulator, product and correction meet in one carry-save
+  // level, the low carry takes its free bit and the rounding enters as the adder's carry-in.
+  // Accumulator and recurrent carry never take the same event, so they share the adder.
   always_comb begin
     for (int l = 0; l < CoreLanes; l++) begin
       logic [2:0] low;
       logic quotient_lsb;
+      logic round_up;
+      logic [SumW-1:0] base;
+      csa_t partial;
+      logic [AccW:0] sum_bits;
+      logic [AccW:0] carry_bits;
       low = {1'b0, prod_q[l][1:0]} + {1'b0, corr_q[l][1:0]} + {2'b0, corr_neg_q[l]};
       quotient_lsb = prod_q[l][2] ^ corr_q[l][2] ^ low[2];
-      round_up[l] = low[1] & (low[0] | quotient_lsb);
-      contribution[l] = AccW'($signed(prod_q[l][ProdW-1:2])) +
-          AccW'($signed(corr_q[l][CorrW-1:2])) + AccW'(low[2]);
+      round_up = low[1] & (low[0] | quotient_lsb);
+      base = SumW'((HostsL2 && p3_carry_q) ? carry_q[l] : acc_q[l]);
+      partial = csa(base, SumW'($signed(prod_q[l][ProdW-1:2])),
+                    SumW'($signed(corr_q[l][CorrW-1:2])), low[2]);
+      sum_bits = {partial.value[AccW-1:0], 1'b1};
+      carry_bits = {partial.carry[AccW-1:0], round_up};
+      acc_sum[l] = AccW'((sum_bits + carry_bits) >> 1);
     end
   end
 
@@ -163,12 +202,12 @@ module cb_neuron_core
       for (int l = 0; l < CoreLanes; l++) begin
         if (fire_now) acc_q[l] <= '0;
         else if (p3_valid_q && !p3_carry_q) begin
-          acc_q[l] <= acc_q[l] + contribution[l] + AccW'(round_up[l]);
+          acc_q[l] <= acc_sum[l];
         end
         if (HostsL2) begin
           if (fire_now && fire_layer == LayerL2) carry_q[l] <= '0;
           else if (p3_valid_q && p3_carry_q) begin
-            carry_q[l] <= carry_q[l] + contribution[l] + AccW'(round_up[l]);
+            carry_q[l] <= acc_sum[l];
           end
         end
       end
@@ -219,16 +258,30 @@ module cb_neuron_core
   nrn_param_t [CoreLanes-1:0] param_wr_row;
   logic [SlotW-1:0] param_rd_slot;
   logic nrn_go;
+  logic tbl_own_q;
+  logic [SlotW-1:0] tbl_slot_q;
   logic f1_valid_q;
   layer_e f1_layer_q;
 
-  // Table accesses arrive only while paused and yield to the compare and reset stages.
-  assign nrn_go = nrn_req & ~nrn_ack & ~fire_now & ~f1_valid_q;
+  // Table accesses arrive only while paused and yield to the compare and reset stages. An
+  // accepted access owns the store in the following cycle, so the read slot is chosen by
+  // registers only and neither the table decode nor the bus reaches the lane datapath.
+  assign nrn_go = nrn_req & ~tbl_own_q & ~nrn_ack & ~fire_now & ~f1_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_own_q  <= 1'b0;
+      tbl_slot_q <= '0;
+    end else begin
+      tbl_own_q <= nrn_go;
+      if (nrn_go) tbl_slot_q <= SlotW'(nrn_slot);
+    end
+  end
 
   always_comb begin
-    if (nrn_go) param_rd_slot = nrn_slot;
-    else if (fire_now) param_rd_slot = layer_slot(fire_layer);
-    else param_rd_slot = layer_slot(f1_layer_q);
+    if (tbl_own_q) param_rd_slot = tbl_slot_q;
+    else if (f1_valid_q) param_rd_slot = layer_slot(f1_layer_q);
+    else param_rd_slot = layer_slot(fire_layer);
   end
 
   always_comb begin
@@ -242,8 +295,8 @@ module cb_neuron_core
       .Width(CoreLanes * $bits(nrn_param_t))
   ) u_params (
       .clk    (clk),
-      .wr_en  (nrn_go & nrn_we),
-      .wr_addr(nrn_slot),
+      .wr_en  (tbl_own_q & nrn_we),
+      .wr_addr(tbl_slot_q),
       .wr_data(param_wr_row),
       .rd_addr(param_rd_slot),
       .rd_data(param_row)
@@ -251,11 +304,11 @@ module cb_neuron_core
 
   always_ff @(posedge clk) begin
     if (!rst_n) nrn_ack <= 1'b0;
-    else nrn_ack <= nrn_go;
+    else nrn_ack <= tbl_own_q;
   end
 
   always_ff @(posedge clk) begin
-    if (nrn_go) begin
+    if (tbl_own_q) begin
       nrn_rd_thr   <= param_row[nrn_lane].thr;
       nrn_rd_decay <= param_row[nrn_lane].decay;
     end
@@ -289,12 +342,16 @@ module cb_neuron_core
       logic signed [SumW-1:0] sum;
       logic signed [SumW-1:0] margin;
       logic [ThrW-1:0] thr;
+      csa_t operands;
+      csa_t with_thr;
       thr = fire_cfg.per_neuron_thr ? param_row[l].thr : fire_cfg.thr;
       membrane = SumW'($signed(mem_rd_row[l].value));
       accumulated = SumW'($signed(acc_q[l]));
       recurrent = (HostsL2 && fire_layer == LayerL2) ? SumW'($signed(carry_q[l])) : '0;
-      sum = membrane + accumulated + recurrent;
-      margin = membrane + accumulated + recurrent - SumW'(thr);
+      operands = csa(membrane, accumulated, recurrent, 1'b0);
+      with_thr = csa(operands.value, operands.carry, ~SumW'(thr), 1'b1);
+      sum = operands.value + operands.carry;
+      margin = with_thr.value + with_thr.carry;
       fire_v[l] = sat16(sum);
       fire_spike[l] = count_mode & ~margin[SumW-1];
       lane_parity_error[l] = ^mem_rd_row[l];

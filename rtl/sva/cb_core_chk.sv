@@ -28,7 +28,9 @@ module cb_core_chk
     input logic                    acc_valid,
     input logic                    fire_hosted,
     input logic                    wb_valid,
-    input logic                    carry_zero
+    input logic                    carry_zero,
+    input layer_e                  cmp_layer,
+    input logic                    tbl_own
 );
 
   localparam bit HostsL2 = Core < NumCores / 2;
@@ -56,6 +58,12 @@ module cb_core_chk
   a_compare_gap :
   assert property (fire_valid |=> !fire_valid [* CompareGap - 1]);
 
+  // The core keeps the compare layer itself and never decodes it from the bus
+  a_compare_layer :
+  assert property (fire_valid |-> (fire_phase == PhaseL1 && cmp_layer == LayerL1) ||
+                                  (fire_phase == PhaseL2 && cmp_layer == LayerL2) ||
+                                  (fire_phase == PhaseRo && cmp_layer == LayerRo));
+
   // ==========================================================================
   // MACRO SHARING
   // ==========================================================================
@@ -75,6 +83,8 @@ module cb_core_chk
   assert property (tbl_ack[Target] |=> !tbl_ack[Target]);
   a_write_needs_pause :
   assert property (tbl_ack[Target] && tbl_we |-> paused);
+  a_table_not_at_compare :
+  assert property (tbl_own |-> !fire_valid);
 
   // ==========================================================================
   // SCRUB WRITE-BACK CANCEL
@@ -143,5 +153,7 @@ bind cb_core_slice cb_core_chk #(
     .acc_valid   (u_neuron.p3_valid_q),
     .fire_hosted (u_neuron.fire_now),
     .wb_valid    (u_neuron.wb_valid & ~cfg.init_busy),
-    .carry_zero  (u_neuron.carry_q == '0)
+    .carry_zero  (u_neuron.carry_q == '0),
+    .cmp_layer   (u_neuron.cmp_layer_q),
+    .tbl_own     (u_neuron.tbl_own_q)
 );
