@@ -19,7 +19,8 @@ module cb_lane_merge
     input  pool_entry_t [NumLanes-1:0]             rd_data,
 
     // MERGED STREAM
-    input  logic        take,      // consume the winner this cycle
+    input  logic        take,       // consume the winner this cycle
+    output logic        win_valid,
     output pool_entry_t win_entry
 );
 
@@ -138,6 +139,7 @@ module cb_lane_merge
     end
   end
 
-  assign lane_pop = take ? win : '0;
+  assign win_valid = |lane_valid;
+  assign lane_pop  = take ? win : '0;
 
 endmodule

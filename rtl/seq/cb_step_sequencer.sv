@@ -117,6 +117,7 @@ module cb_step_sequencer
   pool_entry_t [NumLanes-1:0]               pool_rd_data;
   logic                                     merge_take;
   logic                                     merge_done;
+  logic                                     merge_valid;
   pool_entry_t                              merge_entry;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_pool
@@ -143,6 +144,7 @@ module cb_step_sequencer
       .rd_addr   (pool_rd_addr),
       .rd_data   (pool_rd_data),
       .take      (merge_take),
+      .win_valid (merge_valid),
       .win_entry (merge_entry)
   );
 

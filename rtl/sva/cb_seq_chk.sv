@@ -280,7 +280,7 @@ bind cb_step_sequencer cb_seq_chk #(
     .shed_q         (shed_q),
     .step_end       (step_end),
     .merge_take     (merge_take),
-    .merge_valid    (|u_merge.lane_valid),
+    .merge_valid    (merge_valid),
     .route_emit     (route_emit),
     .lane_pop       (u_merge.lane_pop),
     .lane_occ       (u_merge.occ_q),
