@@ -222,24 +222,32 @@ module cb_neuron_core
   logic mem_wr_en;
   logic [SlotW-1:0] mem_wr_slot;
   logic [SlotW-1:0] init_slot_q;
+  logic init_q;
   logic wb_valid;
   layer_e wb_layer;
   logic [CoreLanes-1:0][MemW-1:0] wb_row;
 
+  // The init level reaches every unit, so it is registered here before it fans out to the
+  // write port. Clearing runs one cycle behind the init window, long before the first compare.
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_q <= 1'b0;
+    else init_q <= cfg.init_busy;
+  end
+
   always_comb begin
     for (int l = 0; l < CoreLanes; l++) begin
-      mem_wr_row[l].value  = cfg.init_busy ? '0 : wb_row[l];
-      mem_wr_row[l].parity = cfg.init_busy ? 1'b0 : ^wb_row[l];
+      mem_wr_row[l].value  = init_q ? '0 : wb_row[l];
+      mem_wr_row[l].parity = init_q ? 1'b0 : ^wb_row[l];
     end
   end
 
-  assign mem_wr_en   = cfg.init_busy | wb_valid;
-  assign mem_wr_slot = cfg.init_busy ? init_slot_q : layer_slot(wb_layer);
+  assign mem_wr_en   = init_q | wb_valid;
+  assign mem_wr_slot = init_q ? init_slot_q : layer_slot(wb_layer);
 
   // Init clears every row, one per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) init_slot_q <= '0;
-    else if (cfg.init_busy) init_slot_q <= (Slots > 1) ? ~init_slot_q : '0;
+    else if (init_q) init_slot_q <= (Slots > 1) ? ~init_slot_q : '0;
   end
 
   cb_ram_ff #(
