@@ -2161,14 +2161,24 @@ package cb_tb_tests_pkg;
     // ========================================================================
     localparam int GsnRange = 65536;
     localparam int WrapPeriod = 72;
-    localparam int WrapFirstLength = 100;  // puts the wrap at step 156 of window 256
+    localparam int WrapFirstLength = 246;  // puts the wrap at step 10 of window 256
     localparam int WrapWindows = 258;
-    localparam int WrapHotCycle = 160;  // hot for the first 70 steps of every 160
+    localparam int WrapLongDelayWindow = 255;
+    localparam int WrapHotCycle = 160;  // hot for the first 40 steps of every 160
+    localparam int WrapHotSteps = 40;
     localparam int WrapDense[4] = '{GsnRange - 4, GsnRange - 1, GsnRange, GsnRange + 3};
 
-    int wrap_hot[8] = '{3, 40, 70, 101, 140, 170, 205, 250};
+    function int wrap_hot(int index);
+      return index * num_channels() / 8 + 1;
+    endfunction
+
+    function bit wrap_is_hot(int channel);
+      for (int i = 0; i < 8; i++) if (wrap_hot(i) == channel) return 1;
+      return 0;
+    endfunction
 
     function void wrap_step_hits(int gsn, int step, ref hit_t hits[$]);
+      int noise = num_channels() >= 64 ? 3 : 1;
       foreach (WrapDense[i]) begin
         if (gsn == WrapDense[i]) begin
           for (int ch = 0; ch < num_channels(); ch++) begin
@@ -2177,31 +2187,40 @@ package cb_tb_tests_pkg;
           return;
         end
       end
-      for (int k = 0; k < 3; k++) begin
-        cb_shower_gen::add_hit(hits, step, int'($urandom_range(255)), 20 + int'($urandom_range(60)));
+
+      // Noise stays off the hot channels, so their counts fall to zero between bursts
+      for (int k = 0; k < noise; k++) begin
+        int ch;
+        do ch = int'($urandom_range(num_channels() - 1)); while (wrap_is_hot(ch));
+        cb_shower_gen::add_hit(hits, step, ch, 20 + int'($urandom_range(60)));
       end
-      foreach (wrap_hot[i]) begin
-        if ((gsn + 37 * i) % WrapHotCycle < 70) begin
-          cb_shower_gen::add_hit(hits, step, wrap_hot[i], 30 + int'($urandom_range(170)));
+      for (int i = 0; i < 8; i++) begin
+        if ((gsn + 37 * i) % WrapHotCycle < WrapHotSteps) begin
+          cb_shower_gen::add_hit(hits, step, wrap_hot(i), 30 + int'($urandom_range(170)));
         end
       end
     endfunction
 
-    // Sparse hits and hot channels through 65,536 steps of 72 cycles, with four dense steps and
-    // two bad timestamps around the wrap. Windows are queued one at a time to keep the queues
-    // short.
+    // Sparse hits and hot channels through 66,038 steps of 72 cycles, with four dense steps and
+    // two bad timestamps around the wrap. Window 255 releases its steps 22 periods after their
+    // end and window 256 at the minimum delay, so the first 19 steps of window 256 are released
+    // with the last step of window 255 and the sequencer sheds across the wrap at either size.
+    // Windows are queued one at a time to keep the queues short.
     task test_gsn_wrap();
       int gsn = 0;
+      int port = num_ports - 1;
+      int short_delay;
       hit_latency = 96;
-      release_delay = 384;
+      short_delay = hit_latency + 4 * ch_per_port + 32;
+      release_delay = short_delay;
       jitter = 24;
       wait_init();
-      apb.set(RegShedInputs, 30);
-      apb.set(RegShedSpikes1, 12);
-      apb.set(RegShedSpikes2, 6);
+      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
+      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
+      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
       bring_up(WrapFirstLength, WrapPeriod);
       apb.set(RegMaskCfg, 24 | 4 << 8 | 32 << 16);
-      apb.set(RegReleaseSteps, 40);
+      apb.set(RegReleaseSteps, 100);
       for (int w = 0; w < WrapWindows && !apb.aborted; w++) begin
         int t0;
         int tag;
@@ -2213,17 +2232,25 @@ package cb_tb_tests_pkg;
 
         // Channel masks read around the wrap, against the model
         if (w == WrapWindows - 1) begin
-          int around[7] = '{-8, -2, 0, 1, 2, 8, 40};
+          int around[9] = '{-8, -2, 0, 1, 2, 4, 8, 28, 40};
           int wrap_step = GsnRange - (gsn - length);
           foreach (around[i]) begin
             wait_until(win_t0[w-1] + (wrap_step + around[i]) * period + period / 2);
-            for (int k = 0; k < 8; k++) begin
+            for (int k = 0; k < (num_channels() + 31) / 32; k++) begin
               bit [31:0] mask;
               apb.get(RegMaskStatus + 16'(4 * k), mask);
             end
           end
         end
         if (w > 1) wait_until(win_t0[w-1] + (length - 4) * period);
+
+        // Long release delay for one window, then back to the minimum
+        if (w == WrapLongDelayWindow || w == WrapLongDelayWindow + 1) begin
+          set_front_end(256, WrapPeriod, hit_latency,
+                        w == WrapLongDelayWindow ? 22 * WrapPeriod : short_delay);
+          commit();
+        end
+
         tag = open_window(t0);
         for (int s = 0; s < length; s++) begin
           hit_t hits[$];
@@ -2232,16 +2259,16 @@ package cb_tb_tests_pkg;
 
           // A stamp one step ahead and one after its seal, on either side of the wrap
           if (gsn + s == GsnRange - 1 || gsn + s == GsnRange + 1) begin
-            dig[3].push(t0 + s * period + period + jitter + 2,
-                        hit_word(tag, 3 * ch_per_port + 9, s + 2, 90));
-            dig[3].push(t0 + (s + 1) * period + hit_latency + 4,
-                        hit_word(tag, 3 * ch_per_port + 11, s, 90));
+            dig[port].push(t0 + s * period + period + jitter + 2,
+                           hit_word(tag, (port + 1) * ch_per_port - 2, s + 2, 90));
+            dig[port].push(t0 + (s + 1) * period + hit_latency + 4,
+                           hit_word(tag, (port + 1) * ch_per_port - 4, s, 90));
           end
         end
         gsn += length;
       end
       check(gsn > GsnRange, $sformatf("%0d steps do not reach the wrap", gsn));
-      expect_nonzero = '{"MASKED", "SHED_STEPS", "REJ_TIMESTAMP"};
+      expect_nonzero = '{"MASKED", "SHED_STEPS", "SHED", "REJ_TIMESTAMP"};
     endtask
 
     // ========================================================================
@@ -2350,9 +2377,24 @@ package cb_tb_tests_pkg;
         end
         "gsn_wrap": begin
           int wrapped = 0;
-          foreach (hooks.step_gsn[i]) if (hooks.step_gsn[i] >= GsnRange) wrapped++;
+          int shed_before = 0;
+          int shed_after = 0;
+          int dense_shed = 0;
+          foreach (hooks.step_gsn[i]) begin
+            if (hooks.step_gsn[i] >= GsnRange) wrapped++;
+            if (hooks.step_shed[i] && hooks.step_gsn[i] < GsnRange) shed_before++;
+            if (hooks.step_shed[i] && hooks.step_gsn[i] >= GsnRange) shed_after++;
+            foreach (WrapDense[k]) begin
+              if (hooks.step_shed[i] && hooks.step_gsn[i] == WrapDense[k]) dense_shed++;
+            end
+          end
           $display("WRAP %0d steps after GSN 65535, %0d records", wrapped, obs_rec.size());
+          $display("WRAP shed steps %0d before and %0d after the wrap, %0d of 4 dense steps shed",
+                   shed_before, shed_after, dense_shed);
           check(wrapped > 300, $sformatf("only %0d steps ran after the wrap", wrapped));
+          check(shed_before > 0 && shed_after > 0, "shedding does not cross the wrap");
+          check(dense_shed == 4, $sformatf(
+                "%0d of the 4 dense steps ran in shed mode", dense_shed));
           check(obs_rec.size() == WrapWindows, $sformatf(
                 "%0d records, expected %0d", obs_rec.size(), WrapWindows));
         end
