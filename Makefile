@@ -38,6 +38,7 @@ test-unit:
 
 test-top:
 	python3 dv/run_top.py --build $(BUILD)/tb
+	python3 dv/run_top.py --build $(BUILD)/tb --small
 
 quant:
 	python3 dv/model/cb_quant_check.py

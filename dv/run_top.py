@@ -95,9 +95,11 @@ KNOWN_ISSUES = {
                               "specified",
 }
 
-# The small configuration runs the tests that do not depend on the full channel count
-SMALL_TESTS = ["reg_reset_values", "reg_access", "reg_pslverr", "load_paused_vs_running",
-               "reset_mid_traffic"]
+# The small configuration runs the tests that do not depend on the full channel count. The
+# GSN wrap takes 66,038 steps, so it runs at the small size only.
+SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
+               "load_paused_vs_running", "reset_mid_traffic"]
+SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical
 TWINS = [("arrival_jitter_early", "arrival_jitter_late")]
@@ -203,12 +205,19 @@ def main():
     parser.add_argument("--build", default="build/tb", help="build folder, relative to the root")
     args = parser.parse_args()
 
-    tests = [t for t in TESTS if t[0] in SMALL_TESTS] if args.small else TESTS
+    if args.small:
+        tests = [t for t in TESTS if t[0] in SMALL_TESTS]
+    else:
+        tests = [t for t in TESTS if t[0] not in SMALL_ONLY]
     if args.test:
         tests = [t for t in TESTS if t[0] in args.test]
         unknown = set(args.test) - {t[0] for t in TESTS}
         if unknown:
             print("unknown test:", " ".join(sorted(unknown)))
+            return 2
+        small_only = sorted(set(args.test) & set(SMALL_ONLY)) if not args.small else []
+        if small_only:
+            print("runs at the small size only, add --small:", " ".join(small_only))
             return 2
     if args.list:
         for name, seed, _ in tests:
