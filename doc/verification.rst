@@ -243,6 +243,11 @@ Top-level tests
 
 The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares against the model.
 
+``make test`` runs them at full size and then runs a small set with ``--small`` (two ports of
+eight channels, two cores of four lanes). The small set is reg_reset_values, reg_access,
+reg_pslverr, load_paused_vs_running, reset_mid_traffic and gsn_wrap, which runs at the small
+size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -293,16 +298,21 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
    * - gsn_wrap
-     - 65,892 steps of 72 cycles in one window of 100 steps and 257 windows of 256, so the 16-bit
-       GSN wraps at step 156 of window 256 and the window sequence number wraps with window 256.
-       Every step has three random hits and eight hot channels that fire for 70 steps in every
-       160, with MASK_ON 24 and RELEASE_STEPS 40, so channels are masked and released across the
-       wrap. Four dense steps around GSN 65,535 run the sequencer into shed mode across the wrap,
-       and a stamp one step ahead and one after its seal are rejected on each side of it.
-       MASK_STATUS is read at seven steps from 8 before to 40 after the wrap. The testbench
-       counts the hooks' GSN on past the wrap, so every step is compared against the model. The
-       test takes about 10 minutes of CPU time on one core (two passes of about 3.7 minutes and
-       up to 2 minutes of model), so it is listed first in the runner.
+     - 66,038 steps of 72 cycles in one window of 246 steps and 257 windows of 256, so the 16-bit
+       GSN wraps at step 10 of window 256 and the window sequence number wraps with the same
+       window. Every step has one random hit (three at full size) off the hot channels, and
+       eight hot channels fire for 40 steps in every 160. With MASK_ON 24, MASK_OFF 4 and
+       RELEASE_STEPS 100, a hot channel is masked about 23 steps into its burst and released by
+       RELEASE_STEPS, and five channels masked before the wrap are released after it. Window 255
+       has RELEASE_DELAY ``22 * P`` and window 256 the minimum, so the last step of window 255
+       and the first 19 of window 256 are released together and the sequencer sheds across the
+       wrap (GSN 65,525 to 65,543 with seed 142). The test checks shed steps on both sides of
+       the wrap and that the four dense steps around GSN 65,535 ran in shed mode. A stamp one
+       step ahead and one after its seal are rejected on each side of the wrap, and MASK_STATUS
+       is read at nine steps from 8 before to 40 after it. The testbench counts the hooks' GSN
+       on past the wrap, so every step is compared against the model. The test runs at the
+       small size only and takes about 2.5 minutes with ``-j 2`` (two passes of about 50 s and
+       about 50 s of model).
    * - pool_stall_overload
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.

@@ -73,7 +73,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at full and small size, Verible lint |
 | `make elab` | Yosys reads the whole design at both sizes and checks for latches, loops and drivers |
-| `make test` | model unit tests, unit testbenches, top-level tests against the model |
+| `make test` | model unit tests, unit testbenches, top-level tests against the model at full and small size |
 | `make quant` | fixed-point against float64 agreement on held-out showers |
 | `make formal` | SymbiYosys proofs |
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros |
@@ -132,7 +132,6 @@ Each line is a failing test, a missed target or a weakness found while building 
 - A dropped trigger needs 32 pending triggers, which the specification's limits never allow (at
   most about 13). The drop path is tested only by the output unit's testbench, and the queue is
   larger than it needs to be.
-- GSN wrap-around (after 65,536 steps) is not exercised at the top level.
 - Coverage is measured on the top-level tests only. The unit testbenches do not take coverage
   flags yet.
 - Each pooling lane holds about 21 kbit of flip-flops for its partial tables and sort buffers,
