@@ -556,7 +556,11 @@ and read as 0. These accesses end in PSLVERR with no effect:
 Every access is decoded in its setup cycle, and PSLVERR is decided there. A write takes effect
 in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
 one wait state in the read multiplexer and returns the register, counter and status values of its
-first access cycle. The wait states of each kind of access are:
+first access cycle. By the rule at the top of this document, a read whose first access cycle is
+``c`` therefore sees every counter event and every change of STATUS, IRQ_STATUS, MASK_STATUS and
+STUCK_STATUS of the cycles up to ``c - 1``, its setup cycle included, and none of cycle ``c`` or
+later. A hit accepted in the setup cycle of a read is counted in the ACCEPTED value it returns.
+The wait states of each kind of access are:
 
 .. list-table::
    :header-rows: 1

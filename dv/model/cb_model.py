@@ -13,6 +13,7 @@ INIT_CYCLES = 128
 HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
+READ_WAIT = 1  # wait states of a register read
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -182,6 +183,8 @@ class Stimulus:
             elif kind == "MFLIP":
                 self.membrane_flips.append((cycle, int(fields[2]), int(fields[3]),
                                             int(fields[4])))
+            elif kind == "APB" and fields[2] == "R":
+                self.lines.append((cycle, -1, number, fields))
             elif kind in order:
                 self.lines.append((cycle, order[kind], number, fields))
             else:
@@ -1119,8 +1122,14 @@ class Engine:
         for cycle, _, _, text in self.stim.lines:
             if cycle > self.stim.end:
                 break
-            self.advance(cycle)
             kind = text[0]
+
+            # A read shows the state of its first access cycle, the cycle before it completes
+            if kind == "APB" and text[2] == "R":
+                self.advance(cycle - READ_WAIT)
+                self.logged_read(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
+                continue
+            self.advance(cycle)
             if kind == "HIT":
                 self.hit(cycle, int(text[2]), int(text[3], 16))
             elif kind == "WS":
@@ -1129,8 +1138,6 @@ class Engine:
                 self.end_of_sequence(cycle)
             elif kind == "APB" and text[2] == "W":
                 self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
-            elif kind == "APB":
-                self.logged_read(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
         self.advance(self.stim.end)
         for port in self.ports:
             for gsn in sorted(port.pending):
@@ -1151,13 +1158,15 @@ class Engine:
             self.apb_mismatch.append((cycle, addr, data))
 
     def logged_read(self, cycle, addr, data, logged_error):
+        seen = cycle - READ_WAIT
         steps_addr = COUNTER_BASE + 4 * COUNTERS.index("STEPS")
         if addr == steps_addr and not logged_error and self.open_window is None:
             if data == len(self.steps):
-                self.drain_reads.append((cycle, len(self.steps)))
+                self.drain_reads.append((seen, len(self.steps)))
 
         # Values held in the model's state are taken now, the others once the run is over
-        read = {"cycle": cycle, "addr": addr, "value": 0, "mask": 0xFFFFFFFF, "late": None}
+        read = {"cycle": cycle, "seen": seen, "addr": addr, "value": 0, "mask": 0xFFFFFFFF,
+                "late": None}
         if not mapped(addr):
             read["mask"] = 0
         elif addr == ADDR_ID:
@@ -1165,11 +1174,11 @@ class Engine:
         elif addr in SHADOWS:
             read["value"] = self.shadows[addr]
         elif addr in GLOBALS:
-            read["value"] = self.global_at(addr, cycle)
+            read["value"] = self.global_at(addr, seen)
             if ADDR_TBL_DATA <= addr < ADDR_TBL_DATA + 16:
                 read["mask"] = self.staging_defined[(addr - ADDR_TBL_DATA) // 4]
         elif addr == ADDR_STATUS:
-            read["value"], read["mask"] = self.status(cycle)
+            read["value"], read["mask"] = self.status(seen)
         elif addr in (ADDR_COMMIT, ADDR_TBL_CMD):
             pass
         else:
@@ -1287,7 +1296,7 @@ class Engine:
         self.run_steps = [step for step in self.steps if step.end is not None]
         self.run_starts = [step.run_start for step in self.run_steps]
         for read in self.reads:
-            cycle = read["cycle"]
+            cycle = read["seen"]
             addr = read["addr"]
             value, mask = read["value"], read["mask"]
             stalled = region is not None and region["onset"] <= cycle <= region["drained"]
@@ -1302,7 +1311,7 @@ class Engine:
                             or self.stim.flips and name in ("SEC_CORRECTED", "DED")):
                         continue
                     low, high = self.counter_range(name, cycle)
-                    lines.append("RDCNT %d %x %d %d" % (cycle, addr, low, high))
+                    lines.append("RDCNT %d %x %d %d" % (read["cycle"], addr, low, high))
                     continue
                 if addr == ADDR_IRQ_STATUS:
                     value, mask = self.irq_status(cycle)
@@ -1318,7 +1327,7 @@ class Engine:
                     value |= busy << 2
                 if stalled:
                     mask &= ~STATUS_TIMING
-            lines.append("RD %d %x %x %x %d" % (cycle, addr, value, mask, error))
+            lines.append("RD %d %x %x %x %d" % (read["cycle"], addr, value, mask, error))
         return lines
 
     def apb_would_pass(self, addr, data):
