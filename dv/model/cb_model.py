@@ -360,6 +360,11 @@ class Engine:
         self.nrn_thr = np.zeros((3, 256), dtype=np.int64)
         self.nrn_decay = np.zeros((3, 256), dtype=np.int64)
 
+        # Rows written since reset, the others read back undefined
+        self.ch_written = np.zeros(geo.num_ch, dtype=bool)
+        self.weight_written = np.zeros((geo.cores, 512), dtype=bool)
+        self.nrn_written = np.zeros((3, 256), dtype=bool)
+
         # Windows and steps
         self.windows = []
         self.open_window = None
@@ -1050,7 +1055,9 @@ class Engine:
             if command == 2:
                 word = (self.ch_ped[index] | self.ch_thr[index] << 8 | self.ch_input[index] << 16
                         | int(self.ch_mapped[index]) << 24 | int(self.ch_enable[index]) << 25)
-                self.load_data([int(word), 0, 0, 0], cycle, [CHANNEL_FIELDS, 0, 0, 0])
+                # Only the mapped and enable bits are reset
+                fields = CHANNEL_FIELDS if self.ch_written[index] else CHANNEL_FIELDS & ~0xFFFFFF
+                self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
                 return 0
             word = data[0]
             target = word >> 16 & 0xFF
@@ -1067,6 +1074,7 @@ class Engine:
             self.ch_input[index] = target
             self.ch_mapped[index] = is_mapped
             self.ch_enable[index] = bool(word >> 25 & 1)
+            self.ch_written[index] = True
             return 0
         if table == 1:
             core, row = index >> 9, index & 0x1FF
@@ -1084,7 +1092,7 @@ class Engine:
                                 lanes[lane] ^= 1 << (bit % 8)
                 lanes = [int(lane) & 0xFF for lane in lanes]
                 row_bits = sum(value << (8 * lane) for lane, value in enumerate(lanes))
-                defined = (1 << 8 * geo.lanes) - 1
+                defined = (1 << 8 * geo.lanes) - 1 if self.weight_written[core, row] else 0
                 self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle,
                                [(defined >> (32 * k)) & 0xFFFFFFFF for k in range(4)])
                 return 0
@@ -1093,6 +1101,7 @@ class Engine:
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
             self.flips.rewrite(core, row, cycle)
+            self.weight_written[core, row] = True
             return 0
         if table == 2:
             layer, neuron = index >> 8, index & 0xFF
@@ -1101,10 +1110,12 @@ class Engine:
                 return 1
             if command == 2:
                 word = self.nrn_thr[layer, neuron] | self.nrn_decay[layer, neuron] << 16
-                self.load_data([int(word), 0, 0, 0], cycle, [NEURON_FIELDS, 0, 0, 0])
+                fields = NEURON_FIELDS if self.nrn_written[layer, neuron] else 0
+                self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
                 return 0
             self.nrn_thr[layer, neuron] = data[0] & 0x7FFF
             self.nrn_decay[layer, neuron] = data[0] >> 16 & 0xFF
+            self.nrn_written[layer, neuron] = True
             return 0
         return 1
 

@@ -562,6 +562,21 @@ def test_register_reads():
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
 
 
+def test_unwritten_rows_read_undefined():
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1), (ADDR_TBL_DATA, 0x03050608),
+                                (ADDR_TBL_CMD, 1), (ADDR_TBL_CMD, 2)])
+    stim.read(cycle + 1, ADDR_TBL_DATA, 0x03050608)
+    cycle = stim.writes(cycle + 4, [(ADDR_TBL_INDEX, 2), (ADDR_TBL_CMD, 2)])
+    stim.read(cycle + 1, ADDR_TBL_DATA, 0)
+    cycle = stim.writes(cycle + 4, [(ADDR_TBL_INDEX, 2 << 16 | 5), (ADDR_TBL_CMD, 2)])
+    stim.read(cycle + 1, ADDR_TBL_DATA, 0)
+    _, result = run(stim, cycle + 100)
+    masks = [mask for (_, addr), (_, mask, _) in sorted(read_expectations(result["lines"]).items())]
+    # written channel, the mapped and enable bits of an unwritten one, an unwritten neuron
+    assert masks == [0x03FFFFFF, 0x03000000, 0]
+
+
 # ==========================================================================
 # WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
 # ==========================================================================
