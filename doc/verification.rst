@@ -123,8 +123,11 @@ The values below are not predicted, and each is checked from the specification i
      - not defined
      - reg_pslverr (PSLVERR itself is compared)
    * - TBL_DATA bits outside the fields of the row last read by TBL_CMD (DATA1 to 3 after a
-       channel or neuron read, and the words above the four lanes of a small-size weight row)
-     - the specification gives only the row's fields
+       channel or neuron read, and the words above the four lanes of a small-size weight row),
+       and the fields that reset leaves alone when the row has not been written since reset
+       (a whole weight or neuron row, the pedestal, threshold and input of a channel)
+     - the specification gives only the row's fields, and reset clears only the mapped and
+       enable bits of a channel
      - load_paused_vs_running, reg_pslverr (the fields read back)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
