@@ -13,6 +13,7 @@ INIT_CYCLES = 128
 HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
+READ_WAIT = 1  # wait states of a register read
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -182,6 +183,8 @@ class Stimulus:
             elif kind == "MFLIP":
                 self.membrane_flips.append((cycle, int(fields[2]), int(fields[3]),
                                             int(fields[4])))
+            elif kind == "APB" and fields[2] == "R":
+                self.lines.append((cycle, -1, number, fields))
             elif kind in order:
                 self.lines.append((cycle, order[kind], number, fields))
             else:
@@ -356,6 +359,11 @@ class Engine:
         self.weights = np.zeros((geo.cores, 512, geo.lanes), dtype=np.int64)
         self.nrn_thr = np.zeros((3, 256), dtype=np.int64)
         self.nrn_decay = np.zeros((3, 256), dtype=np.int64)
+
+        # Rows written since reset, the others read back undefined
+        self.ch_written = np.zeros(geo.num_ch, dtype=bool)
+        self.weight_written = np.zeros((geo.cores, 512), dtype=bool)
+        self.nrn_written = np.zeros((3, 256), dtype=bool)
 
         # Windows and steps
         self.windows = []
@@ -1047,7 +1055,9 @@ class Engine:
             if command == 2:
                 word = (self.ch_ped[index] | self.ch_thr[index] << 8 | self.ch_input[index] << 16
                         | int(self.ch_mapped[index]) << 24 | int(self.ch_enable[index]) << 25)
-                self.load_data([int(word), 0, 0, 0], cycle, [CHANNEL_FIELDS, 0, 0, 0])
+                # Only the mapped and enable bits are reset
+                fields = CHANNEL_FIELDS if self.ch_written[index] else CHANNEL_FIELDS & ~0xFFFFFF
+                self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
                 return 0
             word = data[0]
             target = word >> 16 & 0xFF
@@ -1064,6 +1074,7 @@ class Engine:
             self.ch_input[index] = target
             self.ch_mapped[index] = is_mapped
             self.ch_enable[index] = bool(word >> 25 & 1)
+            self.ch_written[index] = True
             return 0
         if table == 1:
             core, row = index >> 9, index & 0x1FF
@@ -1081,7 +1092,7 @@ class Engine:
                                 lanes[lane] ^= 1 << (bit % 8)
                 lanes = [int(lane) & 0xFF for lane in lanes]
                 row_bits = sum(value << (8 * lane) for lane, value in enumerate(lanes))
-                defined = (1 << 8 * geo.lanes) - 1
+                defined = (1 << 8 * geo.lanes) - 1 if self.weight_written[core, row] else 0
                 self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle,
                                [(defined >> (32 * k)) & 0xFFFFFFFF for k in range(4)])
                 return 0
@@ -1090,6 +1101,7 @@ class Engine:
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
             self.flips.rewrite(core, row, cycle)
+            self.weight_written[core, row] = True
             return 0
         if table == 2:
             layer, neuron = index >> 8, index & 0xFF
@@ -1098,10 +1110,12 @@ class Engine:
                 return 1
             if command == 2:
                 word = self.nrn_thr[layer, neuron] | self.nrn_decay[layer, neuron] << 16
-                self.load_data([int(word), 0, 0, 0], cycle, [NEURON_FIELDS, 0, 0, 0])
+                fields = NEURON_FIELDS if self.nrn_written[layer, neuron] else 0
+                self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
                 return 0
             self.nrn_thr[layer, neuron] = data[0] & 0x7FFF
             self.nrn_decay[layer, neuron] = data[0] >> 16 & 0xFF
+            self.nrn_written[layer, neuron] = True
             return 0
         return 1
 
@@ -1119,8 +1133,14 @@ class Engine:
         for cycle, _, _, text in self.stim.lines:
             if cycle > self.stim.end:
                 break
-            self.advance(cycle)
             kind = text[0]
+
+            # A read shows the state of its first access cycle, the cycle before it completes
+            if kind == "APB" and text[2] == "R":
+                self.advance(cycle - READ_WAIT)
+                self.logged_read(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
+                continue
+            self.advance(cycle)
             if kind == "HIT":
                 self.hit(cycle, int(text[2]), int(text[3], 16))
             elif kind == "WS":
@@ -1129,8 +1149,6 @@ class Engine:
                 self.end_of_sequence(cycle)
             elif kind == "APB" and text[2] == "W":
                 self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
-            elif kind == "APB":
-                self.logged_read(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
         self.advance(self.stim.end)
         for port in self.ports:
             for gsn in sorted(port.pending):
@@ -1151,13 +1169,15 @@ class Engine:
             self.apb_mismatch.append((cycle, addr, data))
 
     def logged_read(self, cycle, addr, data, logged_error):
+        seen = cycle - READ_WAIT
         steps_addr = COUNTER_BASE + 4 * COUNTERS.index("STEPS")
         if addr == steps_addr and not logged_error and self.open_window is None:
             if data == len(self.steps):
-                self.drain_reads.append((cycle, len(self.steps)))
+                self.drain_reads.append((seen, len(self.steps)))
 
         # Values held in the model's state are taken now, the others once the run is over
-        read = {"cycle": cycle, "addr": addr, "value": 0, "mask": 0xFFFFFFFF, "late": None}
+        read = {"cycle": cycle, "seen": seen, "addr": addr, "value": 0, "mask": 0xFFFFFFFF,
+                "late": None}
         if not mapped(addr):
             read["mask"] = 0
         elif addr == ADDR_ID:
@@ -1165,11 +1185,11 @@ class Engine:
         elif addr in SHADOWS:
             read["value"] = self.shadows[addr]
         elif addr in GLOBALS:
-            read["value"] = self.global_at(addr, cycle)
+            read["value"] = self.global_at(addr, seen)
             if ADDR_TBL_DATA <= addr < ADDR_TBL_DATA + 16:
                 read["mask"] = self.staging_defined[(addr - ADDR_TBL_DATA) // 4]
         elif addr == ADDR_STATUS:
-            read["value"], read["mask"] = self.status(cycle)
+            read["value"], read["mask"] = self.status(seen)
         elif addr in (ADDR_COMMIT, ADDR_TBL_CMD):
             pass
         else:
@@ -1287,7 +1307,7 @@ class Engine:
         self.run_steps = [step for step in self.steps if step.end is not None]
         self.run_starts = [step.run_start for step in self.run_steps]
         for read in self.reads:
-            cycle = read["cycle"]
+            cycle = read["seen"]
             addr = read["addr"]
             value, mask = read["value"], read["mask"]
             stalled = region is not None and region["onset"] <= cycle <= region["drained"]
@@ -1302,7 +1322,7 @@ class Engine:
                             or self.stim.flips and name in ("SEC_CORRECTED", "DED")):
                         continue
                     low, high = self.counter_range(name, cycle)
-                    lines.append("RDCNT %d %x %d %d" % (cycle, addr, low, high))
+                    lines.append("RDCNT %d %x %d %d" % (read["cycle"], addr, low, high))
                     continue
                 if addr == ADDR_IRQ_STATUS:
                     value, mask = self.irq_status(cycle)
@@ -1318,7 +1338,7 @@ class Engine:
                     value |= busy << 2
                 if stalled:
                     mask &= ~STATUS_TIMING
-            lines.append("RD %d %x %x %x %d" % (cycle, addr, value, mask, error))
+            lines.append("RD %d %x %x %x %d" % (read["cycle"], addr, value, mask, error))
         return lines
 
     def apb_would_pass(self, addr, data):
