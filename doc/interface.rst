@@ -575,9 +575,14 @@ Every access is decoded in its setup cycle, and PSLVERR is decided there. A writ
 in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
 one wait state in the read multiplexer and returns the register, counter and status values of its
 first access cycle. By the rule at the top of this document, a read whose first access cycle is
-``c`` therefore sees every counter event and every change of STATUS, IRQ_STATUS, MASK_STATUS and
-STUCK_STATUS of the cycles up to ``c - 1``, its setup cycle included, and none of cycle ``c`` or
-later. A hit accepted in the setup cycle of a read is counted in the ACCEPTED value it returns.
+``c`` therefore sees every change of STATUS, IRQ_STATUS, MASK_STATUS and STUCK_STATUS of the
+cycles up to ``c - 1``, its setup cycle included, and none of cycle ``c`` or later.
+
+Counters are the exception. The units send their counter events to the counter bank through two
+register stages, so that no counting path crosses the block in one cycle, and a counter shows an
+event of cycle ``t`` from cycle ``t + 3``. A read whose first access cycle is ``c`` returns
+ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. The cycle of the
+other counters' events is not specified more closely than their sections give it.
 The wait states of each kind of access are:
 
 .. list-table::

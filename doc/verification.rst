@@ -59,8 +59,8 @@ Every register read that a test makes is logged with its cycle and data, and the
 it (RD and RDCNT lines), so that pass 2 compares each read as well as the final counters. The log
 gives the cycle in which a read completes. The model predicts the read from the state of its
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
-completion cycle. An event of cycle ``t`` is seen when ``t < c``, so a hit accepted in the read's
-setup cycle is counted and one accepted in ``c`` is not. Shadows, live registers, the table
+completion cycle. A status change of cycle ``t`` is seen when ``t < c``. A counter shows its
+event three cycles late, so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers, the table
 staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
 unaligned addresses, whose read data is not compared.
 

@@ -98,12 +98,7 @@ TESTS = [
 
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {
-    "random_traffic": "an ACCEPTED read misses the hits of its setup cycle and the cycle before it "
-                      "(seeds 202, 316)",
-    "random_traffic_reset": "an ACCEPTED read misses the hits of its setup cycle and the cycle "
-                            "before it (seed 328)",
-}
+KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only.

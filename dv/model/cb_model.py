@@ -14,6 +14,7 @@ HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
+COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -526,7 +527,7 @@ class Engine:
     def hit(self, cycle, port_index, word):
         geo = self.geo
         port = self.ports[port_index]
-        self.count("ACCEPTED", cycle)
+        self.count("ACCEPTED", cycle + COUNTER_LAG - 1)
         judged = self.release_bound(self.rt_gsn(cycle))
         if bin(word).count("1") & 1:
             self.count("REJ_PARITY", cycle, bound=judged)

@@ -545,8 +545,9 @@ def test_register_reads():
     stim.window_start(t0 + 30, 1)
     stim.hit(t0 + 40, 0, hit_word(1, 3, 0, 100))
     stim.read(t0 + 41, 0x100, 0)
-    stim.hit(t0 + 42, 0, hit_word(1, 4, 0, 100))
+    stim.hit(t0 + 41, 0, hit_word(1, 4, 0, 100))
     stim.read(t0 + 44, 0x100, 0)
+    stim.read(t0 + 45, 0x100, 0)
     stim.read(t0 + 50, 0x008, 0)
     stim.read(t0 + 60, 0x0FC, 0, 1)
     _, result = run(stim, t0 + 3000)
@@ -556,7 +557,8 @@ def test_register_reads():
     assert reads[(t0 + 8, 0x128)] == (1, 1)
     assert reads[(t0 + 16, 0x080)][0] == 0
     assert reads[(t0 + 41, 0x100)] == (0, 0)  # hit in the first access cycle
-    assert reads[(t0 + 44, 0x100)] == (2, 2)  # hit in the setup cycle
+    assert reads[(t0 + 44, 0x100)] == (1, 1)  # hits three and two cycles before the first access
+    assert reads[(t0 + 45, 0x100)] == (2, 2)
     value, mask, _ = reads[(t0 + 50, 0x008)]
     assert value & mask == (1 << 1 | 1 << 16) & mask  # WINDOW_OPEN, one entry
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
