@@ -247,7 +247,9 @@ the FIFO.
 
 At the seal of step ``g`` the conditioner sends one sample (input index from the pooling map,
 value, hit count) per channel with survivors, then one seal token with the port's count of
-masked hits in the step. It then updates the channel state:
+masked hits in the step. It updates the channel state while the samples go out, so a hit of step
+``g + 1`` can be judged under the new masks before the seal token of ``g`` has left. The update
+is:
 
 - Rate counters. The occupancy history has 64 rows indexed by ``g mod 64``, so the counters
   slide across windows. A channel's bit for step ``g`` is set when any of its hits in the step
@@ -381,8 +383,9 @@ Overload is handled in three stages, all decided by window timing and event coun
    is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
    shed step always takes fewer than ``P`` cycles and the backlog shrinks.
 3. Only a full event pool makes a lane hold its flush and drop its ports' ready. The hold is
-   counted in POOL_STALL cycles and appears as release misses. It needs sustained overload on
-   all channels, with the pools holding the backlog plus the steps that wait for release.
+   counted in POOL_STALL cycles. It shows as a release miss only when it lasts past the held
+   step's release cycle. It needs sustained overload on all channels, with the pools holding the
+   backlog plus the steps that wait for release.
 
 A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
 (``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
@@ -402,10 +405,12 @@ hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is neve
 it. The bound assumes that the end of one step frees enough room and that the port has hits in
 every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
 
-The reference model covers stages 1 and 2 exactly. It counts a step's events in its lane's pool
-from ``T_end`` of the step until ``E``, and when that count can exceed 1024 in any lane it
-reports the case as outside its range instead of predicting the stall. Otherwise it expects
-POOL_STALL to be 0, and RELEASE_MISS as well while RELEASE_DELAY is at or above its minimum.
+The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
+step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
+``E``. Where that count can exceed 1024 in a lane, it checks only what a stall cannot change
+until a STEPS read shows the engine drained, and everything again from the next window on.
+Elsewhere it expects POOL_STALL to be 0, and RELEASE_MISS as well while RELEASE_DELAY is at or
+above its minimum.
 
 Every accepted hit ends exactly once, so at rest
 
@@ -629,7 +634,8 @@ cycle and takes one wait state more.
      - STATUS
      - RO
      - [0] PAUSED, [1] WINDOW_OPEN, [2] SEQ_BUSY, [3] INIT_BUSY, [4] COMMIT_PENDING,
-       [13:8] BACKLOG, [18:16] PQ_USED
+       [13:8] BACKLOG, [18:16] PQ_USED. SEQ_BUSY is set while a step runs, and its edges lie
+       within three cycles of the step's start and end.
    * - 0x00C
      - COMMIT
      - WO
