@@ -955,3 +955,11 @@ Changes against the architecture
   load cannot change weights under a step that is still waiting in the backlog.
 - Parameter entry freeing. An entry is freed only once a newer one exists, so the entry that the
   next uncommitted window would share is never released under it.
+- Read wait state. Register reads take one wait state, so the address decode and the read
+  multiplexer are in separate cycles at 96 MHz. Writes keep zero wait states.
+- Counter latency. Counter events reach the counter bank through registers, so a counter shows an
+  event three cycles after it.
+- Trigger queue. The queue holds 14 pending triggers, the most that the parameter limits allow,
+  instead of 32. The drop path stays as a guard and never acts within the limits.
+- Stuck clears. A port keeps clears for at most four pending seal updates, because the
+  conditioner can lag its ingest by several seals during a sample stall.
