@@ -11,6 +11,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 NOTICE = ("# Deliberate test faults. Each row plants one fault in a copy of the RTL under the "
           "build folder, never in the product.\n")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new"]
@@ -307,15 +308,25 @@ def main():
             existing = list(csv.DictReader(body, delimiter="\t"))
     taken = {(row["file"], row["old"]) for row in existing}
 
+    # Retired ids are never reused
+    used = [row["id"] for row in existing]
+    if os.path.exists(RETIRED):
+        with open(RETIRED, newline="") as handle:
+            used += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
+    first = max((int(name[1:]) for name in used), default=0)
+
     lines = candidates()
     keyed = {f"{path}:{number}": (path, number, source_text, text, parsed)
              for path, number, source_text, text, parsed in lines}
-    source = random_source(args.build, f"{SEED}/{len(existing)}")
+    source = random_source(args.build, f"{SEED}/{first}")
     order = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(keyed) + "\n",
                            capture_output=True, text=True, check=True).stdout.split()
 
-    # Half the rows go to control logic
-    quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    # Half the rows of the whole table go to control logic
+    total = len(existing) + args.count
+    control = sum(1 for row in existing if row["class"] == "control")
+    quota = {"control": max(0, (total + 1) // 2 - control),
+             "data": max(0, total // 2 - (len(existing) - control))}
     rows = []
     for key in order:
         path, number, source_text, text, parsed = keyed[key]
@@ -323,7 +334,7 @@ def main():
         if quota[kind] == 0 or (path, source_text) in taken:
             continue
         # Operators take turns; a stuck net is used only where no other operator applies
-        ordinal = len(existing) + len(rows)
+        ordinal = first + len(rows)
         turns = len(OPERATORS) - 1
         for step in range(len(OPERATORS)):
             name, operator = OPERATORS[(ordinal + step) % turns if step < turns else turns]
