@@ -310,7 +310,7 @@ def main():
 
     # Retired ids are never reused
     used = [row["id"] for row in existing]
-    if os.path.exists(RETIRED):
+    if existing and os.path.exists(RETIRED):
         with open(RETIRED, newline="") as handle:
             used += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
     first = max((int(name[1:]) for name in used), default=0)
