@@ -56,7 +56,7 @@ First review
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - ``make synth`` and ``make sta`` at the slow corner. Not yet measured, see the README's known issues
+     - ``make sta`` at the slow corner and ``make pnr-core`` (core slice 0 with its macros)
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium
@@ -121,3 +121,43 @@ Second review
      - COMMIT register. A window takes the shadows only when a commit is pending, otherwise it
        keeps the previous complete set, front-end values included.
      - ``param_set_split_by_start``
+
+Closure changes
+---------------
+
+The timing and area rework after the second review changed memories, pipelines and a few cycle
+relations inside the units. The cases below are a hazard that the rework brought in and the
+faults that its tests found, each with the fix and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A pile-up of samples to one input in consecutive cycles reads a stale partial sum from the
+       registered-read table.
+     - high
+     - The two samples ahead are forwarded into the sum.
+     - binner unit testbench (``pileup_back_to_back``), ``pileup``
+   * - A STUCK_STATUS clear that completes in the timer-seal cycle is applied one step early.
+     - medium
+     - Clears are tagged with the open step one cycle after the write and applied at that seal.
+     - ``stuck_clear_meets_seal``, hit port unit testbench (six cycle relations and random)
+   * - TVALID follows the record count, which clears only at the first edge of the reset, so it
+       is high in the first reset cycle.
+     - medium
+     - TVALID is gated with ``rst_n``.
+     - pin monitor in every top-level test, ``random_traffic_reset``
+   * - The cycle in which a register read sees a counter event was not specified, and ACCEPTED
+       lagged a read by three cycles.
+     - low
+     - The specification states the three-cycle counter latency.
+     - ``random_traffic``, model test ``test_register_reads``
+   * - Fourteen triggers can be pending within the parameter limits, and a 32-entry queue hid
+       whether the drop path could act.
+     - low
+     - The queue holds 14 entries, and a checker asserts that no trigger is ever dropped.
+     - output unit testbench (``trigger_queue_worst_case``)
