@@ -326,6 +326,13 @@ size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
        ``T_hold`` (1862 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. The hold stays well
        inside the 4092-cycle release delay, so no release miss is expected.
+   * - read_edges
+     - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
+       cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four
+       ports. STATUS is read from two cycles before to two after a start and a close (by
+       LENGTH and by eos), and IRQ_STATUS around a refused start. Every read has its first
+       access cycle fixed, every hit its acceptance cycle, and a read in the start cycle must
+       not show WINDOW_OPEN.
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

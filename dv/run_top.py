@@ -94,11 +94,15 @@ TESTS = [
     ("random_traffic_reset", 212, 300000),
     ("random_traffic_reset", 324, 300000),
     ("random_traffic_reset", 328, 300000),
+    ("read_edges", 137, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "read_edges": "IRQ_STATUS.WIN_REFUSED of a start refused in cycle r reads 0 in a read whose "
+                  "first access cycle is r + 1, and is seen only from r + 2",
+}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only.

@@ -664,6 +664,7 @@ package cb_tb_tests_pkg;
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
+        "read_edges": test_read_edges();
         "pool_stall_overload": test_pool_stall_overload();
         "gsn_wrap": test_gsn_wrap();
         "random_traffic": test_random_traffic(0);
@@ -2109,6 +2110,116 @@ package cb_tb_tests_pkg;
       void'(window());
       void'(window());
       expect_nonzero = '{"TRIGGERS", "TRIG_LATE"};
+    endtask
+
+    // ========================================================================
+    // READ EDGES
+    // ========================================================================
+    // Eight windows, each with reads pinned to their first access cycle. STATUS is read at
+    // T0 + d and at the close T_end(L) + d, IRQ_STATUS at a refused start r + d, and ACCEPTED
+    // four times in a row with hits in every cycle from c - 4 of the first read to c of the
+    // last. Even windows send the hits on one port, odd windows on one to four ports with a
+    // count that changes from cycle to cycle, so a counter one cycle early or late reads a
+    // different value. Windows 5 to 7 are closed by eos in their first step.
+    task test_read_edges();
+      int port_count[5] = '{1, 3, 4, 2, 3};
+      int op_cycle[$];  // first access cycle of a read, completion cycle of a write
+      bit [15:0] op_addr[$];
+      bit op_write[$];
+      int start_read[$];  // reads that must not see the start of their own cycle
+      int hit_cycle[$];
+      int hit_port[$];
+      int hits = 0;
+      bit [31:0] data;
+      bit err;
+
+      bring_up(2);
+      pattern = PatQuiet;
+      jitter = 0;
+      next_window = vif.next_cycle + 40;
+      for (int w = 0; w < 8; w++) begin
+        bit eos_close = w >= 5;
+        int d = (w < 5) ? w - 2 : w - 6;
+        int tag = window(eos_close ? 0 : -1, 16);
+        int t0 = last_t0();
+        int t_end = t0 + (eos_close ? 1 : 2) * period;
+        int refused = t0 + 30;
+        int burst = t0 + 65;
+
+        // Start edge
+        op_cycle.push_back(t0 + d);
+        op_addr.push_back(RegStatus);
+        op_write.push_back(0);
+        if (d == 0) start_read.push_back(t0);
+
+        // WIN_REFUSED set by a start while the window is open, then cleared
+        void'(timing.window_start(refused));
+        op_cycle.push_back(refused + (w % 5) - 2);
+        op_addr.push_back(RegIrqStatus);
+        op_write.push_back(0);
+        op_cycle.push_back(refused + 20);
+        op_addr.push_back(RegIrqStatus);
+        op_write.push_back(1);
+
+        // Hits from c - 4 of the first read to c of the last
+        for (int cycle = burst; cycle < burst + 14; cycle++) begin
+          int count = (w % 2 == 0) ? 1 : port_count[(cycle - burst) % 5];
+          for (int i = 0; i < count; i++) begin
+            int port = (w % 2 == 0) ? (w / 2) % num_ports : (cycle + i) % num_ports;
+            int channel = port * ch_per_port + hits % ch_per_port;
+            dig[port].push(cycle, hit_word(tag, channel, (cycle - t0) / period, 30 + hits % 200));
+            hit_cycle.push_back(cycle);
+            hit_port.push_back(port);
+            hits++;
+          end
+        end
+        for (int k = 0; k < 4; k++) begin
+          op_cycle.push_back(burst + 4 + 3 * k);
+          op_addr.push_back(counter_addr("ACCEPTED"));
+          op_write.push_back(0);
+        end
+
+        // Close edge
+        op_cycle.push_back(t_end + d);
+        op_addr.push_back(RegStatus);
+        op_write.push_back(0);
+      end
+
+      foreach (op_cycle[i]) begin
+        if (op_write[i]) begin
+          write_at(op_cycle[i], op_addr[i], 1 << 5);
+          continue;
+        end
+        check(vif.next_cycle <= op_cycle[i] - 1, $sformatf(
+              "read of 0x%03h for cycle %0d scheduled too late", op_addr[i], op_cycle[i]));
+        wait_until(op_cycle[i] - 1);
+        apb.immediate = 1;
+        apb.read(op_addr[i], data, err);
+        check(vif.cycle_now == op_cycle[i] + 1, $sformatf(
+              "read of 0x%03h for cycle %0d completed in cycle %0d", op_addr[i], op_cycle[i],
+              vif.cycle_now));
+
+        // The model leaves the start fields out in the start cycle
+        foreach (start_read[j]) begin
+          if (op_cycle[i] == start_read[j] && op_addr[i] == RegStatus)
+            check(!data[StatWindowOpen], $sformatf(
+                  "STATUS read in the start cycle %0d shows WINDOW_OPEN", op_cycle[i]));
+        end
+      end
+
+      // Every hit taken in its planned cycle, so the edges are the ones intended
+      while (!stimulus_idle()) @(negedge vif.clk);
+      foreach (hit_cycle[i]) begin
+        string line = $sformatf("HIT %0d %0d ", hit_cycle[i], hit_port[i]);
+        bit found = 0;
+        foreach (stim_lines[j]) begin
+          if (stim_lines[j].len() > line.len() && stim_lines[j].substr(0, line.len() - 1) == line)
+            found = 1;
+        end
+        check(found, $sformatf("hit on port %0d not accepted in cycle %0d", hit_port[i],
+                               hit_cycle[i]));
+      end
+      expect_nonzero = '{"WIN_REFUSED", "WIN_OPENED"};
     endtask
 
     // ========================================================================
