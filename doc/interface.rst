@@ -580,8 +580,10 @@ Every access is decoded in its setup cycle, and PSLVERR is decided there. A writ
 in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
 one wait state in the read multiplexer and returns the register, counter and status values of its
 first access cycle. By the rule at the top of this document, a read whose first access cycle is
-``c`` therefore sees every change of STATUS, IRQ_STATUS, MASK_STATUS and STUCK_STATUS of the
-cycles up to ``c - 1``, its setup cycle included, and none of cycle ``c`` or later.
+``c`` therefore sees every change of STATUS, MASK_STATUS and STUCK_STATUS of the cycles up to
+``c - 1``, its setup cycle included, and none of cycle ``c`` or later. An interrupt status bit is
+set from the unit's registered event line, so it shows an event of cycle ``t`` from ``t + 1`` or
+``t + 2``, and a read whose first access cycle is ``c`` sees every event up to ``c - 2``.
 
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an

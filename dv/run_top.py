@@ -99,10 +99,7 @@ TESTS = [
 
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {
-    "read_edges": "IRQ_STATUS.WIN_REFUSED of a start refused in cycle r reads 0 in a read whose "
-                  "first access cycle is r + 1, and is seen only from r + 2",
-}
+KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only.

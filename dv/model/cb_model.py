@@ -15,6 +15,7 @@ SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
+IRQ_LAG = 2  # an interrupt status bit shows its event of cycle t by t + 2
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -1261,7 +1262,7 @@ class Engine:
             for when, bound, sure in self.irq_events(bit):
                 if when < cycle and bound >= cleared:
                     possible = True
-                    if sure and when > cleared and bound < cycle:
+                    if sure and when > cleared and bound + IRQ_LAG - 1 < cycle:
                         certain = True
             if certain:
                 value |= 1 << bit
