@@ -59,8 +59,9 @@ Every register read that a test makes is logged with its cycle and data, and the
 it (RD and RDCNT lines), so that pass 2 compares each read as well as the final counters. The log
 gives the cycle in which a read completes. The model predicts the read from the state of its
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
-completion cycle. A status change of cycle ``t`` is seen when ``t < c``. A counter shows its
-event three cycles late, so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers, the table
+completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
+bit may show its event from ``t + 1`` and must show it from ``t + 2``. A counter shows its event
+three cycles late, so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers, the table
 staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
 unaligned addresses, whose read data is not compared.
 
