@@ -29,7 +29,8 @@ def sram_models():
     names = os.environ["CB_SRAMS"].split()
     files = [os.path.join(SRAM_VERILOG, f"{name}.v") for name in names]
     files += [os.path.join(SRAM_VERILOG, "RM_IHPSG13_1P_core_behavioral_bm_bist.v"),
-              os.path.join(SRAM_VERILOG, "RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")]
+              os.path.join(SRAM_VERILOG, "RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"),
+              os.path.join(SRAM_VERILOG, "RM_IHPSG13_2P_core_behavioral_ideal.v")]
     missing = [f for f in files if not os.path.exists(f)]
     if missing:
         raise SystemExit("missing SRAM model: " + " ".join(missing))
