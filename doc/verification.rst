@@ -428,10 +428,10 @@ Cover points
 - shed mode entered, left, and across a window boundary
 - each cap reached (inputs, layer 1 spikes, layer 2 spikes)
 - each decision rule decided and undecided, early first-to-threshold, ties
-- trigger on time, late, and two triggers in consecutive cycles. A dropped trigger needs 32
-  pending, but within the specification's limits (window ends at least 72 cycles apart, a trigger
-  due at most 1023 cycles after its step) at most about 13 can be pending, so the drop path is
-  checked only by the unit testbench of the output unit.
+- trigger on time, late, and two triggers in consecutive cycles. Within the specification's
+  limits at most 14 triggers can be pending, which the 14-entry queue holds, so no trigger is
+  dropped at the top level. The output unit's testbench reaches 14 pending triggers and checks
+  the drop path outside the limits.
 - record FIFO full, drop with a pop in the same cycle
 - each row of the "requests that meet" table of the specification
 - window start refused for each of its five reasons
