@@ -55,47 +55,44 @@ module cb_ram_2p #(
         .B_BIST_DIN ('0),
         .B_BIST_BM  ('0)
     );
-  end else if (Depth == 64 && (Width == 22 || Width == 32)) begin : g_64
-    // Port A writes, port B reads; both DLY inputs must be tied high.
-    if (Width == 22) begin : g_w22
-      RM_IHPSG13_2P_64x22_c2 u_macro (
-          .A_CLK (clk),
-          .A_MEN (wr_en),
-          .A_WEN (wr_en),
-          .A_REN (1'b0),
-          .A_ADDR(wr_addr),
-          .A_DIN (wr_data),
-          .A_DLY (1'b1),
-          .A_DOUT(),
-          .B_CLK (clk),
-          .B_MEN (rd_en),
-          .B_WEN (1'b0),
-          .B_REN (rd_en),
-          .B_ADDR(rd_addr),
-          .B_DIN ('0),
-          .B_DLY (1'b1),
-          .B_DOUT(rd_data)
-      );
-    end else begin : g_w32
-      RM_IHPSG13_2P_64x32_c2 u_macro (
-          .A_CLK (clk),
-          .A_MEN (wr_en),
-          .A_WEN (wr_en),
-          .A_REN (1'b0),
-          .A_ADDR(wr_addr),
-          .A_DIN (wr_data),
-          .A_DLY (1'b1),
-          .A_DOUT(),
-          .B_CLK (clk),
-          .B_MEN (rd_en),
-          .B_WEN (1'b0),
-          .B_REN (rd_en),
-          .B_ADDR(rd_addr),
-          .B_DIN ('0),
-          .B_DLY (1'b1),
-          .B_DOUT(rd_data)
-      );
-    end
+  end else if (Depth == 64 && Width == 22) begin : g_64x22
+    RM_IHPSG13_2P_64x22_c2 u_macro (
+        .A_CLK (clk),
+        .A_MEN (wr_en),
+        .A_WEN (wr_en),
+        .A_REN (1'b0),
+        .A_ADDR(wr_addr),
+        .A_DIN (wr_data),
+        .A_DLY (1'b1),
+        .A_DOUT(),
+        .B_CLK (clk),
+        .B_MEN (rd_en),
+        .B_WEN (1'b0),
+        .B_REN (rd_en),
+        .B_ADDR(rd_addr),
+        .B_DIN ('0),
+        .B_DLY (1'b1),
+        .B_DOUT(rd_data)
+    );
+  end else if (Depth == 64 && Width == 32) begin : g_64x32
+    RM_IHPSG13_2P_64x32_c2 u_macro (
+        .A_CLK (clk),
+        .A_MEN (wr_en),
+        .A_WEN (wr_en),
+        .A_REN (1'b0),
+        .A_ADDR(wr_addr),
+        .A_DIN (wr_data),
+        .A_DLY (1'b1),
+        .A_DOUT(),
+        .B_CLK (clk),
+        .B_MEN (rd_en),
+        .B_WEN (1'b0),
+        .B_REN (rd_en),
+        .B_ADDR(rd_addr),
+        .B_DIN ('0),
+        .B_DLY (1'b1),
+        .B_DOUT(rd_data)
+    );
   end else begin : g_behav
     // BEHAVIORAL MODEL
     logic [Width-1:0] mem[Depth];
