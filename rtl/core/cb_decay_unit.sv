@@ -51,6 +51,8 @@ module cb_decay_unit
     end
   end
 
+  // The lanes of the coming pass are always at the bottom of the job registers, so the
+  // multipliers see flip-flops and no pass select.
   always_ff @(posedge clk) begin
     if (start) begin
       value_q   <= value;
@@ -58,6 +60,9 @@ module cb_decay_unit
       layer_q   <= layer;
       if_mode_q <= if_mode;
       last_q    <= last;
+    end else if (active_q) begin
+      value_q <= value_q >> (Mults * MemW);
+      beta_q  <= beta_q >> (Mults * DecayW);
     end
   end
 
@@ -74,8 +79,8 @@ module cb_decay_unit
     for (int k = 0; k < Mults; k++) begin
       logic signed [ProdW-1:0] operand;
       logic signed [ProdW-1:0] factor;
-      operand = ProdW'($signed(value_q[pass_q*Mults+k]));
-      factor  = ProdW'(beta_q[pass_q*Mults+k]);
+      operand = ProdW'($signed(value_q[k]));
+      factor  = ProdW'(beta_q[k]);
       if (last_q) prod_q[k] <= '0;
       else if (if_mode_q) prod_q[k] <= operand <<< DecayW;
       else prod_q[k] <= operand * factor;

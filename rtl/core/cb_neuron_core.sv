@@ -325,19 +325,22 @@ module cb_neuron_core
   // ==========================================================================
   // FIRE COMPARE
   // ==========================================================================
-  // Only the threshold fields are used at the compare.
-  /* verilator lint_off UNUSEDSIGNAL */
-  layer_cfg_t fire_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The bus holds the step's parameter set for the whole step and the layer of the next
+  // compare is known from the last one, so the fields of the next compare are selected one
+  // cycle ahead. Neither the set select nor the layer select reaches the lane datapath, and
+  // the reset stage takes its copy at the compare.
+  layer_cfg_t fire_cfg_q;
+  logic count_mode_q;
   logic [CoreLanes-1:0] fire_spike;
   logic [CoreLanes-1:0][MemW-1:0] fire_v;
   logic [CoreLanes-1:0] lane_parity_error;
-  logic count_mode;
 
-  assign fire_cfg = select_cfg(
-      cfg.pq[bus.fire_pq].l1, cfg.pq[bus.fire_pq].l2, cfg.pq[bus.fire_pq].ro, fire_layer
-  );
-  assign count_mode = fire_layer != LayerRo || cfg.pq[bus.fire_pq].ro_spike_mode;
+  always_ff @(posedge clk) begin
+    fire_cfg_q <= select_cfg(
+        cfg.pq[bus.fire_pq].l1, cfg.pq[bus.fire_pq].l2, cfg.pq[bus.fire_pq].ro, cmp_layer_q
+    );
+    count_mode_q <= cmp_layer_q != LayerRo || cfg.pq[bus.fire_pq].ro_spike_mode;
+  end
 
   // The spike test takes the sign of the unsaturated sum minus the threshold, which agrees
   // with sat16(sum) >= thr because thresholds are positive and below the saturation limit.
@@ -352,7 +355,7 @@ module cb_neuron_core
       logic [ThrW-1:0] thr;
       csa_t operands;
       csa_t with_thr;
-      thr = fire_cfg.per_neuron_thr ? param_row[l].thr : fire_cfg.thr;
+      thr = fire_cfg_q.per_neuron_thr ? param_row[l].thr : fire_cfg_q.thr;
       membrane = SumW'($signed(mem_rd_row[l].value));
       accumulated = SumW'($signed(acc_q[l]));
       recurrent = (HostsL2 && fire_layer == LayerL2) ? SumW'($signed(carry_q[l])) : '0;
@@ -361,7 +364,7 @@ module cb_neuron_core
       sum = operands.value + operands.carry;
       margin = with_thr.value + with_thr.carry;
       fire_v[l] = sat16(sum);
-      fire_spike[l] = count_mode & ~margin[SumW-1];
+      fire_spike[l] = count_mode_q & ~margin[SumW-1];
       lane_parity_error[l] = ^mem_rd_row[l];
     end
   end
@@ -369,14 +372,13 @@ module cb_neuron_core
   logic [CoreLanes-1:0][MemW-1:0] v_q;
   logic [CoreLanes-1:0] spike_q;
   logic [CoreLanes-1:0] spk_q;
-  logic [PqW-1:0] f1_pq_q;
+  layer_cfg_t reset_cfg_q;
   logic f1_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f1_valid_q   <= 1'b0;
       f1_layer_q   <= LayerL1;
-      f1_pq_q      <= '0;
       f1_last_q    <= 1'b0;
       spk_q        <= '0;
       ro_valid     <= 1'b0;
@@ -387,7 +389,6 @@ module cb_neuron_core
       parity_error <= fire_now & |lane_parity_error;
       if (fire_now) begin
         f1_layer_q <= fire_layer;
-        f1_pq_q    <= bus.fire_pq;
         f1_last_q  <= bus.fire_last;
       end
       if (bus.fire_valid) spk_q <= fire_now ? fire_spike : '0;
@@ -396,8 +397,9 @@ module cb_neuron_core
 
   always_ff @(posedge clk) begin
     if (fire_now) begin
-      v_q     <= fire_v;
-      spike_q <= fire_spike;
+      v_q         <= fire_v;
+      spike_q     <= fire_spike;
+      reset_cfg_q <= fire_cfg_q;
     end
   end
 
@@ -408,22 +410,17 @@ module cb_neuron_core
   // ==========================================================================
   // RESET
   // ==========================================================================
-  layer_cfg_t reset_cfg;
   logic [CoreLanes-1:0][MemW-1:0] reset_v;
   logic [CoreLanes-1:0][DecayW-1:0] reset_beta;
-
-  assign reset_cfg = select_cfg(
-      cfg.pq[f1_pq_q].l1, cfg.pq[f1_pq_q].l2, cfg.pq[f1_pq_q].ro, f1_layer_q
-  );
 
   always_comb begin
     for (int l = 0; l < CoreLanes; l++) begin
       logic [ThrW-1:0] thr;
-      thr = reset_cfg.per_neuron_thr ? param_row[l].thr : reset_cfg.thr;
+      thr = reset_cfg_q.per_neuron_thr ? param_row[l].thr : reset_cfg_q.thr;
       if (!spike_q[l]) reset_v[l] = v_q[l];
-      else if (reset_cfg.reset_zero) reset_v[l] = '0;
+      else if (reset_cfg_q.reset_zero) reset_v[l] = '0;
       else reset_v[l] = sat16(SumW'($signed(v_q[l])) - SumW'(thr));
-      reset_beta[l] = reset_cfg.per_neuron_decay ? param_row[l].decay : reset_cfg.decay;
+      reset_beta[l] = reset_cfg_q.per_neuron_decay ? param_row[l].decay : reset_cfg_q.decay;
     end
   end
 
@@ -437,7 +434,7 @@ module cb_neuron_core
       .rst_n     (rst_n),
       .start     (f1_valid_q),
       .layer     (f1_layer_q),
-      .if_mode   (reset_cfg.if_mode),
+      .if_mode   (reset_cfg_q.if_mode),
       .last      (f1_last_q),
       .value     (reset_v),
       .beta      (reset_beta),

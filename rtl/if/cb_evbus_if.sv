@@ -17,7 +17,7 @@ interface cb_evbus_if #(
   logic                                 fire_valid;
   phase_e                               fire_phase;
   logic                                 fire_last;  // last step of the window
-  logic   [     PqW-1:0]                fire_pq;
+  logic   [     PqW-1:0]                fire_pq;  // parameter set of the step, held for the step
 
   // SPIKES, registered at the end of the compare cycle and held until the next compare
   logic   [NumCores-1:0][CoreLanes-1:0] spk_bits;

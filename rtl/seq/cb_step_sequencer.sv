@@ -325,7 +325,7 @@ module cb_step_sequencer
       fire_valid_q <= fire_d2_q;
       fire_phase_q <= fire_d2_q ? state_phase : PhaseIdle;
       fire_last_q  <= fire_d2_q && step_q.last;
-      fire_pq_q    <= fire_d2_q ? step_q.pq_idx : '0;
+      fire_pq_q    <= step_q.pq_idx;
     end
   end
 

@@ -526,7 +526,8 @@ module tb_core;
       fire_valid <= 1'b0;
       fire_phase <= PhaseIdle;
       fire_last  <= 1'($urandom);
-      fire_pq    <= PqW'($urandom);
+      // The sequencer holds the step's parameter set on the bus for the whole step
+      fire_pq    <= PqW'(pq_index);
       if (t >= 3 && t < 3 + n_in) begin
         ev_valid <= 1'b1;
         ev_phase <= PhaseL1;
@@ -545,7 +546,6 @@ module tb_core;
       if (t == n_in + 6 || t == n_in + s1.size() + 12 || t == duration - 1) begin
         fire_valid <= 1'b1;
         fire_last  <= last;
-        fire_pq    <= PqW'(pq_index);
         if (t == n_in + 6) fire_phase <= PhaseL1;
         else if (t == duration - 1) fire_phase <= PhaseRo;
         else fire_phase <= PhaseL2;
