@@ -24,4 +24,5 @@ export ADDITIONAL_GDS = $(foreach m,$(SRAMS),$(SRAM_DIR)/gds/$(m).gds)
 
 # LAYOUT
 export PDN_TCL = $(PROJ_DIR)/syn/pdn.tcl
+export FASTROUTE_TCL = $(PROJ_DIR)/syn/fastroute.tcl
 export POST_FINAL_REPORT_TCL = $(PROJ_DIR)/syn/corner_slack.tcl
