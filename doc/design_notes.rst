@@ -94,7 +94,11 @@ step time, the trigger latency or any other cycle at the ports, except where not
 - Neuron core. The core tracks the layer of its next compare itself. Compare and accumulate use
   one carry-save level and one adder, shared with the recurrent carry. A neuron-table command
   takes the parameter store in the cycle after it is accepted, so it acknowledges one cycle
-  later than before.
+  later than before. The sequencer holds the step's parameter set on the event bus for the
+  whole step, so each core selects the threshold, decay and reset fields of its next compare
+  one cycle ahead into its own registers. The set select no longer fans out from one sequencer
+  flip-flop into every lane's compare. The decay unit shifts the pass operands down instead of
+  selecting them, so the multipliers start from flip-flops.
 - Registers. The setup cycle registers the decoded select, and a read spends one wait state in
   the read multiplexer. Writes keep zero wait states.
 - Init level. ``init_busy`` reaches every unit, so it is driven from a flip-flop. Each neuron
@@ -103,5 +107,4 @@ step time, the trigger latency or any other cycle at the ports, except where not
 Known risks for layout: the event pool's macro output (about 7.5 ns clock to output at the slow
 corner) feeds the sequencer's lane entries directly, which leaves about 2.4 ns before wires.
 Registering it needs one more cycle, which can only be absorbed by fetching the next
-descriptor's first entries before it is popped. The decay unit's operand multiplexer and 16 by 8
-multiply are in one cycle.
+descriptor's first entries before it is popped.
