@@ -1,8 +1,9 @@
-// Assertions on the hit and sample streams of one port, seal order and hit conservation.
+// Hit and sample stream assertions of one port, with its ready bound, seal order and conservation.
 module cb_hit_port_chk
   import cb_pkg::*;
 #(
-    parameter int Port = 0
+    parameter int Port = 0,
+    parameter int ChPerPort = 64
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -20,6 +21,7 @@ module cb_hit_port_chk
     input logic      rej_duplicate,
     input logic      rej_threshold,
     input logic      masked,
+    input logic      seal_start,
     input logic      port_idle
 );
 
@@ -54,6 +56,60 @@ module cb_hit_port_chk
   else begin
     failures++;
     $error("port %0d: hit withdrawn or changed before ready", Port);
+  end
+
+  // ==========================================================================
+  // READY LOW OUTSIDE A SAMPLE STALL
+  // ==========================================================================
+  // Cycles in which the sample stream is held extend the bound one for one, counted from the
+  // last seal start before the run, because a held flush delays the next seal by that much.
+  localparam int RunW = 32;
+  localparam int ReadyLowBase = ChPerPort + 8;
+  localparam int SealUpdateCycles = 3;
+
+  logic            smp_stalled;
+  logic            low_counted;
+  logic [RunW-1:0] stall_since_seal;  // held sample cycles since the last seal start
+  logic [RunW-1:0] low_run;
+  logic [RunW-1:0] low_seals;
+  logic [RunW-1:0] low_stall;
+  logic [RunW-1:0] run_now;
+  logic [RunW-1:0] seals_now;
+  logic [RunW-1:0] stall_now;
+  logic [RunW-1:0] ready_low_bound;
+
+  assign smp_stalled = smp_valid && !smp_ready;
+  assign low_counted = !init_busy && !hit_ready;
+  assign run_now = low_run + 1'b1;
+  assign seals_now = ((low_run == '0) ? '0 : low_seals) + RunW'(seal_start);
+  assign stall_now = ((low_run == '0) ? stall_since_seal : low_stall) + RunW'(smp_stalled);
+  assign ready_low_bound = RunW'(ReadyLowBase) + stall_now +
+      ((seals_now > RunW'(2)) ? RunW'(SealUpdateCycles) * (seals_now - RunW'(2)) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_since_seal <= '0;
+      low_run          <= '0;
+      low_seals        <= '0;
+      low_stall        <= '0;
+    end else begin
+      stall_since_seal <= seal_start ? RunW'(smp_stalled) : stall_since_seal + RunW'(smp_stalled);
+      if (low_counted) begin
+        low_run   <= run_now;
+        low_seals <= seals_now;
+        low_stall <= stall_now;
+      end else begin
+        low_run <= '0;
+      end
+    end
+  end
+
+  a_ready_low_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) low_counted |-> run_now <= ready_low_bound)
+  else begin
+    failures++;
+    $error("port %0d: hit_ready low for %0d cycles, bound %0d (%0d seals, %0d held cycles)", Port,
+           run_now, ready_low_bound, seals_now, stall_now);
   end
 
   // ==========================================================================
@@ -141,7 +197,8 @@ module cb_hit_port_chk
 endmodule
 
 bind cb_hit_port cb_hit_port_chk #(
-    .Port(Port)
+    .Port     (Port),
+    .ChPerPort(ChPerPort)
 ) u_hit_port_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -159,5 +216,6 @@ bind cb_hit_port cb_hit_port_chk #(
     .rej_duplicate(stat.rej_duplicate[Port]),
     .rej_threshold(stat.rej_threshold[Port]),
     .masked       (stat.masked[Port]),
+    .seal_start   (u_conditioner.seal_start),
     .port_idle    (u_ingest.u_hit_ingest_chk.idle & u_conditioner.u_hit_conditioner_chk.idle)
 );

@@ -504,6 +504,44 @@ task automatic sc_stall();
   finish();
 endtask
 
+// ============================================================================
+// LONGEST READY LOW RUN WITHOUT A SAMPLE STALL
+// ============================================================================
+// Every channel is hit in step a, then in step a + 6, then hits of step a + 6 + jump follow at
+// full rate. The wait for the seals ahead of step a + 6 fills the FIFO, so the step a + 6 hits
+// leave a full FIFO behind them, which then waits for the flush of a + 6 and jump - 1 seal
+// updates of empty steps. That is the specification's bound with no cycle to spare.
+task automatic ready_low_run(int tag, int t0, int first, int jump);
+  int expected;
+  wait_until(step_at(t0, 64, first + 6 + jump));
+  low_run_max = 0;
+  for (int ch = 0; ch < ChPerPort; ch++) send(tag, ch, first, 100);
+  for (int ch = 0; ch < ChPerPort; ch++) send(tag, ch, first + 6, 110);
+  for (int i = 0; i < 60; i++) send(tag, i, first + 6 + jump, 120 + i % 5);
+  while (hit_queue.size() > 0) wait_cycles(1);
+  wait_cycles(ChPerPort + 40);
+  expected = ChPerPort + 8 + 3 * (jump > 2 ? jump - 2 : 0);
+  if (low_run_max != expected) begin
+    fail($sformatf(
+         "jump of %0d steps: hit_ready low for up to %0d cycles, bound %0d",
+         jump,
+         low_run_max,
+         expected
+         ));
+  end
+endtask
+
+task automatic sc_ready_low_bound();
+  int t0;
+  start("ready_low_bound");
+  write_channel(ChPerPort - 2, 0, 4, 5, 1, 1);
+  write_channel(ChPerPort - 1, 0, 4, 6, 1, 1);
+  open_window(16, 21, 64, 1000, t0);
+  ready_low_run(16, t0, 0, 2);
+  ready_low_run(16, t0, 9, 5);
+  finish();
+endtask
+
 task automatic run_scenarios();
   sc_reset_init();
   sc_rejections();
@@ -518,6 +556,7 @@ task automatic run_scenarios();
   sc_dense();
   sc_jump();
   sc_stall();
+  sc_ready_low_bound();
   sc_random("random", 0);
   sc_random("random_backpressure", 40);
   sc_reset_traffic();
