@@ -280,8 +280,10 @@ update's cycle.
 
 A port holds the clears for up to four seal updates that its conditioner has not applied yet.
 The conditioner can fall that far behind while the sample stream is stalled, or when late hits
-seal several steps in a few cycles. Clears that would need a fifth update join those of the
-latest one and take effect with the later update.
+seal several steps in a few cycles, because it applies the update of step ``g + 1`` only after
+the flush of ``g`` has handed over its seal token. Clears that would need a fifth update join
+the clears held for the newest of the four, and all of them take effect with that later update.
+A clear for an update that already holds clears simply joins them.
 
 Pooling, events and release
 ---------------------------

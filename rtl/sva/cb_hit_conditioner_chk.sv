@@ -2,31 +2,37 @@
 module cb_hit_conditioner_chk
   import cb_pkg::*;
 #(
-    parameter int ChPerPort = 64
+    parameter int ChPerPort  = 64,
+    parameter int ClearDepth = 4,
+    parameter int ClearCntW  = 3
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           pop,
-    input logic                           sealing,
-    input logic                           seal_start,
-    input logic                           h1_valid,
-    input logic                           h2_valid,
-    input logic                           flush_active,
-    input logic                           cur_bank,
-    input logic [     1:0][ChPerPort-1:0] touched,
-    input logic                           tbl_ack,
-    input logic                           pick_valid,
-    input logic                           pick_seal,
-    input logic [GsnW-1:0]                cond_open,
-    input logic [GsnW-1:0]                open_gsn,
-    input logic                           clear_pop,
-    input logic                           clear_merge,
-    input logic                           clear_waiting,   // at least one clear entry
-    input logic [GsnW-1:0]                clear_head_gsn,
-    input logic                           smp_valid
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                pop,
+    input logic                                sealing,
+    input logic                                seal_start,
+    input logic                                h1_valid,
+    input logic                                h2_valid,
+    input logic                                flush_active,
+    input logic                                cur_bank,
+    input logic [          1:0][ChPerPort-1:0] touched,
+    input logic                                tbl_ack,
+    input logic                                pick_valid,
+    input logic                                pick_seal,
+    input logic [     GsnW-1:0]                cond_open,
+    input logic [     GsnW-1:0]                open_gsn,
+    input logic                                clear_pop,
+    input logic                                clear_merge,
+    input logic                                clear_waiting,   // at least one clear entry
+    input logic [     GsnW-1:0]                clear_head_gsn,
+    input logic [ClearCntW-1:0]                clear_count,
+    input logic [ClearCntW-1:0]                clear_kept,
+    input logic                                clear_in,        // a clear leaves the delay line
+    input logic                                smp_valid
 );
 
   int unsigned failures;
+  int unsigned limit_merges;  // clears merged at a full queue since reset
   logic        idle;  // no hit, seal or sample in flight, read by the port checker
 
   assign idle = !h1_valid && !h2_valid && !sealing && !flush_active && !pick_valid && !smp_valid &&
@@ -106,10 +112,27 @@ module cb_hit_conditioner_chk
     $error("stuck clear merged into the entry being applied");
   end
 
+  a_clear_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_count <= ClearCntW'(ClearDepth))
+  else begin
+    failures++;
+    $error("%0d stuck clear entries, at most %0d", clear_count, ClearDepth);
+  end
+
+  // Merges at a full queue, read by the unit testbench
+  always_ff @(posedge clk) begin
+    if (!rst_n) limit_merges <= 0;
+    else if (clear_in && !clear_merge && clear_kept == ClearCntW'(ClearDepth)) begin
+      limit_merges <= limit_merges + 1;
+    end
+  end
+
 endmodule
 
 bind cb_noise_conditioner cb_hit_conditioner_chk #(
-    .ChPerPort(ChPerPort)
+    .ChPerPort (ChPerPort),
+    .ClearDepth(ClearDepth),
+    .ClearCntW (ClearCntW)
 ) u_hit_conditioner_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -130,5 +153,8 @@ bind cb_noise_conditioner cb_hit_conditioner_chk #(
     .clear_merge   (clear_merge),
     .clear_waiting (clear_count != '0),
     .clear_head_gsn(clear_gsn[0]),
+    .clear_count   (clear_count),
+    .clear_kept    (clear_kept),
+    .clear_in      (clear_in != '0),
     .smp_valid     (smp.valid)
 );

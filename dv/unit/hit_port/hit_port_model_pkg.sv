@@ -15,6 +15,20 @@ package hit_port_model_pkg;
     sample_rec_t samples[$];
   endclass
 
+  // Work handed from ingest to the conditioner, a passing hit or a seal
+  typedef struct {
+    bit seal;
+    int gsn;
+    int ch;
+    int amp;
+  } cond_work_t;
+
+  // Stuck clears waiting for the seal update of one step
+  class clear_rec;
+    int step;
+    bit channels[];
+  endclass
+
   class hit_model;
     int port;
     int ch_per_port;
@@ -24,6 +38,7 @@ package hit_port_model_pkg;
     int mask_off = 8;
     int release_steps = 128;
     int stuck_steps = 32;
+    int clear_depth = 4;  // seal updates that can hold clears
 
     // CHANNEL TABLE
     int pedestal[];
@@ -34,6 +49,8 @@ package hit_port_model_pkg;
 
     // INGEST
     int open_step;
+    cond_work_t work[$];
+    bit cond_hold;  // the conditioner is held and lags ingest
     bit dup_valid;
     int dup_window;
     bit dup_seen[];
@@ -53,7 +70,7 @@ package hit_port_model_pkg;
     bit history[HistSteps][];
     bit auto_mask[];
     bit stuck_mask[];
-    bit clear_pending[];
+    clear_rec clears[$];
     int age[];
     int run[];
     bit prev_had[];
@@ -94,7 +111,6 @@ package hit_port_model_pkg;
       stuck_mask = new[ch_per_port];
       age = new[ch_per_port];
       run = new[ch_per_port];
-      clear_pending = new[ch_per_port];
       prev_had = new[ch_per_port];
       prev_amp = new[ch_per_port];
       for (int row = 0; row < HistSteps; row++) history[row] = new[ch_per_port];
@@ -104,6 +120,9 @@ package hit_port_model_pkg;
     // Reset clears every state except pedestal, threshold and input of the table.
     function void reset();
       open_step = 0;
+      work.delete();
+      cond_hold = 0;
+      clears.delete();
       dup_valid = 0;
       dup_window = 0;
       masked_in_step = 0;
@@ -116,7 +135,6 @@ package hit_port_model_pkg;
         had_hit[ch] = 0;
         auto_mask[ch] = 0;
         stuck_mask[ch] = 0;
-        clear_pending[ch] = 0;
         age[ch] = 0;
         run[ch] = 0;
         prev_had[ch] = 0;
@@ -155,6 +173,12 @@ package hit_port_model_pkg;
     // SEAL OF ONE STEP
     function void seal_step(int gsn);
       seal_rec rec = new();
+      bit clear_now[];
+      clear_now = new[ch_per_port];
+      if (clears.size() > 0 && clears[0].step == gsn) begin
+        clear_now = clears[0].channels;
+        void'(clears.pop_front());
+      end
       rec.gsn = gsn;
       rec.masked = masked_in_step;
       for (int ch = 0; ch < ch_per_port; ch++) begin
@@ -182,7 +206,7 @@ package hit_port_model_pkg;
         same = had_hit[ch] && prev_had[ch] && first_amp[ch] == prev_amp[ch];
         if (same) run[ch] = (run[ch] < 255) ? run[ch] + 1 : 255;
         else run[ch] = had_hit[ch] ? 1 : 0;
-        if (clear_pending[ch]) begin
+        if (clear_now[ch]) begin
           stuck_mask[ch] = 0;
           run[ch] = 0;
         end
@@ -190,9 +214,8 @@ package hit_port_model_pkg;
           stuck_mask[ch] = 1;
           n_stuck_events++;
         end
-        prev_had[ch] = had_hit[ch] && !clear_pending[ch];
+        prev_had[ch] = had_hit[ch] && !clear_now[ch];
         if (had_hit[ch]) prev_amp[ch] = first_amp[ch];
-        clear_pending[ch] = 0;
 
         touched[ch]   = 0;
         occupied[ch]  = 0;
@@ -203,16 +226,41 @@ package hit_port_model_pkg;
       masked_in_step = 0;
     endfunction
 
+    // Ingest seals steps up to target - 1
     function void advance_to(int target);
       while (open_step < target) begin
-        seal_step(open_step);
+        work.push_back('{seal: 1, gsn: open_step, ch: 0, amp: 0});
         open_step++;
+      end
+      cond_run();
+    endfunction
+
+    // The conditioner takes hits and seals in order unless it is held
+    function void cond_run();
+      while (!cond_hold && work.size() > 0) begin
+        cond_work_t item;
+        item = work.pop_front();
+        if (item.seal) seal_step(item.gsn);
+        else condition(item.ch, item.amp);
       end
     endfunction
 
-    // A software clear waits for the next seal update of the port
+    // A software clear waits for the next seal update of the port. Once clear_depth updates
+    // hold clears, a clear for a later update joins the newest entry, which moves to it.
     function void stuck_clear(int ch);
-      clear_pending[ch] = 1;
+      clear_rec rec;
+      if (clears.size() > 0 && clears[$].step == open_step) begin
+        clears[$].channels[ch] = 1;
+      end else if (clears.size() >= clear_depth) begin
+        clears[$].step = open_step;
+        clears[$].channels[ch] = 1;
+      end else begin
+        rec = new();
+        rec.step = open_step;
+        rec.channels = new[ch_per_port];
+        rec.channels[ch] = 1;
+        clears.push_back(rec);
+      end
     endfunction
 
     // ACCEPTED HIT, judged against the timer of its acceptance cycle
@@ -223,8 +271,6 @@ package hit_port_model_pkg;
       int amp = word[7:0];
       int ch = channel % ch_per_port;
       int gsn = base + ts;
-      int eff;
-      bit blocked;
       n_accepted++;
 
       if (^word) begin
@@ -255,7 +301,14 @@ package hit_port_model_pkg;
 
       // A passing hit of a later step seals the steps before it
       advance_to(gsn);
+      work.push_back('{seal: 0, gsn: gsn, ch: ch, amp: amp});
+      cond_run();
+    endfunction
 
+    // CONDITIONER PART OF A PASSING HIT
+    function void condition(int ch, int amp);
+      int eff;
+      bit blocked;
       if (!had_hit[ch]) begin
         had_hit[ch]   = 1;
         first_amp[ch] = amp;

@@ -542,6 +542,76 @@ task automatic sc_ready_low_bound();
   finish();
 endtask
 
+// ============================================================================
+// STUCK CLEARS BEYOND FOUR PENDING SEAL UPDATES
+// ============================================================================
+// Channels 0 to 4 are stuck-masked after step 1. From step 2 on the sample stream is held, so
+// the flush of step 2 cannot finish and the conditioner applies no update after that of step 2
+// while the timer seals steps 3 to 7. Clears for the updates of steps 3, 4, 5 and 6 fill the
+// queue, the clear of channel 4 for step 7 joins the entry of step 6, and that of channel 1 for
+// step 8 moves the same entry on to step 8. Hits of steps 7 and 8 wait in the FIFO and show
+// by their masking which update took the clears.
+task automatic sc_clear_limit();
+  localparam int Period = 64;
+  localparam int Latency = 20;
+  localparam int Length = 11;
+  localparam int Tag = 17;
+  localparam int FirstData = 5;
+  int t0;
+  start("stuck_clear_limit");
+  set_masking(48, 8, 128, 2);
+  write_channel(FirstData + 1, 0, 4, 7, 1, 1);
+  open_window(Tag, Length, Period, Latency, t0);
+  for (int s = 0; s < 3; s++) begin
+    wait_until(step_at(t0, Period, s));
+    for (int ch = 0; ch < FirstData; ch++) send(Tag, ch, s, 100 + ch);
+  end
+  send(Tag, FirstData, 2, 150);
+  send(Tag, FirstData + 1, 2, 151);
+
+  // Hold the stream before the timer seals step 2, and the model once that flush is stuck
+  wait_until(step_at(t0, Period, 2, 62));
+  backpressure = 100;
+  wait_until(step_at(t0, Period, 3, 30));
+  if (!smp.valid || smp.ready || smp.data.kind != SmpData || int'(smp.data.gsn) != 2) begin
+    fail("the sample stream does not hold a sample of step 2");
+  end
+  model.cond_hold = 1;
+
+  // Clears after the timer seals of steps 2 to 5
+  for (int s = 3; s <= 6; s++) begin
+    wait_until(step_at(t0, Period, s, 40));
+    clear_request[Port*ChPerPort+s-3] = 1'b1;
+  end
+  wait_until(step_at(t0, Period, 7, 30));
+  send(Tag, 3, 7, 103);
+  wait_cycles(5);
+  clear_request[Port*ChPerPort+4] = 1'b1;
+  wait_until(step_at(t0, Period, 8, 30));
+  send(Tag, 3, 8, 103);
+  send(Tag, 4, 8, 104);
+  send(Tag, 0, 8, 100);
+  wait_cycles(5);
+  clear_request[Port*ChPerPort+1] = 1'b1;
+
+  wait_until(step_at(t0, Period, 8, 50));
+  if (dut.u_conditioner.u_hit_conditioner_chk.limit_merges != 2) begin
+    fail($sformatf(
+         "%0d clears merged at a full queue, expected 2",
+         dut.u_conditioner.u_hit_conditioner_chk.limit_merges
+         ));
+  end
+  backpressure = 0;
+  model.cond_hold = 0;
+  model.cond_run();
+
+  for (int s = 9; s < Length; s++) begin
+    wait_until(step_at(t0, Period, s));
+    for (int ch = 0; ch < FirstData; ch++) send(Tag, ch, s, 100 + ch);
+  end
+  finish();
+endtask
+
 task automatic run_scenarios();
   sc_reset_init();
   sc_rejections();
@@ -553,6 +623,7 @@ task automatic run_scenarios();
   sc_stuck();
   sc_clear_meets_seal();
   sc_clear_random();
+  sc_clear_limit();
   sc_dense();
   sc_jump();
   sc_stall();
