@@ -510,7 +510,7 @@ endtask
 // Every channel is hit in step a, then in step a + 6, then hits of step a + 6 + jump follow at
 // full rate. The wait for the seals ahead of step a + 6 fills the FIFO, so the step a + 6 hits
 // leave a full FIFO behind them, which then waits for the flush of a + 6 and jump - 1 seal
-// updates of empty steps. That is the specification's bound with no cycle to spare.
+// updates of empty steps. The run then lasts ChPerPort + 8 + 3 * max(0, jump - 2) cycles.
 task automatic ready_low_run(int tag, int t0, int first, int jump);
   int expected;
   wait_until(step_at(t0, 64, first + 6 + jump));

@@ -538,10 +538,10 @@ module tb_hit_port;
 
     if (errors == 0) begin
       passed++;
-      $display({"PASS %s (%0d hits, %0d seals, ready low up to %0d cycles, token delay up to %0d,",
-                " %0d clears merged at a full queue)"}, scenario, model.n_accepted, model.n_seals,
-                 low_run_max, token_delay_max,
-                 dut.u_conditioner.u_hit_conditioner_chk.limit_merges);
+      $display("PASS %s (%0d hits, %0d seals, ready low up to %0d cycles, token delay up to %0d,%s",
+               scenario, model.n_accepted, model.n_seals, low_run_max, token_delay_max,
+               $sformatf(" %0d clears merged at a full queue)",
+                         dut.u_conditioner.u_hit_conditioner_chk.limit_merges));
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", scenario, errors);
