@@ -407,32 +407,28 @@ hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is neve
 it. The bound assumes that the end of one step frees enough room and that the port has hits in
 every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
 
-Outside a pool stall a port drops ``hit_ready`` only when its ingest FIFO of 16 hits is full,
-where hits still in the ingest checks count as entries. The ingest checks, the duplicate compare
-and the stuck-clear queue never hold the FIFO. It fills while the conditioner seals steps, which
-it does one at a time. The seal of step ``g`` starts once the flush of ``g - 1`` has sent its
-samples and seal token at one per cycle, and the hits of the next step are taken three cycles
-after that start. The longest wait follows a full FIFO whose last hits touch every channel of
-step ``g`` and are followed by a hit of step ``g + k``. The conditioner must then flush ``g``
-and make ``k`` seal updates. While the sample stream takes every sample, ``hit_ready`` of a port
-is therefore never low for more than
+Outside a pool stall a port drops ``hit_ready`` only when its 16-entry ingest FIFO, counting
+the hits still in the ingest checks, fills while the conditioner seals steps. The conditioner
+seals one step at a time. Each seal waits for the flush of the step before, at one sample per
+cycle, and the next hits are taken three cycles after the seal starts. The ingest checks, the
+duplicate compare and the stuck-clear queue never hold the FIFO. The longest wait follows a full
+FIFO whose last hits touch every channel of step ``g`` and are followed by a hit of step
+``g + k``. While the sample stream takes every sample, ``hit_ready`` is therefore low for at most
 
 ``T_ready = ChPerPort + 8 + 3 * max(0, k - 2)``
 
-consecutive cycles. Here ``k`` is the number of steps from that of the last hit the conditioner
-took to that of the hit at the FIFO head. This gives 72 cycles at full size and 16 at small size
-while the port has a hit in at least every other step. Every cycle in which the sample stream
-holds a sample adds one cycle to the bound, counted from the last seal start before
-``hit_ready`` fell.
+consecutive cycles (72 at full size and 16 at small size for ``k <= 2``), where ``k`` counts the
+steps from the last hit the conditioner took to the hit at the FIFO head. Every cycle in which
+the sample stream holds a sample, counted from the last seal start before ``hit_ready`` fell,
+adds one cycle.
 
-Besides a pool stall and a full descriptor queue, a lane also holds a port's samples of step
-``g`` while it still keeps the port's partial table of ``g - 2``. A lane flushes a step only
-once every port has sealed it. A port whose hits seal ``g`` from ``T_end(g)`` on can therefore
-wait for another port that seals ``g - 2`` only at ``Tseal(g - 2)``. That port's seal token
-reaches the lane up to ``ChPerPort + 6`` cycles later and the lane's flush of ``g - 2`` takes up
-to ``ChPerPort + 4`` more, so the wait can occur once ``HIT_LATENCY + 2 * ChPerPort`` exceeds
-about ``2 * P``. At full size the default HIT_LATENCY of 96 allows it for every ``P`` below 112.
-``T_ready`` does not cover this wait, and no bound is given for it.
+Besides a pool stall and a full descriptor queue, a lane holds a port's samples of step ``g``
+while it keeps the port's partial table of ``g - 2``, because it flushes a step only once every
+port has sealed it. A port whose hits seal ``g`` at ``T_end(g)`` can therefore wait for another
+port that seals ``g - 2`` only at ``Tseal(g - 2)`` and then flushes up to ``ChPerPort`` samples.
+The wait can occur once ``HIT_LATENCY + 2 * ChPerPort`` exceeds about ``2 * P``, which at full
+size the default HIT_LATENCY of 96 allows for every ``P`` below 112. ``T_ready`` does not cover
+this wait, and no bound is given for it.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
