@@ -280,8 +280,10 @@ update's cycle.
 
 A port holds the clears for up to four seal updates that its conditioner has not applied yet.
 The conditioner can fall that far behind while the sample stream is stalled, or when late hits
-seal several steps in a few cycles. Clears that would need a fifth update join those of the
-latest one and take effect with the later update.
+seal several steps in a few cycles, because it applies the update of step ``g + 1`` only after
+the flush of ``g`` has handed over its seal token. Clears that would need a fifth update join
+the clears held for the newest of the four, and all of them take effect with that later update.
+A clear for an update that already holds clears simply joins them.
 
 Pooling, events and release
 ---------------------------
@@ -404,6 +406,29 @@ when the parameters change between windows (``RELEASE_DELAY = 4095`` followed by
 hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is never low because of
 it. The bound assumes that the end of one step frees enough room and that the port has hits in
 every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
+
+Outside a pool stall a port drops ``hit_ready`` only when its 16-entry ingest FIFO, counting
+the hits still in the ingest checks, fills while the conditioner seals steps. The conditioner
+seals one step at a time. Each seal waits for the flush of the step before, at one sample per
+cycle, and the next hits are taken three cycles after the seal starts. The ingest checks, the
+duplicate compare and the stuck-clear queue never hold the FIFO. The longest wait follows a full
+FIFO whose last hits touch every channel of step ``g`` and are followed by a hit of step
+``g + k``. While the sample stream takes every sample, ``hit_ready`` is therefore low for at most
+
+``T_ready = ChPerPort + 8 + 3 * max(0, k - 2)``
+
+consecutive cycles (72 at full size and 16 at small size for ``k <= 2``), where ``k`` counts the
+steps from the last hit the conditioner took to the hit at the FIFO head. Every cycle in which
+the sample stream holds a sample, counted from the last seal start before ``hit_ready`` fell,
+adds one cycle.
+
+Besides a pool stall and a full descriptor queue, a lane holds a port's samples of step ``g``
+while it keeps the port's partial table of ``g - 2``, because it flushes a step only once every
+port has sealed it. A port whose hits seal ``g`` at ``T_end(g)`` can therefore wait for another
+port that seals ``g - 2`` only at ``Tseal(g - 2)`` and then flushes up to ``ChPerPort`` samples.
+The wait can occur once ``HIT_LATENCY + 2 * ChPerPort`` exceeds about ``2 * P``, which at full
+size the default HIT_LATENCY of 96 allows for every ``P`` below 112. ``T_ready`` does not cover
+this wait, and no bound is given for it.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
