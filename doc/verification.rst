@@ -49,6 +49,17 @@ A few points of the model need care when reading its results:
   fails the test.
 - STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
   the value in its decision cycle and the model runs a step when it starts.
+- A port holds stuck clears for at most four seal updates that its conditioner has not applied.
+  The specification does not give the cycle of an update, so the model bounds it. An update is
+  made no earlier than its seal, and no earlier than the end of the flush before it, because the
+  stream carries the samples and the seal token of one step after the other, one item per cycle
+  (``n + 1`` cycles for a step of ``n`` samples). It is made before its seal token reaches the
+  binner, by ``Tseal + 18 + ChPerPort``. A clear that needs a fifth slot is merged into the
+  latest one, which moves to the clear's own update, when the four held updates are certainly
+  not made before the cycle after the write. The model prints each merge and writes it as a
+  LIMIT line. When the bounds leave the limit undecided, it exits with status 5, which fails the
+  test. A merge changes an update that the model has already made, so the model then runs the
+  log again with the merge in place.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -252,8 +263,9 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 
 ``make test`` runs them at full size and then runs a small set with ``--small`` (two ports of
 eight channels, two cores of four lanes). The small set is reg_reset_values, reg_access,
-reg_pslverr, load_paused_vs_running, reset_mid_traffic and gsn_wrap, which runs at the small
-size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
+reg_pslverr, load_paused_vs_running, reset_mid_traffic, stuck_clear_queue_limit, the random tests
+and gsn_wrap, which runs at the small size only. The small set takes about 3.5 minutes with
+``-j 2``, build included.
 
 .. list-table::
    :header-rows: 1
@@ -304,6 +316,17 @@ size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - stuck_clear_queue_limit
+     - the four-update limit of the stuck clears. With ``P = 72`` and HIT_LATENCY 1023, port 0
+       has a hit on every channel in step 0 and none until cycle 1072 of the window. Hits of
+       steps 11 to 15 then arrive two cycles apart, so the first seals steps 0 to 10 at once and
+       each later one seals one step, and one STUCK_STATUS clear is written between every two
+       seals. The flush of step 0 and the ten tokens behind it hold the update of step 11 for at
+       least ``ChPerPort + 11`` cycles, so the clear for step 15 finds the updates of steps 11 to
+       14 held and joins the clear of step 14. Channel 1, cleared for step 14, stays stuck-masked
+       for its hit of step 15 and is stuck again from the update of step 17 instead of 16. The
+       test fails unless the model reports the merge (a LIMIT line), and the model's
+       expectation without the limit differs in steps 15 to 17. Full and small size
    * - gsn_wrap
      - 66,038 steps of 72 cycles in one window of 246 steps and 257 windows of 256, so the 16-bit
        GSN wraps at step 10 of window 256 and the window sequence number wraps with the same
@@ -424,7 +447,8 @@ Cover points
 - every reject reason, and a hit on each side of every cycle rule (``T0``, ``T0 + s*P``,
   ``Tseal``)
 - seal by hit, by timer, and of several steps at once
-- auto mask set and released, stuck mask set and cleared
+- auto mask set and released, stuck mask set and cleared, a stuck clear at the four-update limit
+  (the model's LIMIT count in stuck_clear_queue_limit)
 - shed mode entered, left, and across a window boundary
 - each cap reached (inputs, layer 1 spikes, layer 2 spikes)
 - each decision rule decided and undecided, early first-to-threshold, ties

@@ -81,6 +81,7 @@ TESTS = [
     ("start_meets_apb_and_eos", 131, 200000),
     ("param_queue_full_refusal", 132, 200000),
     ("stuck_clear_meets_seal", 133, 200000),
+    ("stuck_clear_queue_limit", 138, 200000),
     ("mask_on_zero_hot", 134, 200000),
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
@@ -105,7 +106,7 @@ KNOWN_ISSUES = {}
 # GSN wrap takes 66,038 steps, so it runs at the small size only.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
-               "random_traffic_reset"]
+               "random_traffic_reset", "stuck_clear_queue_limit"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

@@ -19,6 +19,8 @@ IRQ_LAG = 2  # an interrupt status bit shows its event of cycle t by t + 2
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
+CLEAR_SLOTS = 4  # seal updates a port holds stuck clears for
+SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPort
 
 POOL_DEPTH = 1024
 UNBOUNDED = 1 << 62
@@ -324,8 +326,12 @@ class Port:
         self.run = np.zeros(size, dtype=np.int64)
         self.prev_had = np.zeros(size, dtype=bool)
         self.prev_amp = np.zeros(size, dtype=np.int64)
-        self.stuck_clear = np.zeros(size, dtype=bool)
+        self.clears = {}  # stuck clears by the GSN of the update that applies them
+        self.slots = []  # GSNs of the updates that hold clears, oldest first
+        self.stream_free = 0  # earliest cycle the sample stream can start the next flush
+        self.update_first = {}  # earliest cycle at which the update of a GSN can be applied
         self.updates = []  # seal cycle, bound, auto masks, stuck masks
+
 
 
 def pack(bits):
@@ -333,9 +339,13 @@ def pack(bits):
 
 
 class Engine:
-    def __init__(self, geometry, stimulus):
+    def __init__(self, geometry, stimulus, merges=None):
         self.geo = geometry
         self.stim = stimulus
+        self.merges = dict(merges or {})  # (port, GSN) whose clears move to a later GSN
+        self.new_merges = {}
+        self.limits = []  # clears merged at the slot limit
+        self.undecided = []
         self.flips = FlipHistory(stimulus.flips)
         self.counters = {name: [] for name in COUNTERS}
         self.step_max = []
@@ -590,10 +600,14 @@ class Engine:
 
         blocked = ~usable | port.auto_mask | port.stuck
 
-        # Stuck clears written before the seal take effect with this update
-        cleared = port.stuck_clear
+        # Stuck clears written before the seal take effect with this update, unless a later
+        # clear found every slot held and took the latest one over
+        cleared = port.clears.pop(gsn, np.zeros(port.size, dtype=bool))
+        later = self.merges.get((port.index, gsn))
+        if later is not None:
+            port.clears[later] = port.clears.get(later, np.zeros(port.size, dtype=bool)) | cleared
+            cleared = np.zeros(port.size, dtype=bool)
         port.stuck[cleared] = False
-        port.stuck_clear = np.zeros(port.size, dtype=bool)
         total = np.zeros(port.size, dtype=np.int64)
         hits = np.zeros(port.size, dtype=np.int64)
         occupied = np.zeros(port.size, dtype=bool)
@@ -628,6 +642,13 @@ class Engine:
                                     hits[touched])
         step.masked[port.index] = masked
         step.seal_cycle[port.index] = cycle
+
+        # The stream carries the samples and the seal token of one step after the other, one
+        # item per cycle, and a step's update is made while its own samples go out
+        flush = max(cycle, port.stream_free)
+        port.update_first[gsn] = flush
+        port.stream_free = flush + len(touched) + 1
+
 
         # Rate counters
         row = gsn % HIST_STEPS
@@ -1030,11 +1051,14 @@ class Engine:
             return 0
         if ADDR_STUCK_STATUS <= addr < ADDR_STUCK_STATUS + 32:
             first = (addr - ADDR_STUCK_STATUS) * 8
+            bits = [np.zeros(self.geo.ch_per_port, dtype=bool) for _ in self.ports]
             for bit in range(32):
                 channel = first + bit
                 if data >> bit & 1 and channel < self.geo.num_ch:
-                    port = self.ports[channel // self.geo.ch_per_port]
-                    port.stuck_clear[channel % self.geo.ch_per_port] = True
+                    bits[channel // self.geo.ch_per_port][channel % self.geo.ch_per_port] = True
+            for port, chosen in zip(self.ports, bits):
+                if chosen.any():
+                    self.stuck_clear(port, chosen, cycle)
             return 0
         if addr == ADDR_IRQ_STATUS:
             self.irq_clears.append((cycle, data & IRQ_MASK))
@@ -1042,6 +1066,36 @@ class Engine:
         if addr == ADDR_TBL_CMD:
             return self.table_command(cycle, data)
         return 1
+
+    def update_held(self, port, gsn, cycle):
+        """The update of gsn is certainly not applied in cycle."""
+        return gsn >= port.open_step or port.update_first[gsn] > cycle
+
+    def update_done(self, port, gsn, cycle):
+        """The update of gsn is certainly applied before cycle. Its seal token reaches the
+        binner within SEAL_TOKEN_SLACK + ChPerPort cycles of the timer seal."""
+        if gsn >= port.open_step:
+            return False
+        return self.steps[gsn].tseal + SEAL_TOKEN_SLACK + self.geo.ch_per_port < cycle
+
+    def stuck_clear(self, port, bits, cycle):
+        """A STUCK_STATUS write of cycle, tagged with the port's open step in the next cycle."""
+        tag = port.open_step
+        port.slots = [gsn for gsn in port.slots if gsn == tag or not self.update_done(port, gsn,
+                                                                                       cycle)]
+        if not port.slots or port.slots[-1] != tag:
+            if len(port.slots) >= CLEAR_SLOTS:
+                held = [gsn for gsn in port.slots if self.update_held(port, gsn, cycle + 2)]
+                if len(held) < CLEAR_SLOTS:
+                    self.undecided.append((cycle, port.index, len(held), len(port.slots)))
+                latest = port.slots.pop()
+                self.limits.append((cycle, port.index, latest, tag))
+                if (port.index, latest) not in self.merges:
+                    self.new_merges[(port.index, latest)] = tag
+                elif self.merges[(port.index, latest)] != tag:
+                    self.undecided.append((cycle, port.index, latest, tag))
+            port.slots.append(tag)
+        port.clears[tag] = port.clears.get(tag, np.zeros(port.size, dtype=bool)) | bits
 
     def table_command(self, cycle, command):
         geo = self.geo
@@ -1425,6 +1479,8 @@ class Engine:
                 continue
             if issue <= end:
                 lines.append("TRIG %d" % issue)
+        lines += ["LIMIT %d %d %d %d" % (port, cycle, latest, tag)
+                  for cycle, port, latest, tag in self.limits]
         if region is not None:
             value = sum(amount for name in ("BINNED", "SHED")
                         for cycle, amount, _ in self.counters[name] if cycle <= end)
@@ -1447,6 +1503,19 @@ class Engine:
             handle.write("\n".join(self.expect_lines()) + "\n")
 
 
+def run_engine(geometry, text):
+    """Runs one reset segment, again while clears merged at the slot limit change an update that
+    the run has already made."""
+    merges = {}
+    for _ in range(8):
+        engine = Engine(geometry, Stimulus(text=text), merges)
+        engine.run()
+        if not engine.new_merges:
+            return engine
+        merges.update(engine.new_merges)
+    return engine
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Cobourg-SNN reference model")
     parser.add_argument("stim")
@@ -1454,8 +1523,20 @@ def main(argv=None):
     parser.add_argument("--small", action="store_true",
                         help="2 ports, 8 channels per port, 2 cores of 4 lanes")
     args = parser.parse_args(argv)
-    engine = Engine(SMALL if args.small else FULL, Stimulus(args.stim))
-    engine.run()
+    with open(args.stim) as handle:
+        engine = run_engine(SMALL if args.small else FULL, handle.read())
+    status = 0
+    for cycle, port, held, slots in engine.undecided:
+        print("cb_model: error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
+              "held, so the slot limit cannot be decided" % (cycle, port, held, slots),
+              file=sys.stderr)
+        status = 5
+    if engine.new_merges:
+        print("cb_model: error: the merged stuck clears do not settle", file=sys.stderr)
+        status = 5
+    for cycle, port, latest, tag in engine.limits:
+        print("cb_model: stuck clear of cycle %d on port %d found every slot held and moved the "
+              "clears of GSN %d to GSN %d" % (cycle, port, latest, tag), file=sys.stderr)
 
     # A pool that can fill stalls its lane. The model predicts no stall, so it checks only what
     # the stall cannot change until a window starts on a drained engine.
@@ -1480,10 +1561,9 @@ def main(argv=None):
     for cycle, addr, data in engine.apb_mismatch:
         print("cb_model: error: APB write %04x data %08x at %d should end in PSLVERR" % (
             addr, data, cycle), file=sys.stderr)
-    if engine.apb_mismatch:
-        return 3
-
-    return 0
+    if engine.apb_mismatch and not status:
+        status = 3
+    return status
 
 
 if __name__ == "__main__":

@@ -6,8 +6,9 @@ from cb_arith import LayerParams
 from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_MASK_CFG,
                       ADDR_RELEASE_DELAY, ADDR_RO_CFG, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1,
                       ADDR_SHED_SPIKES2, ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD,
-                      ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, SHADOWS,
-                      Engine, Stimulus, main, min_release_delay)
+                      ADDR_STUCK_STATUS, ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY,
+                      ADDR_WIN_LENGTH, SHADOWS, Engine, Stimulus, main, min_release_delay,
+                      run_engine)
 from cb_stim import StimWriter, hit_word
 
 START = 130  # first cycle after the init window, with margin
@@ -290,6 +291,56 @@ def test_stuck_steps_zero_disables_stuck_detection():
     counters = result["counters"]
     assert counters["STUCK_EVENTS"] == 0 and counters["MASKED"] == 0
     assert counters["BINNED"] == 8
+
+
+def clear_burst(stim, busy_before):
+    """Port 0 of the small size in one window of 20 steps at P = 72 and HIT_LATENCY 1023. Hits
+    of steps 11 to 15 on channels 1 and 5 arrive late, two cycles apart, with one stuck clear
+    between every two seals (channels 2, 3, 4, then 1, then 5), and on time from step 16. With
+    busy_before, every channel has a hit in step 0 and port 0 is silent until the burst. Without
+    it, channel 7 has a hit in each of steps 0 to 10."""
+    t0 = configure(stim, frame=(20, PERIOD, 1023, 1500),
+                   extra=[(ADDR_MASK_CFG, 48 | 8 << 8 | 2 << 16)])
+    stim.window_start(t0, 0)
+    if busy_before:
+        for channel in range(8):
+            stim.hit(t0 + 2 + channel, 0, hit_word(0, channel, 0, 30 + channel))
+    else:
+        for step in range(11):
+            stim.hit(t0 + step * PERIOD + 5, 0, hit_word(0, 7, step, 30 + step))
+    burst = t0 + 1072
+    for k in range(5):
+        stim.hit(burst + 2 * k, 0, hit_word(0, 1, 11 + k, 90))
+        stim.hit(burst + 2 * k + 1, 0, hit_word(0, 5, 11 + k, 110))
+        stim.write(burst + 2 * k + 1, ADDR_STUCK_STATUS, 1 << (2, 3, 4, 1, 5)[k])
+    for step in range(16, 20):
+        stim.hit(t0 + step * PERIOD + 10, 0, hit_word(0, 1, step, 90))
+        stim.hit(t0 + step * PERIOD + 12, 0, hit_word(0, 5, step, 110))
+    return t0 + 20 * PERIOD + 4000
+
+
+def test_stuck_clear_slot_limit():
+    stim = StimWriter()
+    end = clear_burst(stim, True)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    assert engine.limits == [(end - 4000 - 20 * PERIOD + 1080 + 1, 0, 14, 15)]
+    assert not engine.undecided
+    lines = engine.expect_lines()
+    inputs = {int(line.split()[1]): int(line.split()[7]) for line in lines
+              if line.startswith("STEP ")}
+    # Channel 1 stays stuck for step 15 and is stuck again one step later than its own update
+    # would give, channel 5 is cleared by the update of step 15
+    assert [inputs[step] for step in range(13, 20)] == [0, 0, 0, 2, 2, 0, 0]
+    counters = dict(line.split()[1:] for line in lines if line.startswith("CNT "))
+    assert counters["MASKED"] == "10" and counters["STUCK_EVENTS"] == "4"
+
+
+def test_stuck_clear_slot_limit_undecided(tmp_path, capsys):
+    stim = StimWriter()
+    end = clear_burst(stim, False)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 5
+    assert "slot limit cannot be decided" in capsys.readouterr().err
 
 
 # ==========================================================================

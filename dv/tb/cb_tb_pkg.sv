@@ -758,6 +758,7 @@ package cb_tb_pkg;
     longint unsigned exp_cnt[string];
     int errors;
     int compared;
+    int limits;  // stuck clears the model found at the slot limit
 
     // Results the model cannot predict, checked by the test itself
     bit [63:0] rec_ignore[int];  // record bits, by record number
@@ -876,6 +877,8 @@ package cb_tb_pkg;
           exp_trig.push_back(tokens[1].atoi());
         end else if (tokens[0] == "CNT" && tokens.size() == 3) begin
           exp_cnt[tokens[1]] = tokens[2].atoi();
+        end else if (tokens[0] == "LIMIT" && tokens.size() == 5) begin
+          limits++;
         end else begin
           fail($sformatf("cannot parse expect line '%s'", line));
         end

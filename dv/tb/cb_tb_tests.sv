@@ -64,6 +64,8 @@ package cb_tb_tests_pkg;
     bit [63:0] rec_ignore[int];
     bit cnt_ignore[string];
 
+    bit expect_clear_limit;  // the model must find a stuck clear at the slot limit
+
     function new(virtual cb_tb_pins_if vif);
       this.vif = vif;
       apb = new(vif);
@@ -507,6 +509,13 @@ package cb_tb_tests_pkg;
         board.summary();
         $display("SCOREBOARD %0d items compared, %0d mismatches", board.compared, board.errors);
         errors += board.errors;
+        if (expect_clear_limit) begin
+          $display("LIMIT %0d stuck clears merged at the slot limit", board.limits);
+          if (board.limits == 0) begin
+            $display("ERROR: no stuck clear reached the slot limit");
+            errors++;
+          end
+        end
       end
       $display("CHECKS %0d testbench errors", tb_errors);
       if (errors == 0) $display("RESULT PASS %s", test_name);
@@ -661,6 +670,7 @@ package cb_tb_tests_pkg;
         "start_meets_apb_and_eos": test_start_meets_apb_and_eos();
         "param_queue_full_refusal": test_param_queue_full_refusal();
         "stuck_clear_meets_seal": test_stuck_clear_meets_seal();
+        "stuck_clear_queue_limit": test_stuck_clear_queue_limit();
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
@@ -1996,6 +2006,74 @@ package cb_tb_tests_pkg;
       apb.get(RegStuckStatus, stuck);
       check(!stuck[10], "stuck mask of channel 10 not cleared by the seal update of step 4");
       expect_nonzero = '{"STUCK_EVENTS", "MASKED", "REJ_TIMESTAMP"};
+    endtask
+
+    // Port 0 fills every channel in step 0 and stays silent until late in step 14. Hits of
+    // steps 11 to 15 then arrive two cycles apart: the first seals steps 0 to 10 at once, and
+    // each later one seals one step. The flush of step 0 and the ten seal tokens behind it keep
+    // the conditioner from applying the update of step 11 for at least ChPerPort + 11 cycles, so
+    // clears written between the seals are held for the updates of steps 11 to 14 when the
+    // fifth, for step 15, arrives. It joins the clear of step 14, which then waits for step 15.
+    // Channels 1 and 5 repeat one amplitude and are stuck-masked from the update of step 12.
+    localparam int LimitPeriod = 72;
+    localparam int LimitLatency = 1023;
+    localparam int LimitDelay = 1500;
+    localparam int LimitLength = 20;
+    localparam int LimitBurst = 1072;  // first late hit, before the timer seal of step 0
+    localparam int LimitFirstStep = 11;
+    localparam int LimitClearSteps = 5;
+
+    task test_stuck_clear_queue_limit();
+      int t0;
+      int tag;
+      int burst;
+      int late_channel = 1;  // cleared for step 14, moved to step 15
+      int last_channel = 5;  // cleared for step 15
+      int quiet_channel[3] = '{2, 3, 4};  // cleared for steps 11 to 13
+      hit_latency   = LimitLatency;
+      release_delay = LimitDelay;
+      wait_init();
+      apb.set(RegShedInputs, 30);
+      apb.set(RegShedSpikes1, 12);
+      apb.set(RegShedSpikes2, 6);
+      bring_up(LimitLength, LimitPeriod);
+      apb.set(RegMaskCfg, 48 | 8 << 8 | 2 << 16);
+      tag = open_window(t0);
+      burst = t0 + LimitBurst;
+
+      // Step 0 on every channel of port 0
+      for (int ch = 0; ch < ch_per_port; ch++) dig[0].push(t0 + 2 + ch, hit_word(tag, ch, 0, 30 + ch));
+
+      // Late hits two cycles apart, then on time from step 16
+      for (int k = 0; k < LimitClearSteps; k++) begin
+        dig[0].push(burst + 2 * k, hit_word(tag, late_channel, LimitFirstStep + k, 90));
+        dig[0].push(burst + 2 * k + 1, hit_word(tag, last_channel, LimitFirstStep + k, 110));
+      end
+      for (int s = LimitFirstStep + LimitClearSteps; s < LimitLength; s++) begin
+        dig[0].push(t0 + s * period + 10, hit_word(tag, late_channel, s, 90));
+        dig[0].push(t0 + s * period + 12, hit_word(tag, last_channel, s, 110));
+      end
+
+      // Some traffic on the other ports
+      for (int s = 0; s < LimitLength; s++) begin
+        for (int p = 1; p < num_ports; p++) begin
+          dig[p].push(t0 + s * period + 20 + p, hit_word(tag, p * ch_per_port + s % 4, s, 70 + s));
+        end
+      end
+
+      // One clear between every two seals
+      foreach (quiet_channel[k]) write_at(burst + 1 + 2 * k, RegStuckStatus, 1 << quiet_channel[k]);
+      write_at(burst + 7, RegStuckStatus, 1 << late_channel);
+      write_at(burst + 9, RegStuckStatus, 1 << last_channel);
+
+      // Stuck masks once the updates have settled
+      for (int s = LimitFirstStep + LimitClearSteps; s <= LimitLength + 4; s++) begin
+        bit [31:0] stuck;
+        wait_until(t0 + s * period + period / 2);
+        apb.get(RegStuckStatus, stuck);
+      end
+      expect_clear_limit = 1;
+      expect_nonzero = '{"STUCK_EVENTS", "MASKED"};
     endtask
 
     // Hot channels with automatic masking off. Channels 40, 41 and 100 are masked before
