@@ -60,6 +60,12 @@ A few points of the model need care when reading its results:
   LIMIT line. When the bounds leave the limit undecided, it exits with status 5, which fails the
   test. A merge changes an update that the model has already made, so the model then runs the
   log again with the merge in place.
+- A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
+  its own. For a segment that a reset ends in cycle ``r``, the model writes the records
+  transferred and the triggers issued up to ``r - 1``, the register reads made before it, and the
+  STEP, MEM, SPK and RO lines of the steps that ended by ``r - 13``, so that every hook of the
+  step has been written. The later steps are skipped, and the segment has no counter lines. When a
+  pool could fill before the reset, the segment is compared only up to that cycle (a CUT line).
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -185,7 +191,8 @@ Every top-level test runs twice around the model (``dv/run_top.py``):
 3. Pass 2 reruns the same test, and the scoreboard compares every STEP, MEM, SPK and RO line from
    the bound monitor, every record in order, every trigger by exact cycle, every register read
    the test made and the counters read over APB at the end. Hit conservation is checked at the end of every test, and a cycle
-   watchdog ends a hung test as a failure.
+   watchdog ends a hung test as a failure. A test that resets the engine in mid-run is compared
+   segment by segment, with the records, triggers, hooks and reads that each segment observed.
 
 Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
 Lines starting with ``#`` are comments, and a generated file names its generator in its first
@@ -298,7 +305,14 @@ and gsn_wrap, which runs at the small size only. The small set takes about 3.5 m
    * - axi_backpressure, record_fifo_full
      - TREADY stalls, FIFO drops
    * - reset_mid_traffic, tag_survives_reset
-     - reset under traffic and the first access after it
+     - reset under traffic and the first access after it. reset_mid_traffic runs windows of four
+       steps with a trigger latency of 600 cycles, hot and stuck channels and settings away from
+       their reset values. The reset falls in window 4, after the records and triggers of windows
+       0 and 1 (compared with the model) and while the record of window 2 waits on TREADY and its
+       trigger is pending. During init the test reads every counter, IRQ_STATUS, every
+       MASK_STATUS and STUCK_STATUS word and every live register and shadow against the model's
+       reset state. A hit in cycle 0 carries the tag of the window open at the reset and is
+       rejected, and the first window after the reset takes that tag again
    * - random_showers, trained_showers
      - the team's showers and noise on fixed seeds, with a template and with the trained model
    * - lane_intake_four_ports, three_live_windows
@@ -411,9 +425,12 @@ has been queued, at a random cycle between the start of that window and RELEASE_
 end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
 record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
 a hit waits in cycle 0 after the reset. The test then brings the engine up again with fresh
-settings and noise and runs the remaining windows. The stimulus log restarts with every reset,
-so only the traffic after the last reset is compared with the model. The traffic before it is
-checked by the bound assertions and the pin monitor.
+settings and noise and runs the remaining windows. Before that, while init runs, it reads
+every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words of the channels that were
+hot or stuck before the reset, at most 40 reads, so the session keeps the cycles it had without
+them. The model compares the traffic before the reset as a segment of its own (records
+transferred, triggers issued, finished steps and register reads) and the traffic after it in
+full.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.

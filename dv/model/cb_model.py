@@ -24,6 +24,8 @@ SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPor
 
 POOL_DEPTH = 1024
 UNBOUNDED = 1 << 62
+SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
+HOOK_LAG = 12  # the testbench's hooks of a step, the readout write-back last, are in by E + 12
 
 # Longest RELEASE_DELAY, in step periods, that keeps the descriptor queue from filling
 DESC_SPAN = 22
@@ -331,7 +333,6 @@ class Port:
         self.stream_free = 0  # earliest cycle the sample stream can start the next flush
         self.update_first = {}  # earliest cycle at which the update of a GSN can be applied
         self.updates = []  # seal cycle, bound, auto masks, stuck masks
-
 
 
 def pack(bits):
@@ -648,7 +649,6 @@ class Engine:
         flush = max(cycle, port.stream_free)
         port.update_first[gsn] = flush
         port.stream_free = flush + len(touched) + 1
-
 
         # Rate counters
         row = gsn % HIST_STEPS
@@ -1453,20 +1453,7 @@ class Engine:
             stalled = range(region["first"], region["last"])
             lines.append("SKIP %d %d" % (region["first"], region["last"] - 1))
             lines.append("TRIGSKIP %d %d" % (region["onset"], region["trig_until"]))
-        for decision_cycle, step, start, cycles, shed, n_in, n_s1, n_s2, m1, m2, mro, s1, s2, sro, \
-                values in self.out_steps:
-            if decision_cycle > end or step.gsn in stalled:
-                continue
-            gsn = step.gsn
-            lines.append("STEP %d %d %d %d %d %d %d %d %d" % (
-                gsn, step.window.seq & 0xFF, step.index, start, cycles, int(shed), n_in, n_s1, n_s2))
-            for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):
-                lines.append("MEM %d %s %s" % (gsn, name, " ".join(
-                    map("%04x".__mod__, (np.asarray(membranes, dtype=np.int64) & 0xFFFF).tolist()))))
-                bits = sum(1 << int(index) for index in np.nonzero(spikes)[0])
-                lines.append("SPK %d %s %0*x" % (gsn, name, (len(spikes) + 3) // 4, bits))
-            lines.append("RO %d %s" % (gsn, " ".join("%04x" % (int(value) & 0xFFFF)
-                                                    for value in values)))
+        lines += self.step_lines(lambda step, decision: decision <= end and step.gsn not in stalled)
         stalled_windows = set() if region is None else {window.seq for window in region["windows"]}
         for number, (word, seq) in enumerate(self.deliver()):
             if seq in stalled_windows:
@@ -1479,8 +1466,7 @@ class Engine:
                 continue
             if issue <= end:
                 lines.append("TRIG %d" % issue)
-        lines += ["LIMIT %d %d %d %d" % (port, cycle, latest, tag)
-                  for cycle, port, latest, tag in self.limits]
+        lines += self.limit_lines()
         if region is not None:
             value = sum(amount for name in ("BINNED", "SHED")
                         for cycle, amount, _ in self.counters[name] if cycle <= end)
@@ -1497,6 +1483,45 @@ class Engine:
                 value = sum(amount for cycle, amount, _ in self.counters[name] if cycle <= end)
             lines.append("CNT %s %d" % (name, min(value, 0xFFFFFFFF)))
         return lines + self.read_lines()
+
+    def cut_lines(self, cut):
+        """Results of a run that a reset ends after cycle cut, as far as they are complete by
+        then: records transferred, triggers issued, steps whose hooks have all been written and
+        the register reads. Counters are not read before a reset."""
+        lines = ["CUT %d" % cut]
+        done = [step.gsn for step in self.steps if step.end is not None and step.end + HOOK_LAG <= cut]
+        first = max(done) + 1 if done else 0
+        lines += self.step_lines(lambda step, decision: step.gsn < first)
+        lines.append("SKIP %d %d" % (first, SKIP_ALL))
+        self.stim.end = cut
+        for number, (word, _) in enumerate(self.deliver()):
+            lines.append("REC %d %016x" % (number, word))
+        lines += ["TRIG %d" % issue for issue, _ in self.trigger_gsn if issue <= cut]
+        lines += self.limit_lines()
+        self.reads = [read for read in self.reads if read["cycle"] <= cut]
+        return lines + self.read_lines()
+
+    def limit_lines(self):
+        return ["LIMIT %d %d %d %d" % (port, cycle, latest, tag)
+                for cycle, port, latest, tag in self.limits]
+
+    def step_lines(self, wanted):
+        lines = []
+        for decision_cycle, step, start, cycles, shed, n_in, n_s1, n_s2, m1, m2, mro, s1, s2, sro, \
+                values in self.out_steps:
+            if not wanted(step, decision_cycle):
+                continue
+            gsn = step.gsn
+            lines.append("STEP %d %d %d %d %d %d %d %d %d" % (
+                gsn, step.window.seq & 0xFF, step.index, start, cycles, int(shed), n_in, n_s1, n_s2))
+            for name, membranes, spikes in (("L1", m1, s1), ("L2", m2, s2), ("RO", mro, sro)):
+                lines.append("MEM %d %s %s" % (gsn, name, " ".join(
+                    map("%04x".__mod__, (np.asarray(membranes, dtype=np.int64) & 0xFFFF).tolist()))))
+                bits = sum(1 << int(index) for index in np.nonzero(spikes)[0])
+                lines.append("SPK %d %s %0*x" % (gsn, name, (len(spikes) + 3) // 4, bits))
+            lines.append("RO %d %s" % (gsn, " ".join("%04x" % (int(value) & 0xFFFF)
+                                                    for value in values)))
+        return lines
 
     def write(self, path):
         with open(path, "w") as handle:
@@ -1516,6 +1541,58 @@ def run_engine(geometry, text):
     return engine
 
 
+def segment_lines(geometry, text, final):
+    """Expected lines of one reset segment, status and messages."""
+    messages = []
+    status = 0
+    engine = run_engine(geometry, text)
+    for cycle, port, held, slots in engine.undecided:
+        messages.append("error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
+                        "held, so the slot limit cannot be decided" % (cycle, port, held, slots))
+        status = 5
+    if engine.new_merges:
+        messages.append("error: the merged stuck clears do not settle")
+        status = 5
+
+    if not final:
+        # A reset ends the run. A pool that can fill cuts the compared part at its onset.
+        cut = engine.stim.end
+        overflow = engine.pool_overflow(from_t_end=True)
+        if overflow:
+            cut = min(cut, min(cycle for _, _, cycle in overflow) - 1)
+            messages.append("a pool can fill before the reset, compared up to cycle %d" % cut)
+        lines = engine.cut_lines(cut)
+    else:
+        # A pool that can fill stalls its lane. The model predicts no stall, so it checks only
+        # what the stall cannot change until a window starts on a drained engine.
+        region = engine.stall_region()
+        if isinstance(region, str):
+            lines = engine.expect_lines()
+            messages.append("error: a pool can fill and the run cannot be resynchronised: "
+                            + region)
+            for lane, events, cycle in engine.pool_overflow():
+                messages.append("error: lane %d can hold %d events in cycle %d, above its "
+                                "%d-entry pool" % (lane, events, cycle, POOL_DEPTH))
+            return lines, 4, messages
+        engine.region = region
+        if region is not None:
+            messages.append("pool stall possible from cycle %d, GSN %d to %d and %d windows "
+                            "checked in part, drained at %d" % (
+                                region["onset"], region["first"], region["last"] - 1,
+                                len(region["windows"]), region["drained"]))
+        lines = engine.expect_lines()
+    messages += ["warning: " + text for text in engine.warnings]
+    for cycle, addr, data in engine.apb_mismatch:
+        messages.append("error: APB write %04x data %08x at %d should end in PSLVERR" % (
+            addr, data, cycle))
+    if engine.apb_mismatch and not status:
+        status = 3
+    for cycle, port, latest, tag in engine.limits:
+        messages.append("stuck clear of cycle %d on port %d found every slot held and moved the "
+                        "clears of GSN %d to GSN %d" % (cycle, port, latest, tag))
+    return lines, status, messages
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Cobourg-SNN reference model")
     parser.add_argument("stim")
@@ -1523,46 +1600,31 @@ def main(argv=None):
     parser.add_argument("--small", action="store_true",
                         help="2 ports, 8 channels per port, 2 cores of 4 lanes")
     args = parser.parse_args(argv)
+    geometry = SMALL if args.small else FULL
     with open(args.stim) as handle:
-        engine = run_engine(SMALL if args.small else FULL, handle.read())
-    status = 0
-    for cycle, port, held, slots in engine.undecided:
-        print("cb_model: error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
-              "held, so the slot limit cannot be decided" % (cycle, port, held, slots),
-              file=sys.stderr)
-        status = 5
-    if engine.new_merges:
-        print("cb_model: error: the merged stuck clears do not settle", file=sys.stderr)
-        status = 5
-    for cycle, port, latest, tag in engine.limits:
-        print("cb_model: stuck clear of cycle %d on port %d found every slot held and moved the "
-              "clears of GSN %d to GSN %d" % (cycle, port, latest, tag), file=sys.stderr)
+        text = handle.read()
 
-    # A pool that can fill stalls its lane. The model predicts no stall, so it checks only what
-    # the stall cannot change until a window starts on a drained engine.
-    region = engine.stall_region()
-    if isinstance(region, str):
-        engine.write(args.expect)
-        print("cb_model: error: a pool can fill and the run cannot be resynchronised: " + region,
-              file=sys.stderr)
-        for lane, events, cycle in engine.pool_overflow():
-            print("cb_model: error: lane %d can hold %d events in cycle %d, above its %d-entry "
-                  "pool" % (lane, events, cycle, POOL_DEPTH), file=sys.stderr)
-        return 4
-    engine.region = region
-    if region is not None:
-        print("cb_model: pool stall possible from cycle %d, GSN %d to %d and %d windows "
-              "checked in part, drained at %d" % (region["onset"], region["first"],
-                                                  region["last"] - 1, len(region["windows"]),
-                                                  region["drained"]), file=sys.stderr)
-    engine.write(args.expect)
-    for text in engine.warnings:
-        print("cb_model: warning: " + text, file=sys.stderr)
-    for cycle, addr, data in engine.apb_mismatch:
-        print("cb_model: error: APB write %04x data %08x at %d should end in PSLVERR" % (
-            addr, data, cycle), file=sys.stderr)
-    if engine.apb_mismatch and not status:
-        status = 3
+    # Every reset of the engine starts a segment of its own, with cycles counted from it
+    segments = [[]]
+    for line in text.splitlines():
+        if line.strip() == "RESET":
+            segments.append([])
+        else:
+            segments[-1].append(line)
+    lines = []
+    status = 0
+    for index, segment in enumerate(segments):
+        final = index == len(segments) - 1
+        result, code, messages = segment_lines(geometry, "\n".join(segment) + "\n", final)
+        if len(segments) > 1:
+            lines.append("SEGMENT %d" % index)
+        lines += result
+        for message in messages:
+            prefix = "" if len(segments) == 1 else "segment %d: " % index
+            print("cb_model: " + prefix + message, file=sys.stderr)
+        status = status or code
+    with open(args.expect, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
     return status
 
 

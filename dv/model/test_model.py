@@ -343,6 +343,36 @@ def test_stuck_clear_slot_limit_undecided(tmp_path, capsys):
     assert "slot limit cannot be decided" in capsys.readouterr().err
 
 
+def test_reset_segments(tmp_path):
+    first = StimWriter()
+    t0 = configure(first, frame=(2, PERIOD, 10, 400))
+    first.window_start(t0, 0)
+    first.hit(t0 + 5, 0, hit_word(0, 3, 0, 90))
+    first.window_start(t0 + 2 * PERIOD, 1)
+    first.hit(t0 + 2 * PERIOD + 5, 0, hit_word(1, 4, 0, 90))
+    cut = t0 + 2 * PERIOD + 400 + 96
+    first.read(cut - 10, 0x144, 1)
+    second = StimWriter()
+    start = configure(second, frame=(2, PERIOD, 10, 400))
+    second.window_start(start, 1)
+    (tmp_path / "stim.log").write_text(first.text(cut) + "RESET\n" + second.text(start + 2000))
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    segments = {}
+    current = None
+    for line in (tmp_path / "expect.log").read_text().splitlines():
+        if line.startswith("SEGMENT "):
+            current = int(line.split()[1])
+        else:
+            segments.setdefault(current, []).append(line.split()[0])
+    # The second window of the first segment ends after the reset, so only its steps that are
+    # done come out, and no counter is read
+    assert sorted(segments) == [0, 1]
+    assert segments[0].count("REC") == 1 and segments[0].count("TRIG") == 1
+    assert segments[0].count("STEP") == 2 and "CNT" not in segments[0]
+    assert "CUT" in segments[0] and "SKIP" in segments[0] and "RDCNT" in segments[0]
+    assert segments[1].count("REC") == 1 and "CNT" in segments[1]
+
+
 # ==========================================================================
 # WINDOWS, SHEDDING AND OUTPUT
 # ==========================================================================

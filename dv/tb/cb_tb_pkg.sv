@@ -291,6 +291,45 @@ package cb_tb_pkg;
   cb_hook_collector hooks = new();
 
   // ==========================================================================
+  // RESET SEGMENTS
+  // ==========================================================================
+  // A reset of the engine ends a segment of the run. Its logs are kept and compared with the
+  // model on their own, with cycles counted from the reset before it.
+  class cb_segment;
+    string stim[$];
+    string rec[$];
+    int rec_cycle[$];
+    int trig[$];
+    cb_hook_collector hooks;
+  endclass
+
+  cb_segment segments[$];
+  bit segment_live;  // a cycle out of reset has passed since the last reset
+
+  function automatic void close_segment(int last_cycle);
+    cb_segment segment = new();
+    stim($sformatf("END %0d", last_cycle));
+    segment.stim = stim_lines;
+    segment.rec = obs_rec;
+    segment.rec_cycle = obs_rec_cycle;
+    segment.trig = obs_trig;
+    segment.hooks = hooks;
+    segments.push_back(segment);
+    hooks = new();
+    segment_live = 0;
+  endfunction
+
+  // Stimulus of every segment, separated by RESET lines
+  function automatic void all_stim(ref string lines[$]);
+    lines.delete();
+    foreach (segments[k]) begin
+      foreach (segments[k].stim[i]) lines.push_back(segments[k].stim[i]);
+      lines.push_back("RESET");
+    end
+    foreach (stim_lines[i]) lines.push_back(stim_lines[i]);
+  endfunction
+
+  // ==========================================================================
   // SYNAPSE MEMORY ACCESS
   // ==========================================================================
   virtual class cb_mem_handle;
@@ -758,6 +797,8 @@ package cb_tb_pkg;
     longint unsigned exp_cnt[string];
     int errors;
     int compared;
+    string label = "";  // segment name in messages
+    int cut = -1;  // results after this cycle are not compared
     int limits;  // stuck clears the model found at the slot limit
 
     // Results the model cannot predict, checked by the test itself
@@ -782,7 +823,7 @@ package cb_tb_pkg;
 
     function void fail(string msg);
       errors++;
-      if (errors <= 30) $display("MISMATCH: %s", msg);
+      if (errors <= 30) $display("MISMATCH: %s%s", label, msg);
     endfunction
 
     function void count(string stream, bit ok);
@@ -796,15 +837,17 @@ package cb_tb_pkg;
 
     function void summary();
       foreach (stream_items[k]) begin
-        $display("SCOREBOARD %-8s %5d compared, %5d mismatches", k, stream_items[k],
+        $display("SCOREBOARD %s%-8s %5d compared, %5d mismatches", label, k, stream_items[k],
                  stream_errors[k]);
       end
     endfunction
 
-    function bit load(string path);
+    // Lines of one segment. A file without SEGMENT lines holds the final segment only.
+    function bit load(string path, int index = 0, int final_index = 0);
       int fd;
       string line;
       string tokens[$];
+      int current = final_index;
       // A netlist run has no hooks, so only port results are compared
       bit ports_only = $test$plusargs("ports_only");
       fd = $fopen(path, "r");
@@ -817,6 +860,11 @@ package cb_tb_pkg;
       )) begin
         split(line, tokens);
         if (tokens.size() == 0) continue;
+        if (tokens[0] == "SEGMENT" && tokens.size() == 2) begin
+          current = tokens[1].atoi();
+          continue;
+        end
+        if (current != index) continue;
         if (ports_only && tokens[0] inside {"STEP", "MEM", "SPK", "RO"}) continue;
         if (tokens[0] == "STEP" && tokens.size() == 10) begin
           // win_seq and step are not visible at the hooks
@@ -877,6 +925,8 @@ package cb_tb_pkg;
           exp_trig.push_back(tokens[1].atoi());
         end else if (tokens[0] == "CNT" && tokens.size() == 3) begin
           exp_cnt[tokens[1]] = tokens[2].atoi();
+        end else if (tokens[0] == "CUT" && tokens.size() == 2) begin
+          cut = tokens[1].atoi();
         end else if (tokens[0] == "LIMIT" && tokens.size() == 5) begin
           limits++;
         end else begin
@@ -922,9 +972,12 @@ package cb_tb_pkg;
       return 0;
     endfunction
 
-    function void compare(ref string obs_lines[string]);
+    // One segment against its observed results. Counters are read only at the end of the run.
+    function void compare(ref string obs_lines[string], ref string rec[$], ref int rec_cycle[$],
+                          ref int trig[$], ref string lines[$], input bit final_part);
       string key;
       int seen_trig[$];
+      string seen_rec[$];
       // Per-step lines
       foreach (exp_lines[k]) begin
         compared++;
@@ -940,28 +993,31 @@ package cb_tb_pkg;
       end
 
       // Records in order
-      for (int i = 0; i < exp_rec.size() || i < obs_rec.size(); i++) begin
+      foreach (rec[i]) if (cut < 0 || rec_cycle[i] <= cut) seen_rec.push_back(rec[i]);
+      for (int i = 0; i < exp_rec.size() || i < seen_rec.size(); i++) begin
         bit same = 0;
         compared++;
-        if (i < obs_rec.size() && i < exp_rec.size()) begin
+        if (i < seen_rec.size() && i < exp_rec.size()) begin
           bit [63:0] seen;
           bit [63:0] wanted;
           bit [63:0] ignore = rec_ignore.exists(i) ? rec_ignore[i] : '0;
-          void'($sscanf(obs_rec[i], "%h", seen));
+          void'($sscanf(seen_rec[i], "%h", seen));
           void'($sscanf(exp_rec[i], "%h", wanted));
           same = ((seen ^ wanted) & ~ignore) == 0;
         end
         count("REC", same);
-        if (i >= obs_rec.size())
+        if (i >= seen_rec.size())
           fail($sformatf("REC %0d expected %s, not delivered", i, exp_rec[i]));
         else if (i >= exp_rec.size())
-          fail($sformatf("REC %0d seen %s, not expected", i, obs_rec[i]));
+          fail($sformatf("REC %0d seen %s, not expected", i, seen_rec[i]));
         else if (!same)
-          fail($sformatf("REC %0d expected %s, seen %s", i, exp_rec[i], norm_hex(obs_rec[i])));
+          fail($sformatf("REC %0d expected %s, seen %s", i, exp_rec[i], norm_hex(seen_rec[i])));
       end
 
       // Triggers by exact cycle
-      foreach (obs_trig[i]) if (!trig_skipped(obs_trig[i])) seen_trig.push_back(obs_trig[i]);
+      foreach (trig[i]) begin
+        if (!trig_skipped(trig[i]) && (cut < 0 || trig[i] <= cut)) seen_trig.push_back(trig[i]);
+      end
       for (int i = 0; i < exp_trig.size() || i < seen_trig.size(); i++) begin
         compared++;
         count("TRIG", i < seen_trig.size() && i < exp_trig.size() && seen_trig[i] == exp_trig[i]);
@@ -972,6 +1028,9 @@ package cb_tb_pkg;
         else if (seen_trig[i] != exp_trig[i])
           fail($sformatf("TRIG %0d expected at %0d, seen at %0d", i, exp_trig[i], seen_trig[i]));
       end
+
+      compare_reads(lines);
+      if (!final_part) return;
 
       // Counters, and sums written as NAME+NAME
       foreach (exp_cnt[name]) begin
@@ -995,17 +1054,16 @@ package cb_tb_pkg;
           fail($sformatf("CNT %s expected %0d, read %0d", name, exp_cnt[name], obs_cnt[name]));
       end
       if (exp_cnt.size() == 0) fail("expect file holds no counters");
-      compare_reads();
     endfunction
 
     // Register reads of this pass against the model
-    function void compare_reads();
+    function void compare_reads(ref string lines[$]);
       bit [31:0] seen_value[string];
       bit seen_err[string];
       string tokens[$];
-      foreach (stim_lines[i]) begin
-        if (stim_lines[i].substr(0, 3) != "APB ") continue;
-        split(stim_lines[i], tokens);
+      foreach (lines[i]) begin
+        if (lines[i].substr(0, 3) != "APB ") continue;
+        split(lines[i], tokens);
         if (tokens.size() != 6 || tokens[2] != "R") continue;
         begin
           string key = $sformatf("%0d %0h", tokens[1].atoi(), tokens[3].atohex());

@@ -214,6 +214,7 @@
     // The reset lands between the start of the last queued window and RELEASE_DELAY after its end
     task random_reset();
       int window_span = (win_last[win_last.size()-1] + 1) * period;
+      int words[$];
       wait_until(win_t0[win_t0.size()-1] + int'($urandom_range(window_span + release_delay)));
 
       // Half the time the reset meets a record that waits on TREADY
@@ -257,6 +258,12 @@
         vif.hit_data[0]   = word;
         dig[0].presenting = 1;
       end
+
+      // Counters and the status words of the channels that were hot or stuck before the reset
+      foreach (shower.hot[i]) words.push_back(shower.hot[i] / 32);
+      foreach (shower.stuck[i]) words.push_back(shower.stuck[i] / 32);
+      words = words.unique();
+      read_reset_state(words);
     endtask
 
     // PAUSE set over the start of the last queued window, which is refused

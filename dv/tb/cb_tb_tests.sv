@@ -65,6 +65,7 @@ package cb_tb_tests_pkg;
     bit cnt_ignore[string];
 
     bit expect_clear_limit;  // the model must find a stuck clear at the slot limit
+    int clear_limits;
 
     function new(virtual cb_tb_pins_if vif);
       this.vif = vif;
@@ -479,6 +480,7 @@ package cb_tb_tests_pkg;
     task finish(bit skip_drain = 0);
       string obs_lines[string];
       string out[$];
+      string stim_all[$];
       cb_scoreboard board;
       int errors;
 
@@ -488,7 +490,8 @@ package cb_tb_tests_pkg;
         check_conservation();
       end
       stim($sformatf("END %0d", vif.cycle_now));
-      void'(write_lines(stim_path, stim_lines));
+      all_stim(stim_all);
+      void'(write_lines(stim_path, stim_all));
 
       hooks.assemble(obs_lines);
       foreach (obs_lines[k]) out.push_back({k, " ", obs_lines[k]});
@@ -501,17 +504,33 @@ package cb_tb_tests_pkg;
 
       errors = tb_errors;
       if (pass == 2) begin
+        // Segments ended by a reset, then the final one
+        foreach (segments[k]) begin
+          string seg_lines[string];
+          board = new();
+          board.label = $sformatf("segment %0d: ", k);
+          segments[k].hooks.assemble(seg_lines);
+          void'(board.load(expect_path, k, segments.size()));
+          board.compare(seg_lines, segments[k].rec, segments[k].rec_cycle, segments[k].trig,
+                        segments[k].stim, 0);
+          board.summary();
+          $display("SCOREBOARD segment %0d: %0d items compared, %0d mismatches, %0d records, %0d triggers",
+                   k, board.compared, board.errors, segments[k].rec.size(), segments[k].trig.size());
+          errors += board.errors;
+          clear_limits += board.limits;
+        end
         board = new();
         board.rec_ignore = rec_ignore;
         board.cnt_ignore = cnt_ignore;
-        void'(board.load(expect_path));
-        board.compare(obs_lines);
+        void'(board.load(expect_path, segments.size(), segments.size()));
+        board.compare(obs_lines, obs_rec, obs_rec_cycle, obs_trig, stim_lines, 1);
         board.summary();
         $display("SCOREBOARD %0d items compared, %0d mismatches", board.compared, board.errors);
         errors += board.errors;
+        clear_limits += board.limits;
         if (expect_clear_limit) begin
-          $display("LIMIT %0d stuck clears merged at the slot limit", board.limits);
-          if (board.limits == 0) begin
+          $display("LIMIT %0d stuck clears merged at the slot limit", clear_limits);
+          if (clear_limits == 0) begin
             $display("ERROR: no stuck clear reached the slot limit");
             errors++;
           end
@@ -1423,23 +1442,100 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // RESET
     // ========================================================================
-    task test_reset_mid_traffic();
-      bring_up(16);
-      showers(2);
-      wait_until(win_t0[1] + 5 * period + 7);
-      sink.ready_percent = 50;
-      do_reset(5);
+    // Counters, interrupt status and the given MASK_STATUS and STUCK_STATUS words, read from
+    // cycle 0 while init runs. Up to 42 reads end before init does, so the first STATUS poll
+    // after them falls on the cycle it would have without them.
+    task read_reset_state(int words[$]);
+      bit [31:0] value;
+      for (int i = 0; i < NumCounters; i++) apb.get(RegCounters + 16'(4 * i), value);
+      apb.get(RegIrqStatus, value);
+      foreach (words[k]) begin
+        apb.get(RegMaskStatus + 16'(4 * words[k]), value);
+        apb.get(RegStuckStatus + 16'(4 * words[k]), value);
+      end
+    endtask
 
-      // Access and hit in the first cycle after reset
-      dig[0].push(0, hit_word(timing.tag, 9, 0, 120));
+    // Live registers and shadows after a reset
+    task read_reset_registers();
+      bit [15:0] regs[$] = '{
+          RegCtrl,
+          RegStatus,
+          RegWinLength,
+          RegStepPeriod,
+          RegHitLatency,
+          RegReleaseDelay,
+          RegL1Cfg,
+          RegL1Thr,
+          RegL2Cfg,
+          RegL2Thr,
+          RegRoCfg,
+          RegRoThr,
+          RegClassThr,
+          RegTrigClassMask,
+          RegTrigLogitThr,
+          RegTrigLatency,
+          RegShedInputs,
+          RegShedSpikes1,
+          RegShedSpikes2,
+          RegMaskCfg,
+          RegReleaseSteps,
+          RegStepBudget,
+          RegIrqEnable,
+          RegTblIndex
+      };
+      bit [31:0] value;
+      foreach (regs[i]) apb.get(regs[i], value);
+    endtask
+
+    // Windows of four steps with a trigger latency above the release delay. The reset falls in
+    // window 4, after the records and triggers of windows 0 and 1, while the record of window 2
+    // waits on TREADY and its trigger is still pending. Both are lost. Hot and stuck channels
+    // are masked before the reset, and several settings differ from their reset values.
+    task test_reset_mid_traffic();
+      int open_tag;
+      int words[$];
+      bit [31:0] value;
+      bring_up(4);
+      apb.set(RegMaskCfg, 6 | 2 << 8 | 3 << 16);
+      apb.set(RegReleaseSteps, 40);
+      apb.set(RegStepBudget, 200);
+      apb.set(RegIrqEnable, 'h7FF);
+      apb.set(RegL1Thr, 900);
+      set_trig_latency(600);
+      commit();
+      shower.hot = '{num_channels() - 3};
+      shower.stuck = '{2, num_channels() / 2 + 1};
+      showers(5);
+      open_tag = (timing.tag + (1 << TagW) - 1) % (1 << TagW);
+      wait_until(win_t0[2] + 4 * period + release_delay);
+      sink.hold_until = 1 << 30;
+      wait_until(win_t0[2] + 4 * period + trig_latency - 20);
+      check(vif.m_axis_tvalid, "no record waits at the reset");
+      apb.get(counter_addr("TRIGGERS"), value);
+      apb.get(RegStuckStatus, value);
+      apb.get(RegMaskStatus + 16'(4 * ((num_channels() - 3) / 32)), value);
+      do_reset(5);
+      sink.hold_until = 0;
+
+      // Access and a hit of the window that was open in the first cycle after reset
+      dig[0].push(0, hit_word(open_tag, 5, 0, 120));
       vif.hit_valid[0]  = 1'b1;
-      vif.hit_data[0]   = hit_word(timing.tag, 9, 0, 120);
+      vif.hit_data[0]   = hit_word(open_tag, 5, 0, 120);
       dig[0].presenting = 1;
       apb.read_expect(RegId, 32'hCB5E_0100, .what("in cycle 0"));
+      for (int k = 0; k < (num_channels() + 31) / 32; k++) words.push_back(k);
+      read_reset_state(words);
+      read_reset_registers();
       sink.ready_percent = 100;
       stim_end = 0;
-      bring_up(16);
+
+      // The tag of the window open at the reset is free again
+      shower.hot.delete();
+      shower.stuck.delete();
+      bring_up(4);
+      timing.tag = open_tag;
       showers(2);
+      expect_nonzero = '{"BINNED", "REJ_TIMESTAMP"};
     endtask
 
     // The timing system keeps counting tags through a reset of the engine

@@ -68,9 +68,11 @@ module tb_cb_snn;
   logic [RecW-1:0] axis_held;
   int watchdog_limit = 400000;
   int reset_cycle = 0;  // cycles of the current reset, from the first edge with rst_n low
+  string watchdog_stim[$];
 
   always @(posedge clk) begin
     if (!pins.rst_n) begin
+      if (segment_live) close_segment(pins.cycle_now);
       pins.next_cycle <= 0;
       pins.cycle_now  <= -1;
       pins.in_reset   <= 1'b1;
@@ -89,6 +91,7 @@ module tb_cb_snn;
       reset_cycle <= reset_cycle + 1;
     end else begin
       automatic int cycle = pins.next_cycle;
+      segment_live = 1;
       pins.cycle_now  <= cycle;
       pins.next_cycle <= cycle + 1;
       pins.in_reset   <= 1'b0;
@@ -146,7 +149,8 @@ module tb_cb_snn;
       if (cycle >= watchdog_limit) begin
         $display("ERROR: watchdog, test still running at cycle %0d", cycle);
         $display("RESULT FAIL watchdog");
-        void'(write_lines("stim.log", stim_lines));
+        all_stim(watchdog_stim);
+        void'(write_lines("stim.log", watchdog_stim));
         $finish;
       end
     end
