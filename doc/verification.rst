@@ -49,6 +49,23 @@ A few points of the model need care when reading its results:
   fails the test.
 - STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
   the value in its decision cycle and the model runs a step when it starts.
+- A port holds stuck clears for at most four seal updates that its conditioner has not applied.
+  The specification does not give the cycle of an update, so the model bounds it. An update is
+  made no earlier than its seal, and no earlier than the end of the flush before it, because the
+  stream carries the samples and the seal token of one step after the other, one item per cycle
+  (``n + 1`` cycles for a step of ``n`` samples). It is made before its seal token reaches the
+  binner, by ``Tseal + 18 + ChPerPort``. A clear that needs a fifth slot is merged into the
+  latest one, which moves to the clear's own update, when the four held updates are certainly
+  not made before the cycle after the write. The model prints each merge and writes it as a
+  LIMIT line. When the bounds leave the limit undecided, it exits with status 5, which fails the
+  test. A merge changes an update that the model has already made, so the model then runs the
+  log again with the merge in place.
+- A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
+  its own. For a segment that a reset ends in cycle ``r``, the model writes the records
+  transferred and the triggers issued up to ``r - 1``, the register reads made before it, and the
+  STEP, MEM, SPK and RO lines of the steps that ended by ``r - 13``, so that every hook of the
+  step has been written. The later steps are skipped, and the segment has no counter lines. When a
+  pool could fill before the reset, the segment is compared only up to that cycle (a CUT line).
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -174,7 +191,8 @@ Every top-level test runs twice around the model (``dv/run_top.py``):
 3. Pass 2 reruns the same test, and the scoreboard compares every STEP, MEM, SPK and RO line from
    the bound monitor, every record in order, every trigger by exact cycle, every register read
    the test made and the counters read over APB at the end. Hit conservation is checked at the end of every test, and a cycle
-   watchdog ends a hung test as a failure.
+   watchdog ends a hung test as a failure. A test that resets the engine in mid-run is compared
+   segment by segment, with the records, triggers, hooks and reads that each segment observed.
 
 Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
 Lines starting with ``#`` are comments, and a generated file names its generator in its first
@@ -252,8 +270,9 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 
 ``make test`` runs them at full size and then runs a small set with ``--small`` (two ports of
 eight channels, two cores of four lanes). The small set is reg_reset_values, reg_access,
-reg_pslverr, load_paused_vs_running, reset_mid_traffic and gsn_wrap, which runs at the small
-size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
+reg_pslverr, load_paused_vs_running, reset_mid_traffic, stuck_clear_queue_limit, the random tests
+and gsn_wrap, which runs at the small size only. The small set takes about 3.5 minutes with
+``-j 2``, build included.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +305,14 @@ size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
    * - axi_backpressure, record_fifo_full
      - TREADY stalls, FIFO drops
    * - reset_mid_traffic, tag_survives_reset
-     - reset under traffic and the first access after it
+     - reset under traffic and the first access after it. reset_mid_traffic runs windows of four
+       steps with a trigger latency of 600 cycles, hot and stuck channels and settings away from
+       their reset values. The reset falls in window 4, after the records and triggers of windows
+       0 and 1 (compared with the model) and while the record of window 2 waits on TREADY and its
+       trigger is pending. During init the test reads every counter, IRQ_STATUS, every
+       MASK_STATUS and STUCK_STATUS word and every live register and shadow against the model's
+       reset state. A hit in cycle 0 carries the tag of the window open at the reset and is
+       rejected, and the first window after the reset takes that tag again
    * - random_showers, trained_showers
      - the team's showers and noise on fixed seeds, with a template and with the trained model
    * - lane_intake_four_ports, three_live_windows
@@ -304,6 +330,17 @@ size only. The small set takes about 3.5 minutes with ``-j 2``, build included.
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - stuck_clear_queue_limit
+     - the four-update limit of the stuck clears. With ``P = 72`` and HIT_LATENCY 1023, port 0
+       has a hit on every channel in step 0 and none until cycle 1072 of the window. Hits of
+       steps 11 to 15 then arrive two cycles apart, so the first seals steps 0 to 10 at once and
+       each later one seals one step, and one STUCK_STATUS clear is written between every two
+       seals. The flush of step 0 and the ten tokens behind it hold the update of step 11 for at
+       least ``ChPerPort + 11`` cycles, so the clear for step 15 finds the updates of steps 11 to
+       14 held and joins the clear of step 14. Channel 1, cleared for step 14, stays stuck-masked
+       for its hit of step 15 and is stuck again from the update of step 17 instead of 16. The
+       test fails unless the model reports the merge (a LIMIT line), and the model's
+       expectation without the limit differs in steps 15 to 17. Full and small size
    * - gsn_wrap
      - 66,038 steps of 72 cycles in one window of 246 steps and 257 windows of 256, so the 16-bit
        GSN wraps at step 10 of window 256 and the window sequence number wraps with the same
@@ -388,9 +425,12 @@ has been queued, at a random cycle between the start of that window and RELEASE_
 end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
 record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
 a hit waits in cycle 0 after the reset. The test then brings the engine up again with fresh
-settings and noise and runs the remaining windows. The stimulus log restarts with every reset,
-so only the traffic after the last reset is compared with the model. The traffic before it is
-checked by the bound assertions and the pin monitor.
+settings and noise and runs the remaining windows. Before that, while init runs, it reads
+every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words of the channels that were
+hot or stuck before the reset, at most 40 reads, so the session keeps the cycles it had without
+them. The model compares the traffic before the reset as a segment of its own (records
+transferred, triggers issued, finished steps and register reads) and the traffic after it in
+full.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.
@@ -424,7 +464,8 @@ Cover points
 - every reject reason, and a hit on each side of every cycle rule (``T0``, ``T0 + s*P``,
   ``Tseal``)
 - seal by hit, by timer, and of several steps at once
-- auto mask set and released, stuck mask set and cleared
+- auto mask set and released, stuck mask set and cleared, a stuck clear at the four-update limit
+  (the model's LIMIT count in stuck_clear_queue_limit)
 - shed mode entered, left, and across a window boundary
 - each cap reached (inputs, layer 1 spikes, layer 2 spikes)
 - each decision rule decided and undecided, early first-to-threshold, ties

@@ -64,6 +64,9 @@ package cb_tb_tests_pkg;
     bit [63:0] rec_ignore[int];
     bit cnt_ignore[string];
 
+    bit expect_clear_limit;  // the model must find a stuck clear at the slot limit
+    int clear_limits;
+
     function new(virtual cb_tb_pins_if vif);
       this.vif = vif;
       apb = new(vif);
@@ -477,6 +480,7 @@ package cb_tb_tests_pkg;
     task finish(bit skip_drain = 0);
       string obs_lines[string];
       string out[$];
+      string stim_all[$];
       cb_scoreboard board;
       int errors;
 
@@ -486,7 +490,8 @@ package cb_tb_tests_pkg;
         check_conservation();
       end
       stim($sformatf("END %0d", vif.cycle_now));
-      void'(write_lines(stim_path, stim_lines));
+      all_stim(stim_all);
+      void'(write_lines(stim_path, stim_all));
 
       hooks.assemble(obs_lines);
       foreach (obs_lines[k]) out.push_back({k, " ", obs_lines[k]});
@@ -499,14 +504,37 @@ package cb_tb_tests_pkg;
 
       errors = tb_errors;
       if (pass == 2) begin
+        // Segments ended by a reset, then the final one
+        foreach (segments[k]) begin
+          string seg_lines[string];
+          board = new();
+          board.label = $sformatf("segment %0d: ", k);
+          segments[k].hooks.assemble(seg_lines);
+          void'(board.load(expect_path, k, segments.size()));
+          board.compare(seg_lines, segments[k].rec, segments[k].rec_cycle, segments[k].trig,
+                        segments[k].stim, 0);
+          board.summary();
+          $display("SCOREBOARD segment %0d: %0d items compared, %0d mismatches, %0d records, %0d triggers",
+                   k, board.compared, board.errors, segments[k].rec.size(), segments[k].trig.size());
+          errors += board.errors;
+          clear_limits += board.limits;
+        end
         board = new();
         board.rec_ignore = rec_ignore;
         board.cnt_ignore = cnt_ignore;
-        void'(board.load(expect_path));
-        board.compare(obs_lines);
+        void'(board.load(expect_path, segments.size(), segments.size()));
+        board.compare(obs_lines, obs_rec, obs_rec_cycle, obs_trig, stim_lines, 1);
         board.summary();
         $display("SCOREBOARD %0d items compared, %0d mismatches", board.compared, board.errors);
         errors += board.errors;
+        clear_limits += board.limits;
+        if (expect_clear_limit) begin
+          $display("LIMIT %0d stuck clears merged at the slot limit", clear_limits);
+          if (clear_limits == 0) begin
+            $display("ERROR: no stuck clear reached the slot limit");
+            errors++;
+          end
+        end
       end
       $display("CHECKS %0d testbench errors", tb_errors);
       if (errors == 0) $display("RESULT PASS %s", test_name);
@@ -661,6 +689,7 @@ package cb_tb_tests_pkg;
         "start_meets_apb_and_eos": test_start_meets_apb_and_eos();
         "param_queue_full_refusal": test_param_queue_full_refusal();
         "stuck_clear_meets_seal": test_stuck_clear_meets_seal();
+        "stuck_clear_queue_limit": test_stuck_clear_queue_limit();
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
@@ -1413,23 +1442,100 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // RESET
     // ========================================================================
-    task test_reset_mid_traffic();
-      bring_up(16);
-      showers(2);
-      wait_until(win_t0[1] + 5 * period + 7);
-      sink.ready_percent = 50;
-      do_reset(5);
+    // Counters, interrupt status and the given MASK_STATUS and STUCK_STATUS words, read from
+    // cycle 0 while init runs. Up to 42 reads end before init does, so the first STATUS poll
+    // after them falls on the cycle it would have without them.
+    task read_reset_state(int words[$]);
+      bit [31:0] value;
+      for (int i = 0; i < NumCounters; i++) apb.get(RegCounters + 16'(4 * i), value);
+      apb.get(RegIrqStatus, value);
+      foreach (words[k]) begin
+        apb.get(RegMaskStatus + 16'(4 * words[k]), value);
+        apb.get(RegStuckStatus + 16'(4 * words[k]), value);
+      end
+    endtask
 
-      // Access and hit in the first cycle after reset
-      dig[0].push(0, hit_word(timing.tag, 9, 0, 120));
+    // Live registers and shadows after a reset
+    task read_reset_registers();
+      bit [15:0] regs[$] = '{
+          RegCtrl,
+          RegStatus,
+          RegWinLength,
+          RegStepPeriod,
+          RegHitLatency,
+          RegReleaseDelay,
+          RegL1Cfg,
+          RegL1Thr,
+          RegL2Cfg,
+          RegL2Thr,
+          RegRoCfg,
+          RegRoThr,
+          RegClassThr,
+          RegTrigClassMask,
+          RegTrigLogitThr,
+          RegTrigLatency,
+          RegShedInputs,
+          RegShedSpikes1,
+          RegShedSpikes2,
+          RegMaskCfg,
+          RegReleaseSteps,
+          RegStepBudget,
+          RegIrqEnable,
+          RegTblIndex
+      };
+      bit [31:0] value;
+      foreach (regs[i]) apb.get(regs[i], value);
+    endtask
+
+    // Windows of four steps with a trigger latency above the release delay. The reset falls in
+    // window 4, after the records and triggers of windows 0 and 1, while the record of window 2
+    // waits on TREADY and its trigger is still pending. Both are lost. Hot and stuck channels
+    // are masked before the reset, and several settings differ from their reset values.
+    task test_reset_mid_traffic();
+      int open_tag;
+      int words[$];
+      bit [31:0] value;
+      bring_up(4);
+      apb.set(RegMaskCfg, 6 | 2 << 8 | 3 << 16);
+      apb.set(RegReleaseSteps, 40);
+      apb.set(RegStepBudget, 200);
+      apb.set(RegIrqEnable, 'h7FF);
+      apb.set(RegL1Thr, 900);
+      set_trig_latency(600);
+      commit();
+      shower.hot = '{num_channels() - 3};
+      shower.stuck = '{2, num_channels() / 2 + 1};
+      showers(5);
+      open_tag = (timing.tag + (1 << TagW) - 1) % (1 << TagW);
+      wait_until(win_t0[2] + 4 * period + release_delay);
+      sink.hold_until = 1 << 30;
+      wait_until(win_t0[2] + 4 * period + trig_latency - 20);
+      check(vif.m_axis_tvalid, "no record waits at the reset");
+      apb.get(counter_addr("TRIGGERS"), value);
+      apb.get(RegStuckStatus, value);
+      apb.get(RegMaskStatus + 16'(4 * ((num_channels() - 3) / 32)), value);
+      do_reset(5);
+      sink.hold_until = 0;
+
+      // Access and a hit of the window that was open in the first cycle after reset
+      dig[0].push(0, hit_word(open_tag, 5, 0, 120));
       vif.hit_valid[0]  = 1'b1;
-      vif.hit_data[0]   = hit_word(timing.tag, 9, 0, 120);
+      vif.hit_data[0]   = hit_word(open_tag, 5, 0, 120);
       dig[0].presenting = 1;
       apb.read_expect(RegId, 32'hCB5E_0100, .what("in cycle 0"));
+      for (int k = 0; k < (num_channels() + 31) / 32; k++) words.push_back(k);
+      read_reset_state(words);
+      read_reset_registers();
       sink.ready_percent = 100;
       stim_end = 0;
-      bring_up(16);
+
+      // The tag of the window open at the reset is free again
+      shower.hot.delete();
+      shower.stuck.delete();
+      bring_up(4);
+      timing.tag = open_tag;
       showers(2);
+      expect_nonzero = '{"BINNED", "REJ_TIMESTAMP"};
     endtask
 
     // The timing system keeps counting tags through a reset of the engine
@@ -1996,6 +2102,74 @@ package cb_tb_tests_pkg;
       apb.get(RegStuckStatus, stuck);
       check(!stuck[10], "stuck mask of channel 10 not cleared by the seal update of step 4");
       expect_nonzero = '{"STUCK_EVENTS", "MASKED", "REJ_TIMESTAMP"};
+    endtask
+
+    // Port 0 fills every channel in step 0 and stays silent until late in step 14. Hits of
+    // steps 11 to 15 then arrive two cycles apart: the first seals steps 0 to 10 at once, and
+    // each later one seals one step. The flush of step 0 and the ten seal tokens behind it keep
+    // the conditioner from applying the update of step 11 for at least ChPerPort + 11 cycles, so
+    // clears written between the seals are held for the updates of steps 11 to 14 when the
+    // fifth, for step 15, arrives. It joins the clear of step 14, which then waits for step 15.
+    // Channels 1 and 5 repeat one amplitude and are stuck-masked from the update of step 12.
+    localparam int LimitPeriod = 72;
+    localparam int LimitLatency = 1023;
+    localparam int LimitDelay = 1500;
+    localparam int LimitLength = 20;
+    localparam int LimitBurst = 1072;  // first late hit, before the timer seal of step 0
+    localparam int LimitFirstStep = 11;
+    localparam int LimitClearSteps = 5;
+
+    task test_stuck_clear_queue_limit();
+      int t0;
+      int tag;
+      int burst;
+      int late_channel = 1;  // cleared for step 14, moved to step 15
+      int last_channel = 5;  // cleared for step 15
+      int quiet_channel[3] = '{2, 3, 4};  // cleared for steps 11 to 13
+      hit_latency   = LimitLatency;
+      release_delay = LimitDelay;
+      wait_init();
+      apb.set(RegShedInputs, 30);
+      apb.set(RegShedSpikes1, 12);
+      apb.set(RegShedSpikes2, 6);
+      bring_up(LimitLength, LimitPeriod);
+      apb.set(RegMaskCfg, 48 | 8 << 8 | 2 << 16);
+      tag = open_window(t0);
+      burst = t0 + LimitBurst;
+
+      // Step 0 on every channel of port 0
+      for (int ch = 0; ch < ch_per_port; ch++) dig[0].push(t0 + 2 + ch, hit_word(tag, ch, 0, 30 + ch));
+
+      // Late hits two cycles apart, then on time from step 16
+      for (int k = 0; k < LimitClearSteps; k++) begin
+        dig[0].push(burst + 2 * k, hit_word(tag, late_channel, LimitFirstStep + k, 90));
+        dig[0].push(burst + 2 * k + 1, hit_word(tag, last_channel, LimitFirstStep + k, 110));
+      end
+      for (int s = LimitFirstStep + LimitClearSteps; s < LimitLength; s++) begin
+        dig[0].push(t0 + s * period + 10, hit_word(tag, late_channel, s, 90));
+        dig[0].push(t0 + s * period + 12, hit_word(tag, last_channel, s, 110));
+      end
+
+      // Some traffic on the other ports
+      for (int s = 0; s < LimitLength; s++) begin
+        for (int p = 1; p < num_ports; p++) begin
+          dig[p].push(t0 + s * period + 20 + p, hit_word(tag, p * ch_per_port + s % 4, s, 70 + s));
+        end
+      end
+
+      // One clear between every two seals
+      foreach (quiet_channel[k]) write_at(burst + 1 + 2 * k, RegStuckStatus, 1 << quiet_channel[k]);
+      write_at(burst + 7, RegStuckStatus, 1 << late_channel);
+      write_at(burst + 9, RegStuckStatus, 1 << last_channel);
+
+      // Stuck masks once the updates have settled
+      for (int s = LimitFirstStep + LimitClearSteps; s <= LimitLength + 4; s++) begin
+        bit [31:0] stuck;
+        wait_until(t0 + s * period + period / 2);
+        apb.get(RegStuckStatus, stuck);
+      end
+      expect_clear_limit = 1;
+      expect_nonzero = '{"STUCK_EVENTS", "MASKED"};
     endtask
 
     // Hot channels with automatic masking off. Channels 40, 41 and 100 are masked before
