@@ -96,17 +96,32 @@ module cb_core_slice_fv
   // ==========================================================================
   // Compares run layer 1, layer 2, readout in every step. Events belong to the phase of the
   // next compare and end at least four cycles ahead of it. Carry events come only in the
-  // readout phase of a step that is not the last of its window.
-  logic       started = 1'b0;
-  logic       past_rst_n;
-  logic       past_init_busy;
-  logic [2:0] event_age;  // cycles since the last event, saturating
-  logic [2:0] fire_age;  // cycles since the last compare, saturating
+  // readout phase of a step that is not the last of its window. The parameter set on the bus
+  // changes only between the readout compare of a step and the first event or compare of the
+  // next, and never in a cycle with an event or compare.
+  logic           started = 1'b0;
+  logic           past_rst_n;
+  logic           past_init_busy;
+  logic [PqW-1:0] past_fire_pq;
+  logic [    2:0] event_age;  // cycles since the last event, saturating
+  logic [    2:0] fire_age;  // cycles since the last compare, saturating
+  logic           step_open;  // no event or compare since the last readout compare
 
   always_ff @(posedge clk) begin
     started        <= 1'b1;
     past_rst_n     <= rst_n;
     past_init_busy <= init_busy;
+    past_fire_pq   <= fire_pq;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_open <= 1'b1;
+    end else if (fire_valid && phase_q == PhaseRo) begin
+      step_open <= 1'b1;
+    end else if (ev_valid || fire_valid) begin
+      step_open <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -146,6 +161,9 @@ module cb_core_slice_fv
     end
     if (fire_valid) begin
       assume (!ev_valid && event_age >= 3'(EventGap) && fire_age >= 3'(CompareGap));
+    end
+    if (started && past_rst_n && !(step_open && !ev_valid && !fire_valid)) begin
+      assume (fire_pq == past_fire_pq);
     end
   end
 
