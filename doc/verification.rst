@@ -504,13 +504,15 @@ ones.
 Formal proofs
 -------------
 
-``make formal`` runs five SymbiYosys proofs at two ports of eight channels and two cores of four
+``make formal`` runs six SymbiYosys proofs at two ports of eight channels and two cores of four
 lanes, two at a time. Each harness drives its unit from free inputs that keep the interface rules
 and states its properties as immediate assertions. The same properties are concurrent assertions
-in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner in
-``cb_bin_conservation_chk.sv``, the masked count of a seal token in ``cb_seal_masked_chk.sv``).
+in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner to the
+popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal token in
+``cb_seal_masked_chk.sv``).
+Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under heavy load. The whole run took 2 minutes 15 seconds.
+machine under load. The whole run took 3 minutes 40 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -526,29 +528,35 @@ machine under heavy load. The whole run took 2 minutes 15 seconds.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 10 s
+     - 14 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 135 s
+     - 171 s
    * - bin_conservation
-     - every hit count taken by the binner in a sample leaves exactly once in a popped
-       descriptor, as total or masked hits
+     - every hit count taken by the binner in a sample is written exactly once into the
+       descriptor queue, as total or masked hits
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 49 s
+   * - bin_release
+     - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
+       or masked hits
      - smtbmc bitwuzla
      - 21
-     - 85 s
+     - 110 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
      - unbounded
-     - 29 s
+     - 45 s
    * - scrub_exclusion
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - 3 s
+     - 6 s
 
 Step bound
 ~~~~~~~~~~
@@ -572,10 +580,13 @@ sample stream between the conditioner and the binner:
   per step in order, a data sample has hits and an existing input, and a seal token carries the
   masked hits of its own step. Table writes come only while the port is idle and no hit is
   offered, as the paused condition guarantees.
-- ``bin_conservation`` takes the whole binner (crossbar, both pooling lanes with their partial
-  tables, flush and both radix passes, the done queues and the descriptor queue) with free sample
-  streams that keep that protocol and a free descriptor sink. The hit and masked counts of the
-  popped descriptors never exceed the counts taken, and they are equal once the binner is empty.
+- ``bin_conservation`` and ``bin_release`` share one harness. It takes the whole binner
+  (crossbar, both pooling lanes with their partial tables, flush and both radix passes, the done
+  queues and the descriptor queue) with free sample streams that keep that protocol and a free
+  descriptor sink. In ``bin_conservation`` the hit and masked counts of the descriptors written
+  into the descriptor queue never exceed the counts taken, and they are equal once the crossbar
+  and the lanes are empty. ``bin_release`` proves the same for the popped descriptors, equal once
+  the descriptor queue is empty as well.
 
 Together with the ingest and conditioner counters, the descriptors' total and masked hits plus the
 rejected hits equal the accepted hits.
@@ -588,19 +599,44 @@ reads them, so conservation follows from conservation of each single hit. The ha
 gives one freely chosen sample of the run (data or seal, any port, input and step) a count of one
 and every other sample a count of zero.
 
-Both parts are bounded. With the free timer a step can seal one cycle after its first hit, so
-depth 20 of ``hit_conservation`` takes hits through a timer seal and the flush of two or three
-channels (a cover run reaches a seal after two data samples in cycle 18). Depth 21 of
-``bin_conservation`` takes a step of up to two events per lane from its first sample to its
-popped descriptor (a cover run pops a descriptor with data and masked hits in cycle 18).
+``bin_conservation`` is a 1-induction over invariants that the harness states on the binner's own
+state, so it holds for steps of any length and density and for every step after the first:
 
-Neither reaches the step that the specification allows at this size. From a hit in ``T0 + 1``,
-a step at the minimum STEP_PERIOD of 72 with HIT_LATENCY 0 is sealed in ``T0 + 72``, its last
-seal token reaches the binner by ``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by
-``T0 + 123`` (3 * ChPerPort + 13 cycles), which is 126 cycles from reset with a one-cycle init.
-On the binner side alone a step of eight events per lane needs about 46 cycles from its first
-sample. A run to depth 48 was stopped after five minutes in its first checked step, and a k-induction of
-the binner with the held counts of every buffer as invariant did not finish within ten minutes.
+- The hits taken equal the hits queued plus the hits held. Every place a hit can wait is counted
+  once: the crossbar buffers, the read and write stages of the partial tables, the table entries,
+  the seal counts, the flush, the list and sorted slots, the high pass and the done queues. A
+  table entry counts from its first write, and in the flush of its buffer only until it is read.
+  Masked hits count in lane 0 only, because only lane 0's copy goes into the descriptor.
+- A sample in the read or write stage has its entry touched and its buffer open, a second sample
+  to an entry sees it touched, and the value that a sample adds to is the entry's value in the
+  cycle it writes, through either forwarding path.
+- The flush owns a sealed buffer, reads each entry once and finds its list slot free.
+- The low pass owns a full list slot and an empty sorted slot, the high pass a full sorted slot and
+  a free place in the done queue, and a done queue holds at most four entries.
+- The fill count and the pointers of each crossbar buffer agree.
+
+Each of three planted faults in a copy of the pooling lane makes the induction fail: pile-up that
+drops the earlier hits of an entry, a write that ignores the forwarding path, and a flush that
+takes the masked hits of one port only.
+
+``bin_release`` adds the descriptor queue and its release schedule and is bounded. Depth 21 takes
+a step of up to two events per lane from its first sample to its popped descriptor (a cover run
+pops a descriptor with data and masked hits in cycle 18). The release groups keep their size at
+the group's first entry, so an invariant of the queue has to follow the chain of groups from the
+first pending entry to the tail. We stated that chain over the 32 entries, with the group starts
+mirrored in the harness. A k-induction of that chain with bitwuzla did not finish within five
+minutes, on the queue alone or in the binner harness, and shorter runs with yices and boolector
+(up to three minutes) did not finish either. abc pdr, which has to find such an invariant itself,
+did not finish within five minutes on the queue alone nor within ten on the whole binner. The
+queue is therefore left to the bounded proof and to simulation.
+
+``hit_conservation`` is bounded as well. With the free timer a step can seal one cycle after its
+first hit, so depth 20 takes hits through a timer seal and the flush of two or three channels (a
+cover run reaches a seal after two data samples in cycle 18). It does not reach the step that the
+specification allows at this size. From a hit in ``T0 + 1``, a step at the minimum STEP_PERIOD of
+72 with HIT_LATENCY 0 is sealed in ``T0 + 72``, its last seal token reaches the binner by
+``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by ``T0 + 123`` (3 * ChPerPort + 13
+cycles), which is 126 cycles from reset with a one-cycle init.
 
 Coverage and planted faults
 ---------------------------

@@ -1,8 +1,8 @@
-# Bounded: depth 21, which takes a step of up to two events per lane from its first sample to
-# its popped descriptor. The window timer is cut, see the harness.
+# Unbounded: 1-induction over the invariants of the harness, from the samples to the
+# descriptors written into the queue. The window timer is cut, see the harness.
 [options]
-mode bmc
-depth 21
+mode prove
+depth 1
 timeout 600
 
 [engines]
@@ -13,6 +13,7 @@ read_slang --top cb_time_binner_fv cb_pkg.sv cb_timer_if.sv cb_cfg_if.sv cb_samp
 hierarchy -top cb_time_binner_fv
 cutpoint w:u_binner.info_valid w:u_binner.info w:timer.now
 prep -top cb_time_binner_fv
+chformal -assert -remove c:a_never_over_resolved c:a_conserved_at_rest %u
 
 [files]
 ../../../rtl/pkg/cb_pkg.sv

@@ -185,11 +185,20 @@ module cb_time_binner_fv
   // ==========================================================================
   // HITS IN AND OUT
   // ==========================================================================
-  // Hits in: every sample's hit count, data or seal. Hits out: total and masked hits of every
-  // popped descriptor.
+  // Hits in: every sample's hit count, data or seal. Hits queued: total and masked hits of
+  // every descriptor written into the descriptor queue. Hits out: the same of every popped
+  // descriptor.
   logic [HitsW-1:0] hits_in;
+  logic [HitsW-1:0] hits_queued;
   logic [HitsW-1:0] hits_out;
   logic [HitsW-1:0] in_now;
+  logic             queue_push;
+  logic [HitsW-1:0] queue_total;
+  logic [HitsW-1:0] queue_masked;
+
+  assign queue_push   = u_binner.u_desc_queue.push;
+  assign queue_total  = u_binner.u_desc_queue.push_entry.total_hits;
+  assign queue_masked = u_binner.u_desc_queue.push_entry.masked_hits;
 
   always_comb begin
     in_now = '0;
@@ -200,10 +209,14 @@ module cb_time_binner_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hits_in  <= '0;
-      hits_out <= '0;
+      hits_in     <= '0;
+      hits_queued <= '0;
+      hits_out    <= '0;
     end else begin
       hits_in <= hits_in + in_now;
+      if (queue_push) begin
+        hits_queued <= hits_queued + queue_total + queue_masked;
+      end
       if (pop) hits_out <= hits_out + desc.head.total_hits + desc.head.masked_hits;
     end
   end
@@ -211,10 +224,11 @@ module cb_time_binner_fv
   // ==========================================================================
   // EMPTY BINNER
   // ==========================================================================
-  // Nothing is held in the crossbar buffers, partial tables, flush, slots, done queues or the
-  // descriptor queue.
+  // Nothing is held in the crossbar buffers, partial tables, flush, slots or done queues, and
+  // for the whole binner also nothing in the descriptor queue.
   logic [NumPorts-1:0] xbar_empty;
   logic [NumLanes-1:0] lane_empty;
+  logic                lanes_empty;
   logic                binner_empty;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_xbar
@@ -229,16 +243,291 @@ module cb_time_binner_fv
         u_binner.g_lane[k].u_lane.done_wr_q == u_binner.g_lane[k].u_lane.done_rd_q;
   end
 
-  assign binner_empty = xbar_empty == '1 && lane_empty == '1 &&
-      u_binner.u_desc_queue.wr_q == u_binner.u_desc_queue.rd_q;
+  assign lanes_empty  = xbar_empty == '1 && lane_empty == '1;
+  assign binner_empty = lanes_empty && u_binner.u_desc_queue.wr_q == u_binner.u_desc_queue.rd_q;
+
+  // ==========================================================================
+  // HITS HELD
+  // ==========================================================================
+  // Every place where a taken hit can wait before its descriptor is queued, counted once. A
+  // seal's masked hits reach every lane and only lane 0's copy goes into the descriptor. A
+  // table entry counts once its first write is done, and in the flush of its buffer only
+  // until the flush has read it.
+  localparam int HeldW = 24;  // no sum of the held fields can wrap
+  localparam int DoneDepth = cb_bin_pkg::DoneDepth;
+  localparam int DoneAw = $clog2(DoneDepth);
+  localparam int PartHitsW = cb_bin_pkg::PartHitsW;
+
+  logic [NumPorts-1:0][HeldW-1:0] held_xbar;
+  logic [NumLanes-1:0][HeldW-1:0] held_lane;
+  logic [NumLanes-1:0][HeldW-1:0] held_slot;
+  logic [   HeldW-1:0]            held;
+  logic [NumPorts-1:0]            xbar_ok;
+  logic [NumLanes-1:0]            port_ok;  // partial tables and flush
+  logic [NumLanes-1:0]            slot_ok;  // slots, passes and done queue
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_xbar_held
+    logic    [1:0] count;
+    logic          rd_sel;
+    sample_t [1:0] entry;
+
+    assign count = u_binner.u_xbar.g_port[p].count_q;
+    assign rd_sel = u_binner.u_xbar.g_port[p].rd_sel_q;
+    assign entry[0] = u_binner.u_xbar.g_port[p].entry_q[0];
+    assign entry[1] = u_binner.u_xbar.g_port[p].entry_q[1];
+    assign xbar_ok[p] = count <= 2'd2 &&
+        (u_binner.u_xbar.g_port[p].wr_sel_q == rd_sel) == (count != 2'd1);
+
+    always_comb begin
+      held_xbar[p] = '0;
+      if (count != '0) held_xbar[p] += HeldW'(entry[rd_sel].hits);
+      if (count == 2'd2) held_xbar[p] += HeldW'(entry[!rd_sel].hits);
+    end
+  end
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_lane_held
+    localparam bit CountsMasked = k == 0;
+
+    // LANE STATE
+    logic [NumPorts-1:0][1:0][ChPerPort-1:0] touched;
+    logic [NumPorts-1:0][1:0] sealed;
+    logic [NumPorts-1:0][1:0][HitsW-1:0] seal_hits;
+    logic [NumPorts-1:0][1:0][ChPerPort-1:0][PartHitsW-1:0] table_hits;
+    logic [NumPorts-1:0][1:0][PartHitsW-1:0] read_hits;
+
+    logic [NumPorts-1:0] rd_valid;
+    logic [NumPorts-1:0] rd_buf;
+    logic [NumPorts-1:0][LocalW-1:0] rd_index;
+    logic [NumPorts-1:0][PartHitsW-1:0] rd_hits;
+    logic [NumPorts-1:0] rd_touched;
+    logic [NumPorts-1:0] rd_forward;
+    logic [NumPorts-1:0] wr_valid;
+    logic [NumPorts-1:0] wr_buf;
+    logic [NumPorts-1:0][LocalW-1:0] wr_index;
+    logic [NumPorts-1:0][PartHitsW-1:0] wr_hits;
+    logic [NumPorts-1:0] wr_touched;
+    logic [NumPorts-1:0][PartHitsW-1:0] last_hits;
+    logic [NumPorts-1:0][PartHitsW-1:0] previous_hits;
+
+    logic flush_run;
+    logic flush_buf;
+    logic [ChPerPort-1:0] remaining;
+    logic stage1_valid;
+    logic [LocalW-1:0] flush_index;
+    logic stage2_valid;
+    logic [NumPorts-1:0][HitsW-1:0] stage2_hits;
+
+    logic [1:0] list_full;
+    logic list_wr;
+    logic [1:0] sorted_full;
+    logic low_busy;
+    logic low_list;
+    logic low_sorted;
+    logic high_busy;
+    logic high_sorted;
+    logic done_full;
+    logic [DoneAw:0] done_rd;
+    logic [DoneAw:0] done_used;
+    logic [1:0][HitsW-1:0] list_hits;
+    logic [1:0][HitsW-1:0] list_masked;
+    logic [1:0][HitsW-1:0] sorted_hits;
+    logic [1:0][HitsW-1:0] sorted_masked;
+    cb_bin_pkg::lane_done_t high_rec;
+    cb_bin_pkg::lane_done_t [DoneDepth-1:0] done_entry;
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      for (genvar b = 0; b < 2; b++) begin : g_buf
+        for (genvar i = 0; i < ChPerPort; i++) begin : g_entry
+          assign table_hits[p][b][i] =
+              u_binner.g_lane[k].u_lane.g_port[p].g_buf[b].u_table.g_behav.mem[i][PartHitsW-1:0];
+        end
+        assign read_hits[p][b] = u_binner.g_lane[k].u_lane.table_rd[p][b].hits;
+      end
+      assign rd_hits[p] = u_binner.g_lane[k].u_lane.rd_sample_q[p].hits;
+      assign wr_hits[p] = u_binner.g_lane[k].u_lane.wr_sample_q[p].hits;
+      assign last_hits[p] = u_binner.g_lane[k].u_lane.wr_last_q[p].hits;
+      assign previous_hits[p] = u_binner.g_lane[k].u_lane.g_port[p].previous.hits;
+    end
+
+    assign touched = u_binner.g_lane[k].u_lane.touched_q;
+    assign sealed = u_binner.g_lane[k].u_lane.sealed_q;
+    assign seal_hits = u_binner.g_lane[k].u_lane.seal_hits_q;
+    assign rd_valid = u_binner.g_lane[k].u_lane.rd_valid_q;
+    assign rd_buf = u_binner.g_lane[k].u_lane.rd_buf_q;
+    assign rd_index = u_binner.g_lane[k].u_lane.rd_index_q;
+    assign rd_touched = u_binner.g_lane[k].u_lane.rd_touched_q;
+    assign rd_forward = u_binner.g_lane[k].u_lane.rd_forward_q;
+    assign wr_valid = u_binner.g_lane[k].u_lane.wr_valid_q;
+    assign wr_buf = u_binner.g_lane[k].u_lane.wr_buf_q;
+    assign wr_index = u_binner.g_lane[k].u_lane.wr_index_q;
+    assign wr_touched = u_binner.g_lane[k].u_lane.wr_touched_q;
+
+    assign flush_run = u_binner.g_lane[k].u_lane.flush_run_q;
+    assign flush_buf = u_binner.g_lane[k].u_lane.flush_buf_q;
+    assign remaining = u_binner.g_lane[k].u_lane.remaining_q;
+    assign stage1_valid = u_binner.g_lane[k].u_lane.stage1_valid_q;
+    assign flush_index = u_binner.g_lane[k].u_lane.flush_index_q;
+    assign stage2_valid = u_binner.g_lane[k].u_lane.stage2_valid_q;
+    assign stage2_hits = u_binner.g_lane[k].u_lane.stage2_hits_q;
+
+    assign list_full = u_binner.g_lane[k].u_lane.list_full_q;
+    assign list_wr = u_binner.g_lane[k].u_lane.list_wr_q;
+    assign sorted_full = u_binner.g_lane[k].u_lane.sorted_full_q;
+    assign low_busy = !u_binner.g_lane[k].u_lane.low_idle;
+    assign low_list = u_binner.g_lane[k].u_lane.low_list_q;
+    assign low_sorted = u_binner.g_lane[k].u_lane.low_sorted_q;
+    assign high_busy = !u_binner.g_lane[k].u_lane.high_idle;
+    assign high_sorted = u_binner.g_lane[k].u_lane.high_sorted_q;
+    assign done_full = u_binner.g_lane[k].u_lane.done_full;
+    assign done_rd = u_binner.g_lane[k].u_lane.done_rd_q;
+    assign done_used = u_binner.g_lane[k].u_lane.done_wr_q - done_rd;
+    assign high_rec = u_binner.g_lane[k].u_lane.high_rec_q;
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      assign list_hits[slot] = u_binner.g_lane[k].u_lane.list_slot_q[slot].hits;
+      assign list_masked[slot] = u_binner.g_lane[k].u_lane.list_slot_q[slot].masked;
+      assign sorted_hits[slot] = u_binner.g_lane[k].u_lane.sorted_slot_q[slot].hits;
+      assign sorted_masked[slot] = u_binner.g_lane[k].u_lane.sorted_slot_q[slot].masked;
+    end
+
+    for (genvar j = 0; j < DoneDepth; j++) begin : g_done
+      assign done_entry[j] = u_binner.g_lane[k].u_lane.u_done_fifo.mem[j];
+    end
+
+    // PARTIAL TABLES AND FLUSH
+    // A sample in the pipeline has its entry touched and its buffer open. A second sample to
+    // an entry sees it touched. The value that a sample adds to is the entry's value in the
+    // cycle it writes. The flush owns a sealed buffer and reads every entry once.
+    always_comb begin
+      held_lane[k] = '0;
+      port_ok[k]   = 1'b1;
+
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rd_valid[p]) held_lane[k] += HeldW'(rd_hits[p]);
+        if (wr_valid[p]) held_lane[k] += HeldW'(wr_hits[p]);
+
+        for (int b = 0; b < 2; b++) begin
+          for (int i = 0; i < ChPerPort; i++) begin
+            logic counted;
+            counted = touched[p][b][i];
+            if (rd_valid[p] && !rd_touched[p] && rd_buf[p] == 1'(b) &&
+                rd_index[p] == LocalW'(i)) begin
+              counted = 1'b0;
+            end
+            if (wr_valid[p] && !wr_touched[p] && wr_buf[p] == 1'(b) &&
+                wr_index[p] == LocalW'(i)) begin
+              counted = 1'b0;
+            end
+            if (flush_run && flush_buf == 1'(b)) begin
+              counted &= remaining[i] || (stage1_valid && flush_index == LocalW'(i));
+            end
+            if (counted) held_lane[k] += HeldW'(table_hits[p][b][i]);
+          end
+
+          if (CountsMasked && sealed[p][b] && !(flush_run && flush_buf == 1'(b))) begin
+            held_lane[k] += HeldW'(seal_hits[p][b]);
+          end
+        end
+
+        if (rd_valid[p]) begin
+          port_ok[k] &= touched[p][rd_buf[p]][rd_index[p]] && !sealed[p][rd_buf[p]];
+          if (!rd_touched[p]) port_ok[k] &= !rd_forward[p];
+          if (wr_valid[p] && wr_buf[p] == rd_buf[p] && wr_index[p] == rd_index[p]) begin
+            port_ok[k] &= rd_touched[p];
+          end else if (rd_touched[p]) begin
+            port_ok[k] &= (rd_forward[p] ? last_hits[p] : read_hits[p][rd_buf[p]]) ==
+                table_hits[p][rd_buf[p]][rd_index[p]];
+          end
+        end
+        if (wr_valid[p]) begin
+          port_ok[k] &= touched[p][wr_buf[p]][wr_index[p]];
+          if (flush_run) port_ok[k] &= wr_buf[p] != flush_buf;
+          if (wr_touched[p]) begin
+            port_ok[k] &= previous_hits[p] == table_hits[p][wr_buf[p]][wr_index[p]];
+          end
+        end
+      end
+
+      if (flush_run) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          port_ok[k] &= sealed[p][flush_buf];
+          if (stage1_valid && touched[p][flush_buf][flush_index]) begin
+            port_ok[k] &= read_hits[p][flush_buf] == table_hits[p][flush_buf][flush_index];
+          end
+          if (stage2_valid) held_lane[k] += HeldW'(stage2_hits[p]);
+        end
+        held_lane[k] += HeldW'(u_binner.g_lane[k].u_lane.flush_hits_q);
+        if (CountsMasked) held_lane[k] += HeldW'(u_binner.g_lane[k].u_lane.flush_masked_q);
+        port_ok[k] &= !list_full[list_wr];
+        if (stage1_valid) port_ok[k] &= !remaining[flush_index];
+      end else begin
+        port_ok[k] &= !stage1_valid && !stage2_valid;
+      end
+    end
+
+    // SLOTS, PASSES AND DONE QUEUE
+    // A pass owns the slot it reads from its start to its end. The slot that the low pass
+    // writes is counted from the start of the pass, the slot that the high pass reads only
+    // up to its start.
+    always_comb begin
+      logic [HeldW-1:0] held_slots;
+      held_slots = '0;
+      slot_ok[k] = 1'b1;
+
+      for (int slot = 0; slot < 2; slot++) begin
+        if (list_full[slot] && !(low_busy && low_list == 1'(slot))) begin
+          held_slots += HeldW'(list_hits[slot]);
+          if (CountsMasked) held_slots += HeldW'(list_masked[slot]);
+        end
+        if ((sorted_full[slot] && !(high_busy && high_sorted == 1'(slot))) ||
+            (low_busy && low_sorted == 1'(slot))) begin
+          held_slots += HeldW'(sorted_hits[slot]);
+          if (CountsMasked) held_slots += HeldW'(sorted_masked[slot]);
+        end
+      end
+
+      if (low_busy) slot_ok[k] &= list_full[low_list] && !sorted_full[low_sorted];
+      if (high_busy) begin
+        held_slots += HeldW'(high_rec.hits);
+        if (CountsMasked) held_slots += HeldW'(high_rec.masked);
+        slot_ok[k] &= sorted_full[high_sorted] && !done_full;
+      end
+
+      slot_ok[k] &= done_used <= (DoneAw + 1)'(DoneDepth);
+      for (int j = 0; j < DoneDepth; j++) begin
+        if ({1'b0, DoneAw'(j) - done_rd[DoneAw-1:0]} < done_used) begin
+          held_slots += HeldW'(done_entry[j].hits);
+          if (CountsMasked) held_slots += HeldW'(done_entry[j].masked);
+        end
+      end
+
+      held_slot[k] = held_slots;
+    end
+  end
+
+  always_comb begin
+    held = '0;
+    for (int p = 0; p < NumPorts; p++) held += held_xbar[p];
+    for (int k = 0; k < NumLanes; k++) held += held_lane[k] + held_slot[k];
+  end
 
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
+  // The a_ assertions are the properties. The h_ assertions are the invariants that make
+  // bin_conservation inductive. bin_release proves the released side, bounded.
   always_comb begin
     if (rst_n) begin
+      a_never_over_queued : assert (hits_queued <= hits_in);
+      if (lanes_empty) a_queued_at_rest : assert (hits_queued == hits_in);
       a_never_over_resolved : assert (hits_out <= hits_in);
       if (binner_empty) a_conserved_at_rest : assert (hits_out == hits_in);
+
+      h_one_counted : assert (hits_in == HitsW'(counted_taken));
+      h_held : assert (HeldW'(hits_in) == HeldW'(hits_queued) + held);
+      h_crossbar : assert (xbar_ok == '1);
+      h_tables : assert (port_ok == '1);
+      h_slots : assert (slot_ok == '1);
     end
   end
 
