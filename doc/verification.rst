@@ -638,6 +638,16 @@ specification allows at this size. From a hit in ``T0 + 1``, a step at the minim
 ``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by ``T0 + 123`` (3 * ChPerPort + 13
 cycles), which is 126 cycles from reset with a one-cycle init.
 
+Window reset
+~~~~~~~~~~~~
+
+The harness models the sequencer's event bus. Compares run layer 1, layer 2 and readout in every
+step, events end at least four cycles ahead of their compare, and carry events come only in the
+readout phase of a step that is not the last of its window. The parameter set on the bus changes
+only between the readout compare of a step and the first event or compare of the next one, and
+never in a cycle with an event or compare, because the sequencer holds it for the whole step and
+the neuron core selects the compare fields a cycle ahead.
+
 Coverage and planted faults
 ---------------------------
 
