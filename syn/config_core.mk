@@ -14,4 +14,7 @@ export CORE_AREA = 20 20 1480 1420
 export REMOVE_ABC_BUFFERS = 1
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_core.tcl
 export MACRO_PLACE_HALO = 10 10
+# The wide macros cover the bottom and top edges up to Metal4, so pins there could only be
+# reached on Metal5 across the macros. Global routing overflowed at those pins.
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude top:*
 export PLACE_DENSITY = 0.65
