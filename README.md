@@ -108,7 +108,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | RTL branch coverage | 90% | 98.2% | `make coverage` |
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 5 of 5 (step bound, window reset and scrubber exclusion unbounded; hit conservation through the port, depth 20; hit conservation through the binner, depth 21) | `make formal` |
+| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 6 of 6 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -6.44 ns setup and -0.35 ns hold after synthesis, -0.52 ns setup in core slice 0 at global route | `make sta`, `make pnr-core` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
@@ -191,25 +191,24 @@ Each line is a failing test, a missed target or a weakness found while building 
   the full-size netlist of `make synth`: started from X, it leaves reset with `hit_ready`,
   `trigger`, `m_axis_tvalid`, `m_axis_tlast`, `pready`, `pslverr` and `irq` known and reads the
   ID register.
-- Hit conservation through the binner is proved to depth 21 only, which covers steps of at most
-  two events per lane. A full step from first hit to descriptor takes 126 cycles at the proof
-  size. Depth 48 had not finished its first check after 5 minutes, and k-induction of the binner
-  did not finish in 10. The property also runs as concurrent SVA in every simulation.
+- Hit conservation through the binner is proved by induction from the samples into the
+  descriptor queue, but from the queue to the popped descriptor only to depth 21, which covers
+  steps of at most two events per lane. An inductive invariant of the queue has to follow its
+  chain of release groups over 32 entries, and no engine finished that proof within ten minutes.
+  The property also runs as concurrent SVA in every simulation, where it checks popped
+  descriptors only.
 - The stage 3 bound on `hit_ready` low (`T_hold`, 1862 cycles at full size with one parameter
   set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
   held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
   all-channel case only (1018 cycles seen).
-- The specification gives no bound for `hit_ready` low outside a pool stall. During seal
-  updates under bursts the random tests saw up to 58 cycles.
-- A port keeps stuck clears for at most four pending seal updates, and a fifth is merged into
-  the fourth and applies at that later seal. No test reaches the limit.
 - Interrupt status bits are specified to show their event within two cycles, not at one exact
   cycle, because only WIN_REFUSED was pinned by a test (`read_edges`).
 - The model does not predict a pool stall. Through a stall it checks only what the stall cannot
   change, and everything again after the engine has drained. The values that the model does not
   predict are listed in `doc/verification.rst` with the test that checks each.
-- `random_traffic_reset` compares only the traffic after the last reset with the model. The
-  traffic before it is checked by the bound assertions and the pin monitor.
+- The reset tests compare the traffic before a reset with the model only for steps that ended
+  at least 12 cycles before it, a margin taken from the testbench's hooks rather than from the
+  specification. No counter is compared for the part before the reset.
 - The descriptor queue's two FIFOs are still flip-flops, about 1.1 mm² (`doc/design_notes.rst`).
 - The output unit has no live planted fault after the table was redrawn for the reworked RTL.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
