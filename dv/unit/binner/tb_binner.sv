@@ -144,9 +144,12 @@ module tb_binner;
   int seq_delay = 4;
   bit strict = 1'b1;
   bit jitter = 1'b1;
+  int flush_lag = 0;  // cycles from a port's seal to its first sample
+  bit [NumPorts-1:0] early_ports = '0;  // ports whose steps are sealed at the step end
 
   // Ports
   sample_t port_q[NumPorts][$];
+  longint port_due[NumPorts][$];
   int seal_next = 0;
 
   // Pools, in pool order per lane
@@ -177,6 +180,7 @@ module tb_binner;
   // Statistics
   int miss_count = 0;
   int stall_count = 0;
+  longint wait_max = 0;  // latest held sample of step g after the timer seal of g - 2
   int max_backlog = 0;
   int accepted_count = 0;
   int refused_count = 0;
@@ -371,13 +375,16 @@ module tb_binner;
         steps[g].total_hits += s.hits;
       end
       list.shuffle();
-      foreach (list[i]) port_q[p].push_back(list[i]);
       seal = '0;
       seal.kind = SmpSeal;
       seal.gsn = GsnW'(g);
       seal.hits = HitsW'($urandom_range(3));
       steps[g].masked += seal.hits;
-      port_q[p].push_back(seal);
+      list.push_back(seal);
+      foreach (list[i]) begin
+        port_q[p].push_back(list[i]);
+        port_due[p].push_back(port_due_cycle(g, p));
+      end
     end
 
     // Expected events: ascending input first, then a stable descending sort by value
@@ -406,14 +413,34 @@ module tb_binner;
     end
   endtask
 
+  // First cycle in which a port may offer its samples of step g
+  function automatic longint port_due_cycle(input int g, input int p);
+    return (early_ports[p] ? steps[g].t_end : steps[g].t_seal) + flush_lag;
+  endfunction
+
+  function automatic longint step_due_cycle(input int g);
+    longint due;
+    due = port_due_cycle(g, 0);
+    for (int p = 1; p < NumPorts; p++) if (port_due_cycle(g, p) < due) due = port_due_cycle(g, p);
+    return due;
+  endfunction
+
   task automatic drive_ports();
     for (int p = 0; p < NumPorts; p++) begin
-      if (smp_valid[p] && !smp_ready[p]) continue;
+      bit offer;
+      if (smp_valid[p] && !smp_ready[p]) begin
+        int g;
+        g = int'(smp_data[p].gsn);
+        if (g >= 2 && cyc - steps[g-2].t_seal > wait_max) wait_max = cyc - steps[g-2].t_seal;
+        continue;
+      end
       if (smp_valid[p]) begin
         if (smp_data[p].kind == SmpSeal) last_seal[int'(smp_data[p].gsn)] = cyc;
         void'(port_q[p].pop_front());
+        void'(port_due[p].pop_front());
       end
-      if (port_q[p].size() > 0 && !(jitter && $urandom_range(9) == 0)) begin
+      offer = port_q[p].size() > 0 && port_due[p][0] <= cyc + 1;
+      if (offer && !(jitter && $urandom_range(9) == 0)) begin
         smp_valid[p] <= 1'b1;
         smp_data[p]  <= port_q[p][0];
       end else begin
@@ -594,7 +621,10 @@ module tb_binner;
     pop_cycle.delete();
     first_seen.delete();
     last_seal.delete();
-    for (int p = 0; p < NumPorts; p++) port_q[p].delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_q[p].delete();
+      port_due[p].delete();
+    end
     for (int k = 0; k < NumLanes; k++) begin
       expect_pool[k].delete();
       ring_ptr[k]   = 0;
@@ -621,7 +651,8 @@ module tb_binner;
       check_timer(cyc);
       model_window_start(cyc);
       model_eos(cyc);
-      while (seal_next < steps.size() && steps[seal_next].t_seal <= cyc + 1) begin
+      while (seal_next < steps.size()) begin
+        if (step_due_cycle(seal_next) > cyc + 1) break;
         emit_step(seal_next);
         seal_next++;
       end
@@ -716,6 +747,7 @@ module tb_binner;
 
   // Lane pipeline: a step can be released 3n + 13 cycles after its last seal token
   localparam int LanePipe = 13;
+  localparam int PortFlushLag = 6;  // seal to first sample in the conditioner
 
   function automatic bit latency_exact(input int w);
     bit ok;
@@ -965,6 +997,28 @@ module tb_binner;
     for (int g = wins[w].base_gsn + 1; g < wins[w].base_gsn + 7; g++)
     ok &= (steps[g].t_release == steps[g-1].t_release);
     end_test(2, 0, ok);
+
+    // Port 0 seals every step at its end and offers its samples at the conditioner's pace,
+    // while the other ports seal at the timer and flush every channel. The lanes keep port 0's
+    // tables of g - 2 until the last seal token of g - 2, so its samples of g wait. The last
+    // held cycle lies 2 * ChPerPort + 12 after the timer seal of g - 2: the flush lag, the
+    // ChPerPort samples and the crossbar before the last seal token, and the lane's flush of
+    // ChPerPort inputs and the crossbar before the held sample is taken.
+    begin_test("table_wait");
+    identity_map();
+    density_pct = 100;
+    jitter = 1'b0;
+    flush_lag = PortFlushLag;
+    early_ports = NumPorts'(1);
+    wait_max = 0;
+    commit(8, 96, 300, 600);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    flush_lag = 0;
+    early_ports = '0;
+    jitter = 1'b1;
+    $display("table_wait: last held cycle %0d after the timer seal of g - 2", wait_max);
+    end_test(1, 0, wait_max == 2 * ChPerPort + 12);
 
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
