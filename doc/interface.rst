@@ -384,10 +384,12 @@ Overload is handled in three stages, all decided by window timing and event coun
    the step are the descriptor's total hits minus the hits of the kept input events. The window
    is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
    shed step always takes fewer than ``P`` cycles and the backlog shrinks.
-3. Only a full event pool makes a lane hold its flush and drop its ports' ready. The hold is
-   counted in POOL_STALL cycles. It shows as a release miss only when it lasts past the held
-   step's release cycle. It needs sustained overload on all channels, with the pools holding the
-   backlog plus the steps that wait for release.
+3. A full event pool makes a lane hold its flush. The lane then keeps its partial tables
+   sealed, which holds the ports' samples and then drops their ready. The hold is counted in
+   POOL_STALL cycles. It shows as a release miss only when it lasts past the held step's release
+   cycle. It needs sustained overload on all channels, with the pools holding the backlog plus
+   the steps that wait for release. A port's ready can also fall without a pool stall, as
+   described at the end of this section.
 
 A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
 (``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
@@ -425,10 +427,32 @@ adds one cycle.
 Besides a pool stall and a full descriptor queue, a lane holds a port's samples of step ``g``
 while it keeps the port's partial table of ``g - 2``, because it flushes a step only once every
 port has sealed it. A port whose hits seal ``g`` at ``T_end(g)`` can therefore wait for another
-port that seals ``g - 2`` only at ``Tseal(g - 2)`` and then flushes up to ``ChPerPort`` samples.
-The wait can occur once ``HIT_LATENCY + 2 * ChPerPort`` exceeds about ``2 * P``, which at full
-size the default HIT_LATENCY of 96 allows for every ``P`` below 112. ``T_ready`` does not cover
-this wait, and no bound is given for it.
+port that seals ``g - 2`` only at ``Tseal(g - 2)``. The lanes take that port's last seal token at
+most ``ChPerPort + 7`` cycles after ``Tseal(g - 2)``, one cycle after it reaches the binner. They
+start the flush one cycle later and free the tables at most ``ChPerPort + 3`` cycles after the
+start. The binner holds the waiting sample for one more cycle, so its last held cycle is at most
+``Tseal(g - 2) + 2 * ChPerPort + 12``. The port then hands over the rest of step ``g`` at one
+sample per cycle, starts the seal of ``g + 1`` in the cycle its seal token of ``g`` is taken and
+takes hits again three cycles later. Its FIFO cannot fill with hits of step ``g + 2`` before
+``T_start(g + 2) + 16``, where ``T_start`` is the first cycle of a step. This wait therefore
+keeps ``hit_ready`` low for at most
+
+``T_wait = Tseal(g - 2) - T_start(g + 2) + 3 * ChPerPort - 1``
+
+consecutive cycles. With one parameter set this is ``HIT_LATENCY - 3 * P + 3 * ChPerPort - 1``,
+for example 203 at full size with HIT_LATENCY 300 and ``P = 96``, and 71 with HIT_LATENCY 96 and
+``P = 72``. The samples can be held once ``HIT_LATENCY + 2 * ChPerPort + 4`` reaches ``2 * P``,
+but ``hit_ready`` falls only where ``T_wait`` is positive, which at full size with the default
+HIT_LATENCY of 96 needs ``P`` below 96.
+
+``T_wait`` grows by one cycle for every cycle by which the last seal token of ``g - 2`` is later
+than above, as when several steps seal at once or that port's own samples are held. It also
+grows by one for every cycle in which the lane's flush of ``g - 2`` waits for its flush of
+``g - 3`` or for a free list buffer. Outside a pool stall and a full descriptor queue, every held
+cycle that ``T_ready`` adds comes from this wait, so a run of ``hit_ready`` low is bounded both by
+``T_ready`` plus those cycles and by the longer of ``T_ready`` and ``T_wait``. Behind a pool stall or a full descriptor queue the
+cycles in which the flush waits for a list buffer belong to the stage 3 hold, so a run that meets
+both is bounded by ``T_hold + T_wait``.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
