@@ -201,6 +201,13 @@ Each line is a failing test, a missed target or a weakness found while building 
   set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
   held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
   all-channel case only (1018 cycles seen).
+- A pooling lane keeps two partial tables per port, so a port whose hits seal steps early waits
+  for the timer seal of another port two steps back, with no pool stall. `hit_ready` can then
+  stay low for `T_wait = HIT_LATENCY - 3P + 3 * ChPerPort - 1` cycles with one parameter set
+  (203 at HIT_LATENCY 300 and P 96, 71 at the default HIT_LATENCY and P 72). Three tables per
+  port would remove the wait at the default HIT_LATENCY for every allowed P, at about 0.7 mm² of
+  macros; this is not done. How `T_wait` adds to `T_ready` and `T_hold` is derived by reasoning,
+  and each cause was driven alone only.
 - Interrupt status bits are specified to show their event within two cycles, not at one exact
   cycle, because only WIN_REFUSED was pinned by a test (`read_edges`).
 - The model does not predict a pool stall. Through a stall it checks only what the stall cannot
