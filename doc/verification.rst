@@ -622,12 +622,9 @@ its reason, and an exclusion that matches no point is reported. The run fails be
 or of branches, when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test
 or unit run writes no data.
 
-The figures below come from merging every top-level test at both sizes, run with the bound
-checkers (all but ``cb_seal_masked_chk.sv``, which came later and ran in five top-level tests at
-full size: pileup, stuck_eight_masked, mask_release_burst and random_showers with two seeds, all
-passing), with every unit testbench at both sizes. All 54 cover points are hit. The unit runs
-reach the default arm of the scrubber's state decode before reset and the saturation of a
-32-bit counter, so those two exclusions were dropped.
+The figures below come from one run of ``make coverage`` on the current RTL, with every checker
+of ``rtl/cb_snn_sva.f`` bound in every top-level test. It passed 73 top-level tests at full size,
+15 at the small size and 9,059 unit checks, and hit all 54 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -637,35 +634,43 @@ reach the default arm of the scrubber's state decode before reset and the satura
      - Lines
      - Branches
    * - bin
-     - 141 of 141 (100.0%)
-     - 127 of 129 (98.4%)
+     - 142 of 142 (100.0%)
+     - 153 of 153 (100.0%)
    * - core
-     - 175 of 176 (99.4%)
-     - 149 of 152 (98.0%)
+     - 212 of 212 (100.0%)
+     - 165 of 165 (100.0%)
    * - hit
-     - 83 of 83 (100.0%)
-     - 122 of 124 (98.4%)
+     - 111 of 111 (100.0%)
+     - 142 of 143 (99.3%)
    * - mem
      - 3 of 3 (100.0%)
      - 10 of 10 (100.0%)
    * - out
      - 90 of 90 (100.0%)
-     - 77 of 77 (100.0%)
+     - 81 of 81 (100.0%)
    * - regs
-     - 265 of 265 (100.0%)
-     - 163 of 164 (99.4%)
+     - 317 of 317 (100.0%)
+     - 199 of 201 (99.0%)
    * - seq
-     - 93 of 93 (100.0%)
-     - 93 of 93 (100.0%)
+     - 94 of 94 (100.0%)
+     - 92 of 92 (100.0%)
    * - total
-     - 850 of 851 (99.9%)
-     - 741 of 749 (98.9%)
+     - 969 of 969 (100.0%)
+     - 842 of 845 (99.6%)
 
-The run time is far above the ten-minute aim on the shared machine under heavy load (load average
-above 20 on 8 cores). The top-level part took about 17 minutes and the unit part more than 40
-minutes with optimized builds. Most of it is C++ compile time of the instrumented models, so the
-unit coverage builds are now compiled without optimization, which brought the hit_port, core, out
-and regs units at both sizes down to about five minutes together. Their simulations take seconds.
+Verilator 5.052 counts no case arm that leaves a function by ``return``, whoever calls the
+function. We checked this on a small module, where such arms read zero from an ``always_ff``
+caller and from a continuous assignment alike, while arms that assign a variable are counted.
+The three function decodes of the neuron core are excluded for that reason.
+
+The three missed branches are the saturated arm of the mask age in the noise conditioner, the
+arm of ``cb_apb_sub.sv`` that holds the access phase, and the read of a counter index past the
+last counter in ``cb_regs.sv``.
+
+The run took 28 minutes on the shared machine with ``-j 2`` (load average 15 to 23 on 8 cores):
+9 minutes for the top-level tests at full size, 6 at the small size and 13 for the unit
+testbenches. The unit coverage builds are compiled without optimization, because the C++
+compile of the instrumented models takes longer than their simulations.
 
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
