@@ -618,9 +618,16 @@ user coverage (``--coverage-line --coverage-user``) and runs them at both sizes:
 ``verilator_coverage`` merges all data files. Lines and branches are counted over ``rtl/``
 without ``rtl/sva/``, summed over instances, sizes and testbenches, and a branch is one arm of an
 ``if``, ``case`` or conditional operator. Every exclusion in ``dv/coverage/exclusions`` carries
-its reason, and an exclusion that matches no point is reported. The run fails below 90% of lines
-or of branches, when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test
-or unit run writes no data.
+its reason, and an exclusion that matches no point is reported. The run fails when a top-level
+test or a unit testbench fails, below 90% of lines or of branches, when a test-plan cover point
+of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test or unit run writes no data.
+
+Because the coverage run contains every unit and top-level test of ``make test`` at both sizes,
+with the bound checkers added and the same seeds, CI runs those tests only there. ``.ci/run``
+calls ``make test-model`` for the model tests and then ``make coverage``, and does not run
+``make test`` again. Verilator draws the random initial value of each variable from its scope
+and name, so the added checkers and counters leave the initial state of the design as it is in
+``make test``.
 
 The figures below come from one run of ``make coverage`` on the current RTL, with every checker
 of ``rtl/cb_snn_sva.f`` bound in every top-level test. It passed 73 top-level tests at full size,

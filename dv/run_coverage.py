@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Run the top-level tests and the unit testbenches with coverage, merge the results and check
-the RTL against the targets."""
+the tests and the RTL against the targets."""
 
 import argparse
 import glob
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -22,6 +23,17 @@ ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 
 # Unit testbenches of dv/run_unit.py, each run at full and small size
 UNITS = ("hit_port", "binner", "seq", "core", "out", "regs")
+
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
+
+
+def summary_of(lines):
+    """Last summary line of a runner and whether it reports passing tests and no failure."""
+    for line in reversed(lines):
+        match = SUMMARY.match(line)
+        if match:
+            return line, int(match.group(1)) > 0 and match.group(2) == "0"
+    return "no summary line", False
 
 
 def parse_key(key):
@@ -116,9 +128,9 @@ def run_top(build, small, jobs):
         subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     with open(log_path) as log:
         lines = log.read().splitlines()
-    summary = next((l for l in reversed(lines) if l.endswith(" failed")), "no summary line")
-    failures = [l for l in lines if l.startswith("FAIL ")]
-    return name, summary, failures
+    summary, clean = summary_of(lines)
+    failures = [l for l in lines if l.startswith(("FAIL ", "KNOWN ISSUE ", "build failed"))]
+    return name, summary, clean, failures
 
 
 def run_units(build, jobs):
@@ -129,9 +141,9 @@ def run_units(build, jobs):
         subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     with open(log_path) as log:
         lines = log.read().splitlines()
-    summary = next((l for l in reversed(lines) if l.endswith(" failed")), "no summary line")
+    summary, clean = summary_of(lines)
     failures = [l for l in lines if l.startswith("FAIL ")]
-    return summary, failures
+    return summary, clean, failures
 
 
 def main():
@@ -145,24 +157,31 @@ def main():
     build = args.build
     os.makedirs(os.path.join(ROOT, build), exist_ok=True)
     problems = []
+    test_checks = []
 
     # TOP-LEVEL RUNS
+    # The tests themselves are checked here as well, so CI runs each of them once
     if not args.reuse:
         for folder in glob.glob(os.path.join(ROOT, build, "top", "*", "*_s*")):
             shutil.rmtree(folder)
         for small in (False, True):
-            name, summary, failures = run_top(build, small, args.jobs)
-            print(f"top-level tests, {name} configuration: {summary}")
+            phase = time.time()
+            name, summary, clean, failures = run_top(build, small, args.jobs)
+            print(f"top-level tests, {name} configuration: {summary} "
+                  f"({time.time() - phase:.0f} s)")
             for line in failures:
                 print(f"  {line}")
+            test_checks.append((f"top-level tests, {name} configuration: {summary}", clean))
 
         # UNIT TESTBENCHES
         for stale in glob.glob(os.path.join(ROOT, build, "unit", "*", "*.dat")):
             os.remove(stale)
-        summary, failures = run_units(build, args.jobs)
-        print(f"unit testbenches: {summary}")
+        phase = time.time()
+        summary, clean, failures = run_units(build, args.jobs)
+        print(f"unit testbenches: {summary} ({time.time() - phase:.0f} s)")
         for line in failures:
             print(f"  {line}")
+        test_checks.append((f"unit testbenches at both sizes: {summary}", clean))
 
     # MERGE
     data = sorted(glob.glob(os.path.join(ROOT, build, "top", "*", "*", "coverage.dat")))
@@ -261,7 +280,7 @@ def main():
 
     # CHECKS
     runnable = not problems and line_total > 0
-    checks = [
+    checks = test_checks + [
         (f"line coverage {percent(line_hit, line_total):.1f}% >= {LINE_TARGET:.0f}%",
          runnable and percent(line_hit, line_total) >= LINE_TARGET),
         (f"branch coverage {percent(arm_hit, arm_total):.1f}% >= {BRANCH_TARGET:.0f}%",
