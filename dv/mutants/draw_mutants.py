@@ -75,7 +75,8 @@ def closing(text, start):
 
 
 def parse(text):
-    """Split a statement line into its condition and right-hand side spans."""
+    """Split a statement line into its condition and right-hand side spans and find where the
+    statement after the condition starts."""
     position = 0
     for pattern in (r"end\s+", r"assign\s+", r"(\w+\s*,\s*)*\w+\s*:(?!:)\s*", r"else\s+"):
         match = re.match(pattern, text[position:])
@@ -94,7 +95,7 @@ def parse(text):
 
     body = text[position:].strip()
     if body in ("", "begin"):
-        return {"cond": cond, "rhs": None, "lhs": ""} if cond else None
+        return {"cond": cond, "rhs": None, "lhs": "", "body": position} if cond else None
     if not text.endswith(";"):
         return None
 
@@ -111,7 +112,7 @@ def parse(text):
         lhs = text[position:lhs_end].strip()
         if not re.match(r"^[\w.\[\]:+\-*/ ()'{},]+$", lhs):
             return None
-        return {"cond": cond, "rhs": (index + 1, len(text) - 1), "lhs": lhs}
+        return {"cond": cond, "rhs": (index + 1, len(text) - 1), "lhs": lhs, "body": position}
     return None
 
 

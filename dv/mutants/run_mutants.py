@@ -11,6 +11,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from draw_mutants import parse, strip_comment  # noqa: E402
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.join(ROOT, "dv", "mutants")
 TABLE = os.path.join(HERE, "mutants.tsv")
@@ -160,35 +163,104 @@ def read_waivers():
 
 
 # MUTANT TREE
-def apply_fault(row, tree):
-    """Copy the RTL and test sources into the tree and replace the row's line."""
+def copy_tree(tree):
     if os.path.exists(tree):
         shutil.rmtree(tree)
     os.makedirs(tree)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"))
     shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(tree, "dv"),
                     ignore=shutil.ignore_patterns("__pycache__", "mutants"))
-    if row is None:
-        return "ok"
 
+
+def replace_line(row, tree, text):
+    """Replace the row's line in the tree by the text, keeping its indent. Returns the line
+    number, or None where the line is gone."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return "gone"
+        return None
     with open(path) as handle:
         lines = handle.read().split("\n")
 
     # The line number is a hint; the text itself must still be in the file exactly once
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         if len(matches) != 1:
-            return "gone"
+            return None
         index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    lines[index] = indent + text
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return "ok"
+    return index + 1
+
+
+def apply_fault(row, tree):
+    """Copy the RTL and test sources into the tree and replace the row's line."""
+    copy_tree(tree)
+    if row is None:
+        return "ok"
+    return "ok" if replace_line(row, tree, row["new"]) else "gone"
+
+
+# SWITCHED FAULTS
+# The rows of one unit test are built into one model, each behind a select that the run sets
+# with +mutant=<number>. With the select at zero every line does what the RTL does.
+SELECT_PKG = """package cb_mutant_pkg;
+  function automatic int unsigned requested();
+    int unsigned value;
+    if (!$value$plusargs("mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+  int unsigned sel = requested();
+endpackage
+"""
+
+
+def number(row):
+    return int(row["id"].lstrip("m"))
+
+
+def switched(row):
+    """The row's line with the fault taken only when the select names the row, or None where
+    the line has no form that keeps the original exactly."""
+    old = strip_comment(row["old"]).strip()
+    new = row["new"]
+    parsed = parse(old)
+    if not parsed:
+        return None
+    select = f"cb_mutant_pkg::sel == {number(row)}"
+    for kind in ("cond", "rhs"):
+        if not parsed[kind]:
+            continue
+        start, end = parsed[kind]
+        tail = len(old) - end
+        if new[:start] != old[:start] or new[len(new) - tail:] != old[end:]:
+            continue
+        faulty = new[start:len(new) - tail]
+
+        # Both conditions are reduced to one bit, so the select changes neither
+        if kind == "cond":
+            return (old[:start] + f"!(({select}) ? !({faulty}) : !({old[start:end]}))" +
+                    old[end:])
+
+        # A procedural assignment is doubled, so each copy keeps its own expression context
+        lhs = parsed["lhs"]
+        body = parsed["body"]
+        if not old.startswith("assign"):
+            head = old[:body].rstrip()
+            return ((head + " " if head else "") +
+                    f"begin if ({select}) {new[body:].strip()} else {old[body:].strip()} end")
+
+        # A continuous assignment casts both arms to the width of its target, which is what
+        # the assignment does to its right-hand side. Assignment patterns need their type.
+        original = old[start:end].strip()
+        if original.startswith("'{") or faulty.strip().startswith("'{"):
+            return None
+        width = f"($bits({lhs}))"
+        return (old[:start] + f" ({select}) ? {width}'({faulty.strip()}) : "
+                f"{width}'({original})" + old[end:])
+    return None
 
 
 def run_logged(command, cwd, log, limit):
@@ -202,22 +274,25 @@ def run_logged(command, cwd, log, limit):
 
 
 # TEST
-def run_unit(unit, size, tree, threads, limit):
+def build_unit(unit, size, tree, threads, limit, extra=()):
     recipe = UNITS[unit]
     obj = os.path.join(tree, "obj")
     params = [] if size == "full" else recipe["small"]
     command = ["verilator"] + BASE_FLAGS + recipe["flags"] + params + [
         "--top-module", recipe["top"], "--Mdir", obj, "-o", "sim", "-j", str(threads),
         "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-    ] + recipe["sources"]()
+    ] + list(extra) + recipe["sources"]()
     code = run_logged(command, tree, os.path.join(tree, "build.log"), limit)
     if code is None:
         return "build-timeout"
     if code != 0:
         return "build-error"
+    return "ok"
 
-    log = os.path.join(tree, "run.log")
-    code = run_logged([os.path.join(obj, "sim")] + recipe["run"], tree, log, limit)
+
+def run_sim(unit, tree, log, limit, extra=()):
+    binary = os.path.join(tree, "obj", "sim")
+    code = run_logged([binary] + UNITS[unit]["run"] + list(extra), tree, log, limit)
     if code is None:
         return "timeout"
     with open(log, errors="replace") as handle:
@@ -225,6 +300,13 @@ def run_unit(unit, size, tree, threads, limit):
     summary = SUMMARY.findall(text)
     clean = code == 0 and summary and int(summary[-1][0]) > 0 and summary[-1][1] == "0"
     return "pass" if clean and not ERROR.search(text) else "fail"
+
+
+def run_unit(unit, size, tree, threads, limit):
+    state = build_unit(unit, size, tree, threads, limit)
+    if state != "ok":
+        return state
+    return run_sim(unit, tree, os.path.join(tree, "run.log"), limit)
 
 
 def run_top(name, tree, threads, limit):
@@ -283,13 +365,16 @@ def judge(row, build, threads, limit, waivers):
     state = apply_fault(row, tree)
     if state == "ok":
         state = run_test(row["test"], tree, threads, limit)
-
-    # A failing test kills the mutant; a build error or wall-clock time-out does not
-    verdict = {"fail": "killed", "pass": "survived"}.get(state, state)
-    passed = verdict in ("killed", "equivalent") or row["id"] in waivers
+    verdict, passed = decide(row, state, waivers)
     if verdict == "killed":
         shutil.rmtree(os.path.join(tree, "obj"), ignore_errors=True)
     return row, verdict, passed, time.time() - start
+
+
+def decide(row, state, waivers):
+    # A failing test kills the mutant; a build error or wall-clock time-out does not
+    verdict = {"fail": "killed", "pass": "survived"}.get(state, state)
+    return verdict, verdict in ("killed", "equivalent") or row["id"] in waivers
 
 
 def baseline(test, build, threads, limit):
@@ -300,6 +385,74 @@ def baseline(test, build, threads, limit):
     return test, run_test(test, tree, threads, limit)
 
 
+# SHARED MODEL
+def unit_test(test):
+    kind, _, name = test.partition(":")
+    name, _, size = name.partition(":")
+    if kind == "unit" and name in UNITS and size in ("", "small", "full"):
+        return name, size
+    return None
+
+
+def shared_tree(test, build):
+    return os.path.join(build, "shared_" + test.replace(":", "_"))
+
+
+def build_shared(test, rows, build, threads, limit):
+    """Build one model of the unit test with every row behind its select and check it with the
+    select at zero. Returns the rows the model holds. Every other row is built on its own."""
+    start = time.time()
+    unit, size = unit_test(test)
+    tree = shared_tree(test, build)
+    held = list(rows)
+    for attempt in range(2):
+        copy_tree(tree)
+        lines = {}
+        for row in list(held):
+            text = switched(row)
+            line = replace_line(row, tree, text) if text else None
+            if line:
+                lines[row["id"]] = (row["file"], line)
+            else:
+                held.remove(row)
+        if not held:
+            break
+        package = os.path.join(tree, "cb_mutant_pkg.sv")
+        with open(package, "w") as handle:
+            handle.write(SELECT_PKG)
+        state = build_unit(unit, size, tree, threads, limit, [package])
+        if state == "ok":
+            state = run_sim(unit, tree, os.path.join(tree, "run.log"), limit)
+            if state != "pass":
+                held = []
+            break
+
+        # Rows whose switched line does not build leave the model, and it is built once more
+        with open(os.path.join(tree, "build.log"), errors="replace") as handle:
+            errors = re.findall(r"^%Error[^:]*: ([^:\s]+):(\d+):", handle.read(), re.M)
+        failing = {(os.path.relpath(os.path.join(tree, path), tree), int(line))
+                   for path, line in errors}
+        kept = [row for row in held if lines[row["id"]] not in failing]
+        if attempt or len(kept) == len(held):
+            held = []
+            break
+        held = kept
+    return test, held, time.time() - start
+
+
+def judge_shared(row, build, limit, waivers):
+    start = time.time()
+    unit, _ = unit_test(row["test"])
+    folder = os.path.join(build, row["id"])
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    state = run_sim(unit, shared_tree(row["test"], build), os.path.join(folder, "run.log"),
+                    limit, [f"+mutant={number(row)}"])
+    verdict, passed = decide(row, state, waivers)
+    return row, verdict, passed, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mut"))
@@ -308,6 +461,8 @@ def main():
     parser.add_argument("--threads", type=int, default=1, help="compile jobs per mutant")
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per step")
     parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--separate", action="store_true",
+                        help="build every row on its own instead of one shared model per test")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
@@ -318,11 +473,23 @@ def main():
     waivers = read_waivers()
     start = time.time()
 
-    # Unmutated baselines must pass, or no verdict of their rows means anything
+    # Unmutated baselines must pass, or no verdict of their rows means anything. The shared
+    # models of the unit tests are built beside them.
     tests = sorted({row["test"] for row in rows})
+    shared = {} if args.separate else {
+        test: [row for row in rows if row["test"] == test] for test in tests if unit_test(test)}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        bases = dict(pool.map(lambda test: baseline(test, build, args.threads, args.limit),
-                              tests))
+        base_jobs = [pool.submit(baseline, test, build, args.threads, args.limit)
+                     for test in tests]
+        shared_jobs = [pool.submit(build_shared, test, group, build, args.threads, args.limit)
+                       for test, group in shared.items()]
+        bases = dict(job.result() for job in base_jobs)
+        held = {}
+        for job in shared_jobs:
+            test, group, seconds = job.result()
+            held.update((row["id"], row) for row in group)
+            print(f"shared {test:16s} {len(group)} of {len(shared[test])} rows {seconds:.0f} s",
+                  flush=True)
     for test in tests:
         print(f"baseline {test:16s} {bases[test]}", flush=True)
 
@@ -330,22 +497,28 @@ def main():
     results = {row["id"]: (row, "baseline-" + bases[row["test"]], False, 0.0)
                for row in rows if bases[row["test"]] != "pass"}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        # Rows with builds of their own go first, because they take longest
         jobs = [pool.submit(judge, row, build, args.threads, args.limit, waivers)
-                for row in runnable]
+                for row in runnable if row["id"] not in held]
+        jobs += [pool.submit(judge_shared, row, build, args.limit, waivers)
+                 for row in runnable if row["id"] in held]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, passed, seconds = job.result()
             results[row["id"]] = (row, verdict, passed, seconds)
             note = " (waived)" if verdict not in ("killed", "equivalent") and passed else ""
-            print(f"{row['id']} {row['test']:16s} {verdict}{note} {seconds:.0f} s", flush=True)
+            model = "shared" if row["id"] in held else "own"
+            print(f"{row['id']} {row['test']:16s} {verdict}{note} {seconds:.0f} s ({model} "
+                  f"build)", flush=True)
 
     # SUMMARY
     passed = sum(1 for result in results.values() if result[2])
     failed = len(results) - passed
     with open(os.path.join(build, "results.tsv"), "w") as handle:
-        handle.write("id\ttest\tverdict\tseconds\n")
+        handle.write("id\ttest\tverdict\tseconds\tbuild\n")
         for key in sorted(results):
             row, verdict, _, seconds = results[key]
-            handle.write(f"{key}\t{row['test']}\t{verdict}\t{seconds:.0f}\n")
+            model = "shared" if key in held else "own"
+            handle.write(f"{key}\t{row['test']}\t{verdict}\t{seconds:.0f}\t{model}\n")
     print(f"run time {time.time() - start:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and rows else 1
