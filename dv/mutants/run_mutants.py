@@ -473,25 +473,36 @@ def main():
     waivers = read_waivers()
     start = time.time()
 
-    # Unmutated baselines must pass, or no verdict of their rows means anything. The shared
-    # models of the unit tests are built beside them.
+    # Unmutated baselines must pass, or no verdict of their rows means anything. A shared model
+    # that passes without the plusarg is the baseline of the rows it holds, so the unmodified
+    # RTL is built only for tests with rows built on their own.
     tests = sorted({row["test"] for row in rows})
     shared = {} if args.separate else {
         test: [row for row in rows if row["test"] == test] for test in tests if unit_test(test)}
+    alone = {row["test"] for row in rows if row["test"] not in shared or not switched(row)}
+    bases = {}
+    held = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         base_jobs = [pool.submit(baseline, test, build, args.threads, args.limit)
-                     for test in tests]
+                     for test in sorted(alone)]
         shared_jobs = [pool.submit(build_shared, test, group, build, args.threads, args.limit)
                        for test, group in shared.items()]
-        bases = dict(job.result() for job in base_jobs)
-        held = {}
         for job in shared_jobs:
             test, group, seconds = job.result()
             held.update((row["id"], row) for row in group)
+            if group:
+                bases[test] = "pass"
             print(f"shared {test:16s} {len(group)} of {len(shared[test])} rows {seconds:.0f} s",
                   flush=True)
+        bases.update(job.result() for job in base_jobs)
+
+    # Rows that left their shared model need the baseline after all
+    late = sorted({row["test"] for row in rows if row["id"] not in held} - alone)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        bases.update(pool.map(lambda test: baseline(test, build, args.threads, args.limit), late))
     for test in tests:
-        print(f"baseline {test:16s} {bases[test]}", flush=True)
+        source = "shared model" if test in shared and test not in alone | set(late) else "RTL"
+        print(f"baseline {test:16s} {bases[test]} ({source})", flush=True)
 
     runnable = [row for row in rows if bases[row["test"]] == "pass"]
     results = {row["id"]: (row, "baseline-" + bases[row["test"]], False, 0.0)
