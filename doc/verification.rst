@@ -625,12 +625,14 @@ of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test or unit run writes no data
 Because the coverage run contains every unit and top-level test of ``make test`` at both sizes,
 with the bound checkers added and the same seeds, CI runs those tests only there. ``.ci/run``
 calls ``make test-model`` for the model tests and then ``make coverage``, and does not run
-``make test`` again. Verilator draws the random initial value of each variable from its scope
-and name, so the added checkers and counters leave the initial state of the design as it is in
+``make test`` again, which saves the 15 minutes that ``make test`` took on the shared machine
+with ``-j 2``. Verilator draws the random initial value of each variable from its scope and name,
+so the added checkers and counters leave the initial state of the design as it is in
 ``make test``.
 
 The figures below come from one run of ``make coverage`` on the current RTL, with every checker
-of ``rtl/cb_snn_sva.f`` bound in every top-level test. It passed 73 top-level tests at full size,
+of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as they
+stand. It passed 73 top-level tests at full size,
 15 at the small size and 9,059 unit checks, and hit all 54 cover points.
 
 .. list-table::
