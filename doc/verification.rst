@@ -709,13 +709,11 @@ its reason, and an exclusion that matches no point is reported. The run fails wh
 test or a unit testbench fails, below 90% of lines or of branches, when a test-plan cover point
 of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test or unit run writes no data.
 
-Because the coverage run contains every unit and top-level test of ``make test`` at both sizes,
-with the bound checkers added and the same seeds, CI runs those tests only there. ``.ci/run``
-calls ``make test-model`` for the model tests and then ``make coverage``, and does not run
-``make test`` again, which saves the 15 minutes that ``make test`` took on the shared machine
-with ``-j 2``. Verilator draws the random initial value of each variable from its scope and name,
-so the added checkers and counters leave the initial state of the design as it is in
-``make test``.
+The coverage run contains every unit and top-level test of ``make test`` at both sizes, with the
+bound checkers added and the same seeds, and fails when one of them fails. CI still runs
+``make test`` first, because it is the project's test command. Verilator draws the random initial
+value of each variable from its scope and name, so the added checkers and counters leave the
+initial state of the design as it is in ``make test``.
 
 The figures below come from one run of ``make coverage`` on the current RTL, with every checker
 of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as they
