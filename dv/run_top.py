@@ -86,6 +86,8 @@ TESTS = [
     ("load_meets_scrub", 135, 200000),
     ("trigger_chain_short_windows", 136, 200000),
     ("pool_stall_overload", 141, 300000),
+    ("lane_hold_late_port", 142, 200000),
+    ("lane_hold_short_period", 143, 200000),
     ("random_traffic", 201, 300000),
     ("random_traffic", 202, 300000),
     ("random_traffic", 203, 300000),
@@ -106,7 +108,8 @@ KNOWN_ISSUES = {}
 # GSN wrap takes 66,038 steps, so it runs at the small size only.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
-               "random_traffic_reset", "stuck_clear_queue_limit"]
+               "random_traffic_reset", "stuck_clear_queue_limit",
+               "lane_hold_late_port", "lane_hold_short_period"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

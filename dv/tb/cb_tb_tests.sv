@@ -695,6 +695,9 @@ package cb_tb_tests_pkg;
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
         "read_edges": test_read_edges();
         "pool_stall_overload": test_pool_stall_overload();
+        "lane_hold_late_port":
+        test_lane_hold(HoldLatePeriod, HoldLateLatency, HoldLateDelay, 0);
+        "lane_hold_short_period": test_lane_hold(HoldShortPeriod, hit_latency, release_delay, 1);
         "gsn_wrap": test_gsn_wrap();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
@@ -2444,6 +2447,79 @@ package cb_tb_tests_pkg;
     endtask
 
     // ========================================================================
+    // PARTIAL TABLE HOLD
+    // ========================================================================
+    localparam int HoldLength = 8;
+    localparam int HoldLatePeriod = 96;
+    localparam int HoldLateLatency = 300;
+    localparam int HoldLateDelay = 600;
+    localparam int HoldShortPeriod = 72;
+    localparam int HoldHitsPerStep = 32;  // port 0, twice its FIFO
+    localparam int HoldRoundStep = 7;  // amplitude step between pile-up rounds
+
+    bit hold_expect_wait;  // the run must outlast T_ready
+
+    // Port 0 hits every channel from the first cycle of each step, one hit per cycle, so it
+    // seals each step at its end. Port 1 seals only by the timer and flushes a full step behind
+    // it, once in step 0 (late_every_step = 0) or in every step. The other ports stay idle.
+    task test_lane_hold(int step_period, int latency, int delay, bit late_every_step);
+      int t0;
+      int tag;
+      hit_latency   = latency;
+      release_delay = delay;
+      wait_init();
+
+      // Caps that keep 18 + caps below the period
+      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
+      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
+      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
+      bring_up(HoldLength, step_period);
+      tag = open_window(t0);
+
+      // At the small size four rounds of pile-up give port 0 more hits per step than its FIFO
+      // holds, as one round does at full size.
+      for (int s = 0; s < length; s++) begin
+        int start = t0 + s * period + (s == 0);
+        for (int round = 0; round < hold_rounds(); round++) begin
+          for (int ch = 0; ch < ch_per_port; ch++) begin
+            dig[0].push(start + round * ch_per_port + ch,
+                        hit_word(tag, ch, s, hold_amp(ch, s) - HoldRoundStep * round));
+          end
+        end
+      end
+
+      // Port 1 finishes each step four cycles before its timer seal
+      for (int s = 0; s < (late_every_step ? length : 1); s++) begin
+        int start = late_every_step ? t0 + (s + 1) * period + hit_latency - ch_per_port - 4 :
+            t0 + 1;
+        for (int ch = 0; ch < ch_per_port; ch++) begin
+          dig[1].push(start + ch, hit_word(tag, ch_per_port + ch, s, hold_amp(ch_per_port + ch, s)));
+        end
+      end
+
+      measure_ready = 1;
+      ready_limit = partial_table_wait_bound();
+      hold_expect_wait = hit_latency - 3 * period + 3 * ch_per_port - 1 > ch_per_port + 8;
+    endtask
+
+    function int hold_rounds();
+      return (HoldHitsPerStep + ch_per_port - 1) / ch_per_port;
+    endfunction
+
+    // Amplitudes change from step to step, so no channel turns stuck
+    function int hold_amp(int channel, int step);
+      return 40 + (channel * 5 + step * 11) % 200;
+    endfunction
+
+    // Overload section, the longer of T_ready and T_wait with one parameter set. Every hit of
+    // port 0 follows one of the step before, so k is 1.
+    function int partial_table_wait_bound();
+      int t_ready = ch_per_port + 8;
+      int t_wait = hit_latency - 3 * period + 3 * ch_per_port - 1;
+      return t_wait > t_ready ? t_wait : t_ready;
+    endfunction
+
+    // ========================================================================
     // GSN WRAP
     // ========================================================================
     localparam int GsnRange = 65536;
@@ -2697,6 +2773,18 @@ package cb_tb_tests_pkg;
           check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
                 "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
                 obs_cnt["RECORDS_DROPPED"]));
+        end
+        "lane_hold_late_port", "lane_hold_short_period": begin
+          for (int p = 0; p < num_ports; p++) begin
+            $display("HOLD port %0d longest hit_ready low run %0d cycles, bound %0d", p,
+                     ready_low_max[p], ready_limit);
+          end
+          check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
+          if (hold_expect_wait) begin
+            check(ready_low_max[0] > ch_per_port + 8, $sformatf(
+                  "hit_ready[0] low for at most %0d cycles, the partial table wait was not reached",
+                  ready_low_max[0]));
+          end
         end
         default: ;
       endcase
