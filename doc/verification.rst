@@ -364,20 +364,22 @@ and gsn_wrap, which runs at the small size only. The small set takes about 3.5 m
        ``T_hold`` (1862 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. The hold stays well
        inside the 4092-cycle release delay, so no release miss is expected.
-   * - lane_hold_late_port, lane_hold_short_period
+   * - lane_hold_late_port, lane_hold_longest_latency, lane_hold_short_period
      - the partial table wait of a port that seals its steps early behind a port sealed by the
        timer. Port 0 hits every channel from the first cycle of each of 8 steps, one hit per
        cycle, and ports 2 and 3 stay idle. At the small size port 0 hits every channel four
-       times per step, so a step holds more hits than the 16-entry FIFO. lane_hold_late_port
-       runs HIT_LATENCY 300, RELEASE_DELAY 600 and ``P = 96`` with port 1 hitting every channel
-       in step 0 only. lane_hold_short_period runs
-       the default HIT_LATENCY and RELEASE_DELAY at ``P = 72`` with lowered shed caps, and port 1
-       hits every channel of every step in the last ``ChPerPort + 4`` cycles before its timer
-       seal. Records, triggers and counters are compared with the model, POOL_STALL must stay 0,
-       and the longest run of ``hit_ready`` low on every port must stay within the longer of
-       ``T_ready`` and ``T_wait`` (203 and 72 cycles at full size, 35 and 16 at small size).
-       Where ``T_wait`` exceeds ``T_ready`` the run on port 0 must also outlast ``T_ready``, so
-       the wait is reached. Full and small size
+       times per step, so a step holds more hits than the 16-entry FIFO. The shed caps are
+       lowered so that a COMMIT at ``P = 72`` is accepted. lane_hold_late_port runs HIT_LATENCY
+       300, RELEASE_DELAY 600 and ``P = 96`` with port 1 hitting every channel in step 0 only,
+       and lane_hold_longest_latency does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311
+       and ``P = 72``. lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at
+       ``P = 72``, and port 1 hits every channel of every step in the last ``ChPerPort + 4``
+       cycles before its timer seal. Records, triggers and counters are compared with the
+       model, and POOL_STALL must stay 0. The longest run of ``hit_ready`` low on every port
+       must stay within the longer of ``T_ready`` and ``T_wait``, which is 203, 998 and 72
+       cycles for the three tests at full size and 35, 830 and 16 at small size. Where
+       ``T_wait`` exceeds ``T_ready`` the run on port 0 must also outlast ``T_ready``, so the
+       wait is reached. Full and small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four

@@ -88,6 +88,7 @@ TESTS = [
     ("pool_stall_overload", 141, 300000),
     ("lane_hold_late_port", 142, 200000),
     ("lane_hold_short_period", 143, 200000),
+    ("lane_hold_longest_latency", 144, 200000),
     ("random_traffic", 201, 300000),
     ("random_traffic", 202, 300000),
     ("random_traffic", 203, 300000),
@@ -109,7 +110,7 @@ KNOWN_ISSUES = {}
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
-               "lane_hold_late_port", "lane_hold_short_period"]
+               "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

@@ -698,6 +698,8 @@ package cb_tb_tests_pkg;
         "lane_hold_late_port":
         test_lane_hold(HoldLatePeriod, HoldLateLatency, HoldLateDelay, 0);
         "lane_hold_short_period": test_lane_hold(HoldShortPeriod, hit_latency, release_delay, 1);
+        "lane_hold_longest_latency":
+        test_lane_hold(HoldShortPeriod, HoldLongestLatency, HoldLongestDelay, 0);
         "gsn_wrap": test_gsn_wrap();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
@@ -2454,6 +2456,8 @@ package cb_tb_tests_pkg;
     localparam int HoldLateLatency = 300;
     localparam int HoldLateDelay = 600;
     localparam int HoldShortPeriod = 72;
+    localparam int HoldLongestLatency = 1023;
+    localparam int HoldLongestDelay = HoldLongestLatency + 4 * ChPerPortFull + 32;
     localparam int HoldHitsPerStep = 32;  // port 0, twice its FIFO
     localparam int HoldRoundStep = 7;  // amplitude step between pile-up rounds
 
@@ -2488,18 +2492,19 @@ package cb_tb_tests_pkg;
         end
       end
 
-      // Port 1 finishes each step four cycles before its timer seal
+      // Late hits of port 1 end four cycles before the timer seal of their step
       for (int s = 0; s < (late_every_step ? length : 1); s++) begin
         int start = late_every_step ? t0 + (s + 1) * period + hit_latency - ch_per_port - 4 :
             t0 + 1;
         for (int ch = 0; ch < ch_per_port; ch++) begin
-          dig[1].push(start + ch, hit_word(tag, ch_per_port + ch, s, hold_amp(ch_per_port + ch, s)));
+          int channel = ch_per_port + ch;
+          dig[1].push(start + ch, hit_word(tag, channel, s, hold_amp(channel, s)));
         end
       end
 
       measure_ready = 1;
       ready_limit = partial_table_wait_bound();
-      hold_expect_wait = hit_latency - 3 * period + 3 * ch_per_port - 1 > ch_per_port + 8;
+      hold_expect_wait = hold_wait() > ch_per_port + 8;
     endtask
 
     function int hold_rounds();
@@ -2511,12 +2516,15 @@ package cb_tb_tests_pkg;
       return 40 + (channel * 5 + step * 11) % 200;
     endfunction
 
-    // Overload section, the longer of T_ready and T_wait with one parameter set. Every hit of
-    // port 0 follows one of the step before, so k is 1.
+    // T_wait of the Overload section with one parameter set
+    function int hold_wait();
+      return hit_latency - 3 * period + 3 * ch_per_port - 1;
+    endfunction
+
+    // The longer of T_ready and T_wait. Port 0 has hits in every step, so k is at most 1.
     function int partial_table_wait_bound();
       int t_ready = ch_per_port + 8;
-      int t_wait = hit_latency - 3 * period + 3 * ch_per_port - 1;
-      return t_wait > t_ready ? t_wait : t_ready;
+      return hold_wait() > t_ready ? hold_wait() : t_ready;
     endfunction
 
     // ========================================================================
@@ -2774,7 +2782,7 @@ package cb_tb_tests_pkg;
                 "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
                 obs_cnt["RECORDS_DROPPED"]));
         end
-        "lane_hold_late_port", "lane_hold_short_period": begin
+        "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency": begin
           for (int p = 0; p < num_ports; p++) begin
             $display("HOLD port %0d longest hit_ready low run %0d cycles, bound %0d", p,
                      ready_low_max[p], ready_limit);
