@@ -204,7 +204,8 @@ Each line is a failing test, a missed target or a weakness found while building 
 - A pooling lane keeps two partial tables per port, so a port whose hits seal steps early waits
   for the timer seal of another port two steps back, with no pool stall. `hit_ready` can then
   stay low for `T_wait = HIT_LATENCY - 3P + 3 * ChPerPort - 1` cycles with one parameter set
-  (203 at HIT_LATENCY 300 and P 96, 71 at the default HIT_LATENCY and P 72). Three tables per
+  (203 at HIT_LATENCY 300 and P 96, 71 at the default HIT_LATENCY and P 72, 998 at the largest
+  HIT_LATENCY of 1023 and P 72, each reached exactly by a `lane_hold_*` test). Three tables per
   port would remove the wait at the default HIT_LATENCY for every allowed P, at about 0.7 mm² of
   macros; this is not done. How `T_wait` adds to `T_ready` and `T_hold` is derived by reasoning,
   and each cause was driven alone only.
