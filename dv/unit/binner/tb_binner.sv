@@ -794,6 +794,7 @@ module tb_binner;
   initial begin
     int miss_before;
     int w;
+    int base;
     bit ok;
     void'($urandom(Seed));
     rst_n = 1'b0;
@@ -996,6 +997,22 @@ module tb_binner;
     ok = 1'b1;
     for (int g = wins[w].base_gsn + 1; g < wins[w].base_gsn + 7; g++)
     ok &= (steps[g].t_release == steps[g-1].t_release);
+    end_test(2, 0, ok);
+
+    // A long hit latency followed by a short one clamps the seals of ten steps to the last seal
+    // of the window before, the tenth exactly at it, so the timer seals eleven steps at once
+    begin_test("equal_seals");
+    density_pct = 30;
+    commit(2, 96, 960, 1400);
+    start_window_at(cyc + 5, next_tag());
+    commit(12, 96, 0, 1400);
+    start_window_at(planned_end(wins.size() - 1), next_tag());
+    drain();
+    w = wins.size() - 1;
+    base = wins[w].base_gsn;
+    ok = (steps[base+9].t_end == steps[base-1].t_seal);
+    ok &= (steps[base+10].t_seal > steps[base+9].t_seal);
+    for (int g = base; g < base + 10; g++) ok &= (steps[g].t_seal == steps[g-1].t_seal);
     end_test(2, 0, ok);
 
     // Port 0 seals every step at its end and offers its samples at the conditioner's pace,
