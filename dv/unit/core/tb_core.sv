@@ -682,10 +682,12 @@ module tb_core;
   task automatic test_secded();
     int before_sec;
     int before_ded;
+    int before_scrub[NumCores];
     int core;
     core = RoCore;
     before_sec = cnt_sec[core];
     before_ded = cnt_ded[core];
+    foreach (before_scrub[c]) before_scrub[c] = cnt_scrub_ded[c];
 
     // One data bit and one check bit in different rows, two bits in a third
     g_core[RoCore].u_core.u_syn.u_ram_data0.g_behav.mem[10][13] ^= 1'b1;
@@ -706,6 +708,15 @@ module tb_core;
           "uncorrectable reads %0d, expected 2", cnt_ded[core] - before_ded));
     // Core 0 reads its damaged layer 2 row whenever layer 1 neuron 0 fires
     run_window(0, 3, 40);
+
+    // Double errors in datapath reads count as DED only, the scrubber being off
+    for (int c = 0; c < NumCores; c++) begin
+      check(cnt_scrub_ded[c] == before_scrub[c], $sformatf(
+            "core %0d scrub double errors %0d with the scrubber off",
+            c,
+            cnt_scrub_ded[c] - before_scrub[c]
+            ));
+    end
   endtask
 
   task automatic test_scrub();
@@ -792,10 +803,12 @@ module tb_core;
   task automatic test_sec_sweep();
     int before_sec  [NumCores];
     int before_scrub[NumCores];
+    int before_ded  [NumCores];
     paused = 1'b1;
     for (int c = 0; c < NumCores; c++) begin
       before_sec[c] = cnt_sec[c];
       before_scrub[c] = cnt_scrub_sec[c];
+      before_ded[c] = cnt_scrub_ded[c];
       exp_sec[c] = 0;
       for (int r = 0; r < NumInputs; r++) begin
         flip_bit(c, r, (r * 37 + c * 13) % 144);
@@ -825,6 +838,11 @@ module tb_core;
             c,
             cnt_scrub_sec[c] - before_scrub[c],
             NumInputs
+            ));
+      check(cnt_scrub_ded[c] == before_ded[c], $sformatf(
+            "core %0d scrub double errors %0d in a walk over single errors",
+            c,
+            cnt_scrub_ded[c] - before_ded[c]
             ));
       check(raw_bad[c] == 0, $sformatf("core %0d rows differing after the walk: %0d", c, raw_bad[c]
             ));
