@@ -96,11 +96,7 @@ gls:
 	@test -f $(GLS_NETLIST) || $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/small \
 	  NUM_CORES=$(FLOW_JOBS) synth
-	@mkdir -p $(BUILD)/gls/$(GLS_SIZE)
-	GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(BUILD)/gls/$(GLS_SIZE)/cb_snn_gl.v \
-	  yosys -q -l $(BUILD)/gls/$(GLS_SIZE)/flatten.log -c dv/gls/flatten.tcl
-	python3 dv/gls/run_gls.py --netlist $(GLS_NETLIST) --flat $(BUILD)/gls/$(GLS_SIZE)/cb_snn_gl.v \
-	  $(GLS_FLAGS) -t $(GLS_TEST) --build $(BUILD)/gls
+	python3 dv/gls/run_gls.py --netlist $(GLS_NETLIST) $(GLS_FLAGS) -t $(GLS_TEST) --build $(BUILD)/gls
 
 pnr-report:
 	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))
