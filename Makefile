@@ -83,7 +83,9 @@ pnr-%:
 
 # GATE-LEVEL SIMULATION
 GLS_SIZE ?= small
-GLS_TEST ?= reset_mid_traffic
+# At the small size reset_mid_traffic rejects its few hits, so a random run with resets carries
+# hits through to records as well
+GLS_TEST ?= reset_mid_traffic random_traffic_reset
 ifeq ($(GLS_SIZE),full)
 GLS_NETLIST ?= $(SYNTH_OUT)/1_2_yosys.v
 GLS_FLAGS :=
@@ -96,7 +98,8 @@ gls:
 	@test -f $(GLS_NETLIST) || $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config_small.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/small \
 	  NUM_CORES=$(FLOW_JOBS) synth
-	python3 dv/gls/run_gls.py --netlist $(GLS_NETLIST) $(GLS_FLAGS) -t $(GLS_TEST) --build $(BUILD)/gls
+	python3 dv/gls/run_gls.py --netlist $(GLS_NETLIST) $(GLS_FLAGS) $(addprefix -t ,$(GLS_TEST)) \
+	  --build $(BUILD)/gls
 
 pnr-report:
 	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))

@@ -23,10 +23,11 @@ LIBERTY = os.path.join(os.environ.get("FLOW_HOME", ""),
                        "platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib")
 TRANSLATE = "dv/gls/cells_to_assigns.py"
 
-# Compile time dominates, so the model is built with little C++ optimization
+# The C++ compile dominates the build, so the model is compiled without optimization, in four
+# units to amortize the class header, which declares every net of the netlist
 BUILD_SPEED = [
-    "--output-split", "20000", "--output-split-cfuncs", "2000",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "4",
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
 ]
 
 # The bound monitors need the RTL hierarchy, so the netlist run leaves them out
@@ -67,8 +68,10 @@ def translate(cfg_dir, netlist):
     return result.returncode == 0, output
 
 
-def build_verilator(cfg_dir, gate_netlist, jobs, timeout):
+def build_verilator(cfg_dir, gate_netlist, small, jobs, timeout):
+    """The netlist has its sizes fixed, but the testbench still takes them as parameters."""
     obj = os.path.join(cfg_dir, "obj")
+    sizes = ["-GNumPorts=2", "-GChPerPort=8", "-GNumCores=2", "-GCoreLanes=4"] if small else []
     cmd = [
         "verilator", "--binary", "--timing", "-j", str(jobs),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
@@ -76,7 +79,7 @@ def build_verilator(cfg_dir, gate_netlist, jobs, timeout):
     ] + BUILD_SPEED + [
         "-Idv/tb", "--top-module", "tb_cb_snn", "--Mdir", obj, "-o", "Vtb",
         "rtl/pkg/cb_pkg.sv", gate_netlist,
-    ] + sram_models() + TB_FILES
+    ] + sram_models() + TB_FILES + sizes
     start = time.monotonic()
     with open(os.path.join(cfg_dir, "build.log"), "w") as log:
         try:
@@ -101,7 +104,8 @@ def sim_report(test_dir):
             continue
         with open(path) as log:
             lines = [l.strip() for l in log if l.startswith("- Verilator: $finish")]
-        print(f"pass {pass_no}: {lines[-1][len('- Verilator: '):] if lines else 'no report'}")
+        report = lines[-1][len("- Verilator: "):] if lines else "no report"
+        print(f"{os.path.basename(test_dir)} pass {pass_no}: {report}")
 
 
 def reset_check(cfg_dir, netlist, small):
@@ -280,18 +284,23 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="synthesized netlist (standard cells)")
     parser.add_argument("--small", action="store_true", help="netlist of the small configuration")
-    parser.add_argument("-t", "--test", default="reset_mid_traffic")
+    parser.add_argument("-t", "--test", action="append",
+                        help="top-level test, repeatable, by default reset_mid_traffic")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--build", default="build/gls", help="build folder, relative to the root")
     parser.add_argument("--build-timeout", type=int, default=3 * 3600,
                         help="limit of the Verilator build in seconds")
     args = parser.parse_args()
 
-    tests = [t for t in run_top.TESTS if t[0] == args.test]
-    if not tests:
-        print("unknown test:", args.test)
-        return 2
-    name, seed, watchdog = tests[0]
+    # The first seed listed for each test
+    names = args.test or ["reset_mid_traffic"]
+    tests = []
+    for name in names:
+        listed = [t for t in run_top.TESTS if t[0] == name]
+        if not listed:
+            print("unknown test:", name)
+            return 2
+        tests.append(listed[0])
     cfg_dir = os.path.join(ROOT, args.build, "small" if args.small else "full")
 
     os.makedirs(cfg_dir, exist_ok=True)
@@ -300,15 +309,17 @@ def main():
     translated, gate_netlist = translate(cfg_dir, netlist)
     built = False
     if translated:
-        built, binary = build_verilator(cfg_dir, gate_netlist, args.jobs, args.build_timeout)
-    if built:
-        results.append((f"{name} seed {seed} (Verilator, port results)",
-                        run_top.run_test(binary, cfg_dir, name, seed, watchdog, ["+ports_only"],
-                                         args.small)))
-        sim_report(os.path.join(cfg_dir, f"{name}_s{seed}"))
-    else:
-        log = "build.log" if translated else "translate.log"
-        results.append((f"{name} (Verilator)", (False, f"build failed, see {log}")))
+        built, binary = build_verilator(cfg_dir, gate_netlist, args.small, args.jobs,
+                                        args.build_timeout)
+    for name, seed, watchdog in tests:
+        if built:
+            results.append((f"{name} seed {seed} (Verilator, port results)",
+                            run_top.run_test(binary, cfg_dir, name, seed, watchdog,
+                                             ["+ports_only"], args.small)))
+            sim_report(os.path.join(cfg_dir, f"{name}_s{seed}"))
+        else:
+            log = "build.log" if translated else "translate.log"
+            results.append((f"{name} (Verilator)", (False, f"build failed, see {log}")))
     results.append(("reset from X (Icarus)", reset_check(cfg_dir, netlist, args.small)))
 
     failed = 0
