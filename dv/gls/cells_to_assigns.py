@@ -100,7 +100,7 @@ class Translator:
             if attributes.get("direction") != "output" or not pins.get(pin):
                 continue
             function = attributes.get("function") or attributes.get("state_function")
-            if function is None:
+            if function is None or "three_state" in attributes:
                 return None
             if state:
                 function = re.sub(rf"\b{state[1]}\b", f"!{variable}", function)

@@ -291,6 +291,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=3 * 3600,
                         help="limit of the Verilator build in seconds")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
     # The first seed listed for each test
     names = args.test or ["reset_mid_traffic"]
