@@ -670,3 +670,76 @@ and regs units at both sizes down to about five minutes together. Their simulati
 ``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
 the results.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the synthesized netlist of the small configuration (``GLS_SIZE=small``, the
+default, synthesized flat through ``syn/config_small.mk`` when it is missing) or of the full size
+(``GLS_SIZE=full``, the netlist of ``make synth``). ``dv/gls/run_gls.py`` makes three checks, and
+a missing file, a failed build, a time-out or a missing result line fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Check
+     - Simulator
+     - Passes when
+   * - cell translation
+     - Icarus
+     - every translated standard cell matches the PDK's Verilog model on 4000 cycles of random
+       inputs, wherever the model's output is known
+   * - top-level tests (``GLS_TEST``)
+     - Verilator
+     - the two-pass run of ``make test-top`` with ``+ports_only`` passes. Records, triggers,
+       register reads and the final counters are compared with the model. The STEP, MEM, SPK and
+       RO lines need the bound monitor, which has no RTL hierarchy to bind to in a netlist.
+   * - reset from X
+     - Icarus
+     - started from X, ``hit_ready``, ``trigger``, ``m_axis_tvalid``, ``m_axis_tlast``,
+       ``pready``, ``pslverr`` and ``irq`` are known in the last reset cycle and in the 200 cycles
+       after it, and the ID register reads back
+
+The Icarus checks use the PDK's cell models. For Verilator, ``dv/gls/cells_to_assigns.py``
+rewrites each cell instance of the netlist as a continuous assignment of its Liberty function
+and each flop as a clocked process. A reset pin driven by a tie cell is left out of the process.
+Cells with both a clear and a preset, tristate cells and cells without a Liberty function have
+no translation and stop the run. The netlist keeps its module hierarchy, the SRAM macros
+run on their functional models, and the model is compiled without optimization.
+
+Instantiating the cells as modules instead took 9 GB in Verilator's front end for the full-size
+netlist, which had not finished after 7.5 minutes. Flattening the cells into gates with Yosys
+stopped at the 10 GB limit.
+
+The default tests are ``reset_mid_traffic`` and ``random_traffic_reset``. At the small size the
+twelve hits of ``reset_mid_traffic`` are all rejected, so the random run with resets is added to
+carry hits through the binner and the cores to records.
+
+Results on the small netlist of this revision (397,702 cells, among them 42,629 flops and two
+SRAM macros), from one ``make gls`` on the shared machine under heavy load:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Step
+     - Result
+   * - synthesis
+     - 26 minutes, 1.2 GB peak
+   * - cell translation
+     - pass, 69 cells, 599,848 output bits compared
+   * - Verilator build
+     - 4.7 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
+   * - reset_mid_traffic seed 93
+     - pass, 8,400 cycles per pass in 3 to 5 s, 110 items compared (29 counters, 77 register
+       reads, 2 records, 2 triggers)
+   * - random_traffic_reset seed 211
+     - pass, 15,100 cycles per pass in 8 to 10 s, 860 hits accepted and 266 binned, 163 items
+       compared (29 counters, 123 register reads, 11 records)
+   * - reset from X
+     - pass
+   * - whole run
+     - 6.6 minutes, largest process 3.4 GB
+
+The stimulus logs of both tests equal those of the RTL runs at the small size.
