@@ -152,7 +152,8 @@ class Translator:
             return None
         variable = f"cb_gls_q{self.flops + self.latches}"
         enable = " | ".join(f"({pins[p]} )" for p in table[1:-1])
-        lines = [f"  reg {variable};", "  always @*", f"    if (!{pins['CLK']} ) {variable} = {enable};"]
+        lines = [f"  reg {variable};", "  always @*",
+                 f"    if (!{pins['CLK']} ) {variable} = {enable};"]
         self.latches += 1
         pins = dict(pins, int_GATE=variable)
         outputs = self.outputs(name, pins)

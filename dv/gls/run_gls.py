@@ -21,6 +21,7 @@ SRAM_VERILOG = os.path.join(PDK, "ihp-sg13g2/libs.ref/sg13g2_sram/verilog")
 STD_VERILOG = os.path.join(PDK, "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog")
 LIBERTY = os.path.join(os.environ.get("FLOW_HOME", ""),
                        "platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib")
+FLATTEN = "dv/gls/flatten_netlist.py"
 TRANSLATE = "dv/gls/cells_to_assigns.py"
 
 # The C++ compile dominates the build, so the model is compiled without optimization, in four
@@ -42,6 +43,8 @@ CELL_CYCLES = 4000
 
 
 def sram_models():
+    if "CB_SRAMS" not in os.environ:
+        raise SystemExit("CB_SRAMS is not set, it comes from syn/srams.mk through make gls")
     names = os.environ["CB_SRAMS"].split()
     files = [os.path.join(SRAM_VERILOG, f"{name}.v") for name in names]
     files += [os.path.join(SRAM_VERILOG, "RM_IHPSG13_1P_core_behavioral_bm_bist.v"),
@@ -54,18 +57,23 @@ def sram_models():
 
 
 def translate(cfg_dir, netlist):
-    """The Verilator build reads the netlist with every standard cell written as its Liberty
-    function, because a million small cell instances take more memory to elaborate than the
-    same logic as assignments."""
+    """The Verilator build reads the netlist flattened, with short net names, and with every
+    standard cell written as its Liberty function. A million small cell instances take more
+    memory to elaborate than the same logic as assignments, and the unit hierarchy and its long
+    names multiply the C++ that Verilator writes."""
     if not os.path.exists(LIBERTY):
         raise SystemExit(f"missing Liberty file: {LIBERTY}")
     if not os.path.exists(netlist):
         raise SystemExit(f"missing netlist: {netlist}")
+    flat = os.path.join(cfg_dir, "cb_snn_flat.v")
     output = os.path.join(cfg_dir, "cb_snn_gl.v")
     with open(os.path.join(cfg_dir, "translate.log"), "w") as log:
-        result = subprocess.run([sys.executable, TRANSLATE, LIBERTY, netlist, output], cwd=ROOT,
-                                stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode == 0, output
+        for command in ([FLATTEN, netlist, flat], [TRANSLATE, LIBERTY, flat, output]):
+            result = subprocess.run([sys.executable] + command, cwd=ROOT, stdout=log,
+                                    stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                return False, output
+    return True, output
 
 
 def build_verilator(cfg_dir, gate_netlist, small, jobs, timeout):
