@@ -701,23 +701,33 @@ a missing file, a failed build, a time-out or a missing result line fails the ru
        ``pready``, ``pslverr`` and ``irq`` are known in the last reset cycle and in the 200 cycles
        after it, and the ID register reads back
 
-The Icarus checks use the PDK's cell models. For Verilator, ``dv/gls/cells_to_assigns.py``
-rewrites each cell instance of the netlist as a continuous assignment of its Liberty function
-and each flop as a clocked process. A reset pin driven by a tie cell is left out of the process.
-Cells with both a clear and a preset, tristate cells and cells without a Liberty function have
-no translation and stop the run. The netlist keeps its module hierarchy, the SRAM macros
-run on their functional models, and the model is compiled without optimization.
+The Icarus checks use the PDK's cell models. The Verilator build reads the netlist in two
+steps:
 
-Instantiating the cells as modules instead took 9 GB in Verilator's front end for the full-size
-netlist, which had not finished after 7.5 minutes. Flattening the cells into gates with Yosys
-stopped at the 10 GB limit.
+1. ``dv/gls/flatten_netlist.py`` flattens the unit hierarchy of the netlist and gives every net
+   except the top-level ports a short numbered name. Cells and macros stay instances.
+2. ``dv/gls/cells_to_assigns.py`` rewrites each cell instance as a continuous assignment of its
+   Liberty function and each flop as a clocked process. A reset pin driven by a tie cell is
+   left out of the process. Cells with both a clear and a preset, tristate cells and cells
+   without a Liberty function have no translation and stop the run.
+
+The SRAM macros run on their functional models, and the model is compiled without
+optimization, in four units so that the class header, which declares every net, is compiled
+only a few times.
+
+Verilator needs these steps at the full size. With the cells instantiated as modules, its
+front end took 9 GB and had not finished after 7.5 minutes. Flattening into the cell functions
+with Yosys failed at the 10 GB limit, and with the cells as black boxes Yosys took 8.7 GB only
+to read the netlist. Without the flattening, the hierarchical netlist gave 413 MB of C++ with a
+45 MB class header.
 
 The default tests are ``reset_mid_traffic`` and ``random_traffic_reset``. At the small size the
 twelve hits of ``reset_mid_traffic`` are all rejected, so the random run with resets is added to
 carry hits through the binner and the cores to records.
 
 Results on the small netlist of this revision (397,702 cells, among them 42,629 flops and two
-SRAM macros), from one ``make gls`` on the shared machine under heavy load:
+SRAM macros), from one run of ``dv/gls/run_gls.py`` as ``make gls`` calls it but with one
+compile job (``-j 1``), on the shared machine under heavy load:
 
 .. list-table::
    :header-rows: 1
@@ -730,16 +740,27 @@ SRAM macros), from one ``make gls`` on the shared machine under heavy load:
    * - cell translation
      - pass, 69 cells, 599,848 output bits compared
    * - Verilator build
-     - 4.7 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
+     - 5.8 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
    * - reset_mid_traffic seed 93
-     - pass, 8,400 cycles per pass in 3 to 5 s, 110 items compared (29 counters, 77 register
+     - pass, 8,400 cycles per pass in about 5 s, 110 items compared (29 counters, 77 register
        reads, 2 records, 2 triggers)
    * - random_traffic_reset seed 211
-     - pass, 15,100 cycles per pass in 8 to 10 s, 860 hits accepted and 266 binned, 163 items
+     - pass, 15,100 cycles per pass in about 11 s, 860 hits accepted and 266 binned, 163 items
        compared (29 counters, 123 register reads, 11 records)
    * - reset from X
      - pass
    * - whole run
-     - 6.6 minutes, largest process 3.4 GB
+     - 8.1 minutes, largest process 3.4 GB
 
 The stimulus logs of both tests equal those of the RTL runs at the small size.
+
+The build was developed on the full-size netlist of the previous revision (1.06 million cells
+from the hierarchical synthesis), so the following figures are not results of this revision.
+Flattening took 31 s and 0.8 GB, the translation 36 s. The Verilator build took 16.8 minutes
+with a largest process of 7.0 GB, about 13 minutes of it in Verilator, and gave 268 MB of C++
+with a 27 MB class header. ``reset_mid_traffic`` passed with 48,200 cycles per pass at about 100
+cycles per second (521 s and 469 s), 1,230 hits accepted, 1,061 binned and 113 items compared.
+A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at this size. Under
+the 10 GB address-space limit of that run, Icarus ran out of memory compiling the reset check.
+The full-size netlist of this revision has not been run, because its synthesis had not
+finished in time.
