@@ -117,9 +117,8 @@ def constant(token):
 
 class Flattener:
 
-    def __init__(self, modules, top):
+    def __init__(self, modules):
         self.modules = modules
-        self.top = top
         self.count = 0
         self.declarations = []
         self.cells = 0
@@ -220,7 +219,7 @@ def main():
     if args.top not in modules:
         raise SystemExit(f"no module {args.top} in {args.netlist}")
     top = modules[args.top]
-    flattener = Flattener(modules, top)
+    flattener = Flattener(modules)
 
     # The top keeps its port names, every other net is renumbered
     nets = {}
