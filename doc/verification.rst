@@ -726,8 +726,7 @@ twelve hits of ``reset_mid_traffic`` are all rejected, so the random run with re
 carry hits through the binner and the cores to records.
 
 Results on the small netlist of this revision (397,702 cells, among them 42,629 flops and two
-SRAM macros), from one run of ``dv/gls/run_gls.py`` as ``make gls`` calls it but with one
-compile job (``-j 1``), on the shared machine under heavy load:
+SRAM macros), from one ``make gls`` on the shared machine under heavy load:
 
 .. list-table::
    :header-rows: 1
@@ -740,17 +739,17 @@ compile job (``-j 1``), on the shared machine under heavy load:
    * - cell translation
      - pass, 69 cells, 599,848 output bits compared
    * - Verilator build
-     - 5.8 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
+     - 4.3 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
    * - reset_mid_traffic seed 93
-     - pass, 8,400 cycles per pass in about 5 s, 110 items compared (29 counters, 77 register
+     - pass, 8,400 cycles per pass in about 4 s, 110 items compared (29 counters, 77 register
        reads, 2 records, 2 triggers)
    * - random_traffic_reset seed 211
-     - pass, 15,100 cycles per pass in about 11 s, 860 hits accepted and 266 binned, 163 items
+     - pass, 15,100 cycles per pass in 9 to 10 s, 860 hits accepted and 266 binned, 163 items
        compared (29 counters, 123 register reads, 11 records)
    * - reset from X
      - pass
    * - whole run
-     - 8.1 minutes, largest process 3.4 GB
+     - 6.5 minutes, largest process 3.4 GB
 
 The stimulus logs of both tests equal those of the RTL runs at the small size.
 
