@@ -69,6 +69,7 @@ module tb_cb_snn;
   int watchdog_limit = 400000;
   int reset_cycle = 0;  // cycles of the current reset, from the first edge with rst_n low
   string watchdog_stim[$];
+  string watchdog_path;
 
   always @(posedge clk) begin
     if (!pins.rst_n) begin
@@ -150,7 +151,8 @@ module tb_cb_snn;
         $display("ERROR: watchdog, test still running at cycle %0d", cycle);
         $display("RESULT FAIL watchdog");
         all_stim(watchdog_stim);
-        void'(write_lines("stim.log", watchdog_stim));
+        if (!$value$plusargs("stim=%s", watchdog_path)) watchdog_path = "stim.log";
+        void'(write_lines(watchdog_path, watchdog_stim));
         $finish;
       end
     end
