@@ -16,15 +16,27 @@ class ReportError(Exception):
 
 
 # AREA
-UNITS = [
-    ("hit port", [r"\.g_port\[0\]\.u_hit_port$"]),
-    ("binner and pooling lanes", [r"\.u_binner$"]),
-    ("sequencer", [r"\.u_sequencer$"]),
-    ("core slice 0", [r"\.g_core\[0\]\.u_core$"]),
-    ("readout and output", [r"\.u_readout$", r"\.u_trigger_out$"]),
-    ("registers", [r"\.u_regs$"]),
-    ("whole design", [r"^cb_snn$"]),
-]
+UNIT_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "units.txt")
+
+
+def read_units():
+    """Area rows from the unit list: module patterns of index 0 of every instance path."""
+    units = []
+    with open(UNIT_FILE) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            if len(fields) < 3:
+                raise ReportError(f"units.txt: cannot parse '{line.strip()}'")
+            paths = fields[1].split(",")
+            units.append((" ".join(fields[2:]),
+                          [r"\." + re.escape(p.replace("#", "0")) + "$" for p in paths]))
+    if not units:
+        raise ReportError("units.txt lists no unit")
+    return units + [("whole design", [r"^cb_snn$"])]
+
+
 ITEM = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
 
 
@@ -114,7 +126,7 @@ def area(args):
     memo = {}
     areas = cell_areas()
     rows = []
-    for unit, patterns in UNITS:
+    for unit, patterns in read_units():
         names = [m for m in modules for p in patterns if re.search(p, m.replace("\\", ""))]
         if len(names) != len(patterns):
             raise ReportError(f"{unit}: expected {len(patterns)} kept modules, found {names}")
@@ -163,7 +175,16 @@ def corner_slack(path):
     return slack
 
 
+def last_stage(work):
+    logs = sorted(glob.glob(os.path.join(work, "logs", "*", "*", "base", "[0-9]_*.log")))
+    return os.path.basename(logs[-1]).split(".")[0] if logs else "no stage"
+
+
 def design(work):
+    # Detailed routing stops on an unrouted net, so a final report means every net is routed.
+    finals = glob.glob(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
+    if not finals:
+        raise ReportError(f"no final report, the last stage log is {last_stage(work)}")
     final = one_file(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
     logs = os.path.dirname(final)
     reports = os.path.join(work, "reports", *logs.split(os.sep)[-3:])

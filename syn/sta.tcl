@@ -47,14 +47,25 @@ puts [format "hold TNS (fast): %.3f ns" [negative_slack_sum fast min]]
 # UNITS
 # An endpoint belongs to the unit whose instance contains it. Flat netlists keep the
 # hierarchy in the instance name with dots, hierarchical ones with slashes.
-set units {
-  hit  {^g_port\[[0-9]+\][./]u_hit_port}
-  bin  {^u_binner[./]}
-  seq  {^u_sequencer[./]}
-  core {^g_core\[[0-9]+\][./]u_core}
-  regs {^u_regs[./]}
-  out  {^u_(readout|trigger_out)[./]}
+set units {}
+set unit_file [open [file join [file dirname [info script]] units.txt]]
+foreach line [split [read $unit_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  set key [lindex $line 0]
+  set patterns {}
+  foreach path [split [lindex $line 1] ,] {
+    lappend patterns [string map {[ {\[} ] {\]} . {[./]} # {[0-9]+}} $path]
+  }
+  lappend units $key "^([join $patterns |])\[./\]"
 }
+close $unit_file
+if {[llength $units] == 0} {
+  error "no unit in units.txt"
+}
+set unit_keys [concat [dict keys $units] top]
 
 proc endpoint_unit {name} {
   global units
@@ -68,7 +79,7 @@ proc endpoint_unit {name} {
 }
 
 # Every flop data pin and macro input is sorted into its unit, and the output ports go to top
-foreach unit {hit bin seq core regs out top} {
+foreach unit $unit_keys {
   set endpoints($unit) {}
 }
 set candidates [all_registers -data_pins]
@@ -82,7 +93,7 @@ foreach pin $candidates {
 set endpoints(top) [concat $endpoints(top) [all_outputs]]
 
 puts "worst setup slack by unit (slow):"
-foreach unit {hit bin seq core regs out top} {
+foreach unit $unit_keys {
   set file [file join $out_dir $unit.txt]
   set paths {}
   if {[llength $endpoints($unit)] > 0} {
