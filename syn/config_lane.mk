@@ -1,0 +1,18 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
+
+export DESIGN_NAME = cb_pool_lane_flat
+export DESIGN_NICKNAME = cb_pool_lane
+export VERILOG_FILES += $(PROJ_DIR)/syn/cb_pool_lane_flat.sv
+export SYNTH_HIERARCHICAL = 0
+
+# Lane 0 with its thirteen two-port macros (eight partial tables, four sort lists, the pool).
+# The macros take 0.79 mm2 and the logic 0.33 mm2, which gives 64 % utilization once the
+# synthesis buffers are removed, with the standard cells at 34 % of the core.
+export DIE_AREA = 0 0 1680 1120
+export CORE_AREA = 20 20 1660 1100
+export REMOVE_ABC_BUFFERS = 1
+export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_lane.tcl
+export MACRO_PLACE_HALO = 10 10
+export PLACE_DENSITY = 0.65
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
