@@ -210,10 +210,10 @@ def layout(args):
         except (ReportError, OSError, ValueError) as error:
             print(f"{work}: {error}")
             failed = True
-    print(f"{'design':<16} {'cells':>8} {'core um2':>10} {'util':>6} {'setup slow':>10} "
+    print(f"{'design':<18} {'cells':>8} {'core um2':>10} {'util':>6} {'setup slow':>10} "
           f"{'hold fast':>9} {'DRC':>5}")
     for row in rows:
-        print(f"{row['design']:<16} {row['cells']:>8} {row['core_area']:>10.0f} "
+        print(f"{row['design']:<18} {row['cells']:>8} {row['core_area']:>10.0f} "
               f"{row['utilization'] * 100:>5.1f}% {row['setup_slow']:>10.3f} "
               f"{row['hold_fast']:>9.3f} {row['drc']:>5}")
     return 1 if failed else 0
