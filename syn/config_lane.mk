@@ -14,5 +14,9 @@ export REMOVE_ABC_BUFFERS = 1
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_lane.tcl
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY = 0.65
+
+# Pins on the bottom and top edges between the macro columns, where the logic sits
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
+  -exclude bottom:1110-1680 -exclude top:0-745 -exclude top:1110-1680
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl

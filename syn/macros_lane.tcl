@@ -1,15 +1,18 @@
-# Macros of one pooling lane in four rows. The pool macro and one sorted-list macro sit on
-# the bottom edge and three partial tables on the top edge, with their pins facing inward.
-# The two middle rows hold back-to-back pairs, the lower one upright with its pins facing
-# down and the upper one mirrored with its pins facing up, so every pin edge borders a
-# channel of logic.
-set halo 10.0
+# Macros of one pooling lane in two columns at the left and right core edges, so that the
+# middle of the core is free of macros from bottom to top. Every macro blocks Metal2 to
+# Metal4, and rows of macros across the core left only one narrow corridor for vertical
+# routes. In each column the macros are stacked as back-to-back pairs, the lower one upright
+# with its pins facing down and the upper one mirrored with its pins facing up, and every
+# pin edge borders a channel that opens toward the middle.
 set row 3.78
 set site 0.48
 set core [ord::get_db_core]
 set core_llx [ord::dbu_to_microns [$core xMin]]
 set core_lly [ord::dbu_to_microns [$core yMin]]
+set core_urx [ord::dbu_to_microns [$core xMax]]
 set core_ury [ord::dbu_to_microns [$core yMax]]
+set core_width [expr {$core_urx - $core_llx}]
+set core_height [expr {$core_ury - $core_lly}]
 
 set pool {}
 set list {}
@@ -37,13 +40,11 @@ if {[llength $pool] != 1 || [llength $list] != 2 || [llength $sorted] != 2 ||
 }
 
 # SIZES AND GRID
-set pool_width 685.49
 set pool_height 385.37
-set wide_width 702.83
 set narrow_width 526.03
 set height 74.87
 set pair_step [expr {ceil($height / $row) * $row}]
-set channel 100.0
+set pair_height [expr {$pair_step + $height}]
 
 proc snap {value step} {
   return [expr {ceil($value / $step - 1e-6) * $step}]
@@ -55,31 +56,35 @@ proc put {name x y orientation} {
     [expr {$core_lly + $y}]] -orientation $orientation
 }
 
-set right_x [snap [expr {$wide_width + 2 * $halo}] $site]
-set y_bottom_row2 [snap [expr {$pool_height + $channel}] $row]
-set y_bottom_row3 [snap [expr {$y_bottom_row2 + $pair_step + $height + $channel}] $row]
-set y_top [expr {floor(($core_ury - $core_lly - $height) / $row) * $row}]
-if {$y_bottom_row3 + $pair_step + $height + $channel > $y_top + 1.0} {
-  error "core too short for the lane macro rows"
+proc put_pair {lower upper x y} {
+  global pair_step
+  put $lower $x $y R0
+  put $upper $x [expr {$y + $pair_step}] MX
 }
 
-# BOTTOM EDGE
+# LEFT COLUMN
+# The pool on the bottom edge, then the list pair and the sorted pair.
+set channel [expr {($core_height - $pool_height - 2 * $pair_height) / 3}]
+set y_list [snap [expr {$pool_height + $channel}] $row]
+set y_sorted [snap [expr {$y_list + $pair_height + $channel}] $row]
 put [lindex $pool 0] 0 0 MX
-put [lindex $sorted 0] [snap [expr {$pool_width + 2 * $halo}] $site] 0 MX
+put_pair [lindex $list 0] [lindex $list 1] 0 $y_list
+put_pair [lindex $sorted 0] [lindex $sorted 1] 0 $y_sorted
 
-# MIDDLE ROWS
-put [lindex $list 0] 0 $y_bottom_row2 R0
-put [lindex $list 1] 0 [expr {$y_bottom_row2 + $pair_step}] MX
-put [lindex $table 0] $right_x $y_bottom_row2 R0
-put [lindex $table 1] $right_x [expr {$y_bottom_row2 + $pair_step}] MX
-
-put [lindex $sorted 1] 0 $y_bottom_row3 R0
-put [lindex $table 2] 0 [expr {$y_bottom_row3 + $pair_step}] MX
-put [lindex $table 3] $right_x $y_bottom_row3 R0
-put [lindex $table 4] $right_x [expr {$y_bottom_row3 + $pair_step}] MX
-
-# TOP EDGE
-set step [snap [expr {$narrow_width + 2 * $halo}] $site]
-for {set index 0} {$index < 3} {incr index} {
-  put [lindex $table [expr {5 + $index}]] [expr {$index * $step}] $y_top R0
+# RIGHT COLUMN
+# Partial tables: one on each edge facing inward and three pairs between them.
+set x_right [expr {floor(($core_width - $narrow_width) / $site) * $site}]
+set channel [expr {($core_height - 2 * $height - 3 * $pair_height) / 4}]
+set y_top [expr {floor(($core_height - $height) / $row) * $row}]
+put [lindex $table 0] $x_right 0 MX
+set y [expr {$height}]
+for {set pair 0} {$pair < 3} {incr pair} {
+  set y [snap [expr {$y + $channel}] $row]
+  put_pair [lindex $table [expr {1 + 2 * $pair}]] [lindex $table [expr {2 + 2 * $pair}]] \
+    $x_right $y
+  set y [expr {$y + $pair_height}]
 }
+if {$y > $y_top} {
+  error "core too short for the partial table column"
+}
+put [lindex $table 7] $x_right $y_top R0
