@@ -5,8 +5,10 @@ export DESIGN_NICKNAME = cb_step_sequencer
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_step_sequencer_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# The die is sized for about 60 % utilization once the synthesis buffers are removed.
-export DIE_AREA = 0 0 460 460
-export CORE_AREA = 20 20 440 440
+# The sequencer has 1,434 port bits, and the flow adds a buffer to most of them and hold
+# buffers behind the inputs. A 420 um core sized for 60 % after synthesis reached 84 % at
+# global route, so the core is 500 um.
+export DIE_AREA = 0 0 540 540
+export CORE_AREA = 20 20 520 520
 export REMOVE_ABC_BUFFERS = 1
 export PLACE_DENSITY = 0.65
