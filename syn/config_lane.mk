@@ -20,3 +20,7 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 
   -exclude bottom:1110-1680 -exclude top:0-745 -exclude top:1110-1680
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+
+# Repair after global routing stopped with an internal error of the incremental router (heap
+# underflow during 3D maze routing), so the lane keeps the repair of placement and clock tree.
+export SKIP_INCREMENTAL_REPAIR = 1
