@@ -177,14 +177,16 @@ def corner_slack(path):
 
 def last_stage(work):
     logs = sorted(glob.glob(os.path.join(work, "logs", "*", "*", "base", "[0-9]_*.log")))
-    return os.path.basename(logs[-1]).split(".")[0] if logs else "no stage"
+    if not logs:
+        return "no final report and no stage log"
+    return f"no final report, the last stage log is {os.path.basename(logs[-1]).split('.')[0]}"
 
 
 def design(work):
     # Detailed routing stops on an unrouted net, so a final report means every net is routed.
     finals = glob.glob(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
     if not finals:
-        raise ReportError(f"no final report, the last stage log is {last_stage(work)}")
+        raise ReportError(last_stage(work))
     final = one_file(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
     logs = os.path.dirname(final)
     reports = os.path.join(work, "reports", *logs.split(os.sep)[-3:])
