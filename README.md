@@ -83,7 +83,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros, hierarchy kept |
 | `make sta` | post-synthesis timing at the slow and fast corners |
 | `make area` | standard cells, flip-flops and macros per unit from the synthesis statistic |
-| `make pnr-core`, `make pnr-hit` | layout of core slice 0 and of one hit port, each on its own |
+| `make pnr` | layout of core slice 0, one hit port, one pooling lane, the sequencer, readout and output, and the registers, each on its own (`make pnr-core`, `pnr-hit`, `pnr-lane`, `pnr-seq`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
 | `make pnr-report` | layout figures read from the flow's reports |
 | `make gls` | gate-level runs of a synthesized netlist |
 
@@ -104,8 +104,8 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 98.9% (unit and top-level tests) | `make coverage` |
-| RTL branch coverage | 90% | 98.2% | `make coverage` |
+| RTL line coverage | 90% | 100.0% (unit and top-level tests) | `make coverage` |
+| RTL branch coverage | 90% | 99.6% | `make coverage` |
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 6 of 6 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21) | `make formal` |
@@ -149,27 +149,47 @@ placement, buffering and hold repair.
 
 ### Layout
 
-`make pnr-core` and `make pnr-hit` take core slice 0 (448 weight rows, two 512x64 and one
-512x16 macros) and one hit port through the stock OpenROAD flow, each on its own through a
-flat-port wrapper in `syn/`, with the one SDC (`syn/constraint.sdc`, separate minimum and maximum
-delays on every port, 40% of the period outside the block) and the slow and fast corners. The
-whole block is far above the flow's size for one run, and its small configuration synthesized to
-393,141 cells before the pooling lanes moved to macros, so neither has been laid out. The binner has not been laid
-out either.
+The whole block is far past what one run of the flow handles (about a million cells), and the
+small configuration still has about 400,000 cells, because the pools, queues and register tables
+keep their size. `make pnr` therefore lays the block out unit by unit, each unit through a
+flat-port wrapper in `syn/`, from the settings of `syn/common.mk` and the one SDC
+(`syn/constraint.sdc`, separate minimum and maximum delays on every port, 40% of the period
+outside the block). The designs are core slice 0 with its three macros (the deepest synapse
+store), one hit port, pooling lane 0 with its 13 macros, the sequencer, readout and output, and
+the registers.
 
-The runs of this revision were still in detailed routing when these figures were taken, so they
-are the flow's global-route figures (`5_1_grt.json`), with estimated wires. The routed figures,
-the DRC count and the per-corner slack that `make pnr-report` prints do not exist yet.
+No layout has been routed to the end. The runs below were stopped in detailed routing, so their
+figures are the flow's global-route figures (`5_1_grt.json`, worst over both corners) and the
+router's violation count after its first iteration. `make pnr-report` reports each of them as
+unfinished.
 
-| Design | Cells | Core area | Utilization | Worst setup slack | Worst hold slack | Run |
-|---|---|---|---|---|---|---|
-| core slice 0 | 65,050 | 1.63 mm² | 72.6% | -0.52 ns | +0.13 ns | `make pnr-core`, global route |
-| hit port | 87,786 | 1.85 mm² | 76.2% | -0.02 ns | +0.20 ns | `make pnr-hit`, global route |
+| Design | Cells | Core area | Utilization | Worst setup | Worst hold | Violations after iteration 0 | Run |
+|---|---|---|---|---|---|---|---|
+| core slice 0 | 64,285 | 2.04 mm² | 57.4% | -0.25 ns | +0.20 ns | 32,965 | `make pnr-core`, stopped in detailed routing |
+| hit port | 87,904 | 2.36 mm² | 59.6% | +0.02 ns | +0.19 ns | 42,142 (36,254 halfway through the next) | `make pnr-hit`, stopped in detailed routing |
+| pooling lane 0 | 26,590 | 1.77 mm² | 69.5% | -2.93 ns | -0.03 ns | 10,014 | `make pnr-lane`, stopped in detailed routing |
 
-The core's worst path runs from a parameter input (`cfg_pq`, given 4.16 ns of input delay by
-the SDC) through the decay unit's operand multiplexer and 16 by 8 multiply into its product
-register. In the block the parameters come from registers, but the decay stage still needs a
-pipeline register after the multiplexer to have margin.
+The sequencer reached detailed routing once with a 420 µm core (setup -0.20 ns at global route,
+on the read address output against its 40% budget), and its core has since been enlarged to
+500 µm and not run again. Readout and output and the registers have been synthesized by the flow
+(19,657 and 34,770 cells) and not placed.
+
+What the runs showed:
+
+- Core slice 0. The parameter select and decay operand paths of the first attempt are gone. The
+  worst path now runs from the table select input (`tbl_sel`) through hold delay cells and the
+  SECDED encoder into the check-bit macro's data input. The hold cells are there because the SDC
+  times the ports against the ideal clock, while the clock tree adds 0.8 to 1.0 ns inside the
+  block, so every input with a 0.3 ns minimum delay gets hold repair.
+- Pooling lane. The event pool macro's clock to output time at the slow corner (7.4 to 7.55 ns)
+  leaves -2.93 ns against the 40% output budget of `pool_rd_data`. In the block this leaves about
+  2.6 ns for the sequencer's merge behind the macro.
+- Routing. The first attempt, at 73 to 76% utilization and the platform's routing layer
+  settings, started detailed routing with about 53,000 violations and left Metal4 and Metal5
+  almost unused. The second attempt lowered utilization to about 60% and reserved Metal2 and
+  Metal3 capacity (`syn/fastroute.tcl`), and the core's pins were moved off the edges its macros
+  cover after global routing overflowed there. Most remaining violations are Metal2 spacing and
+  shorts, which the router was still reducing when it was stopped.
 
 ## Known issues
 
@@ -180,17 +200,26 @@ Each line is a failing test, a missed target or a weakness found while building 
   synthesis of this revision's predecessor gave -9.43 ns, dominated by the unbuffered init level.
   The remaining paths are the sequencer's event-bus fields that fan out to every core lane, which
   should get a registered copy per core, and buffer chains that the layout flow rebuilds.
-- No layout has finished. Core slice 0 and the hit port were in detailed routing when this
-  revision landed, with -0.52 ns and -0.02 ns of setup slack at global route. The binner and the
-  whole block have not been placed, and no DRC or per-corner figure exists.
-- `make gls` has not passed a top-level test on a netlist. The Verilator build of the
-  small-configuration netlist (148 MB once flattened) had not finished after 30 minutes, and the
-  small configuration is not small after synthesis, because the event pools, the descriptor and
-  parameter queues and the register tables keep their full size (393,141 cells before the pooling
-  lanes moved to macros). The Icarus reset check of `dv/gls/run_gls.py` (`reset_from_x`) passes on
-  the full-size netlist of `make synth`: started from X, it leaves reset with `hit_ready`,
-  `trigger`, `m_axis_tvalid`, `m_axis_tlast`, `pready`, `pslverr` and `irq` known and reads the
-  ID register.
+- No layout has been routed to the end, after two attempts at core slice 0 and the hit port.
+  Both were stopped in detailed routing with 32,965 and 42,142 violations after the first
+  iteration. The best timing figures are those of global routing: -0.25 ns setup in core slice 0
+  and +0.02 ns in the hit port. Pooling lane 0 was stopped in detailed routing as well, the
+  sequencer has not been routed at its current size, readout and output and the registers have
+  not been placed, and the binner outside lane 0 has not been laid out. No DRC count or final
+  per-corner figure exists (see Layout above).
+- The SDC times the ports against the ideal clock, while the clock tree adds 0.8 to 1.0 ns inside
+  each laid-out unit. Every input with its 0.3 ns minimum delay therefore gets hold repair, which
+  added thousands of hold cells to the lane and put delay cells into the core slice's worst
+  setup path. The port delays should carry the clock latency of the surrounding block.
+- The event pool macro's clock to output time at the slow corner (about 7.5 ns) leaves about
+  2.6 ns for the sequencer's merge logic behind it. Registering it needs one more cycle, which
+  can only be absorbed by fetching the next descriptor's first entries before it is popped.
+- `make gls` passes on the small-configuration netlist of this revision (397,702 cells:
+  `reset_mid_traffic`, `random_traffic_reset` and the reset check from X). The full-size netlist
+  of this revision has not been run. The full-size netlist of the previous revision passed
+  `reset_mid_traffic` in Verilator (16.8 minute build, 7.0 GB), and its Icarus reset check ran out
+  of memory under a 10 GB limit. Netlist runs compare records, triggers, register reads and
+  counters, not the internal step lines.
 - Hit conservation through the binner is proved by induction from the samples into the
   descriptor queue, but from the queue to the popped descriptor only to depth 21, which covers
   steps of at most two events per lane. An inductive invariant of the queue has to follow its
