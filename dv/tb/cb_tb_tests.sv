@@ -14,6 +14,8 @@ package cb_tb_tests_pkg;
     WeightStrong  // full-scale positive weights, drives membranes into saturation
   } weight_set_e;
 
+  typedef bit [15:0] addr_queue_t[$];
+
   class cb_tb_env;
     virtual cb_tb_pins_if vif;
     cb_apb_host apb;
@@ -778,8 +780,9 @@ package cb_tb_tests_pkg;
       check(!vif.irq, "irq high after reset");
     endtask
 
-    task test_reg_access();
-      bit [15:0] addr[$] = '{
+    // Writable registers other than CTRL, in address order
+    function addr_queue_t config_registers();
+      return '{
           RegWinLength,
           RegStepPeriod,
           RegHitLatency,
@@ -803,6 +806,10 @@ package cb_tb_tests_pkg;
           RegIrqEnable,
           RegTblIndex
       };
+    endfunction
+
+    task test_reg_access();
+      bit [15:0] addr[$] = config_registers();
       bit [31:0] value[$] = '{
           200,
           700,
@@ -1462,33 +1469,10 @@ package cb_tb_tests_pkg;
 
     // Live registers and shadows after a reset
     task read_reset_registers();
-      bit [15:0] regs[$] = '{
-          RegCtrl,
-          RegStatus,
-          RegWinLength,
-          RegStepPeriod,
-          RegHitLatency,
-          RegReleaseDelay,
-          RegL1Cfg,
-          RegL1Thr,
-          RegL2Cfg,
-          RegL2Thr,
-          RegRoCfg,
-          RegRoThr,
-          RegClassThr,
-          RegTrigClassMask,
-          RegTrigLogitThr,
-          RegTrigLatency,
-          RegShedInputs,
-          RegShedSpikes1,
-          RegShedSpikes2,
-          RegMaskCfg,
-          RegReleaseSteps,
-          RegStepBudget,
-          RegIrqEnable,
-          RegTblIndex
-      };
+      bit [15:0] regs[$] = config_registers();
       bit [31:0] value;
+      regs.push_front(RegStatus);
+      regs.push_front(RegCtrl);
       foreach (regs[i]) apb.get(regs[i], value);
     endtask
 
