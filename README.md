@@ -109,7 +109,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 6 of 6 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -6.44 ns setup and -0.35 ns hold after synthesis, -0.52 ns setup in core slice 0 at global route | `make sta`, `make pnr-core` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -2.51 ns setup and -0.35 ns hold after synthesis, -0.25 ns setup in core slice 0 at global route, no routed layout | `make sta`, `make pnr-core` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices and the timing rework are in `doc/design_notes.rst`.
@@ -123,12 +123,12 @@ area is the sum of the Liberty cell areas, before placement.
 | Unit | Cells | Flip-flops | Standard-cell area | Macros | Macro area |
 |---|---|---|---|---|---|
 | hit port (one of four) | 71,173 | 9,860 | 1.19 mm² | 1 | 0.05 mm² |
-| binner with its four pooling lanes | 146,011 | 30,159 | 2.95 mm² | 52 | 3.16 mm² |
-| sequencer | 7,897 | 1,000 | 0.12 mm² | 0 | 0 |
-| core slice 0 (one of eight) | 89,655 | 4,117 | 1.12 mm² | 3 | 0.35 mm² |
+| binner with its four pooling lanes | 146,482 | 30,159 | 2.95 mm² | 52 | 3.16 mm² |
+| sequencer | 7,960 | 1,000 | 0.12 mm² | 0 | 0 |
+| core slice 0 (one of eight) | 90,176 | 4,170 | 1.12 mm² | 3 | 0.35 mm² |
 | readout and output | 19,888 | 1,631 | 0.29 mm² | 0 | 0 |
-| registers | 30,826 | 5,604 | 0.58 mm² | 0 | 0 |
-| whole design | 1,056,396 | 107,300 | 15.83 mm² | 80 | 5.73 mm² |
+| registers | 30,370 | 5,604 | 0.58 mm² | 0 | 0 |
+| whole design | 1,061,957 | 107,724 | 15.79 mm² | 80 | 5.73 mm² |
 
 `make sta` times the synthesized netlist at 10.4 ns, slow corner (1.08 V, 125 C) for setup and
 fast corner (1.32 V, -40 C) for hold. Reset paths are left out before placement, because the
@@ -136,16 +136,18 @@ reset net is still one unbuffered net, and the layout flow times them.
 
 | Figure | Value | Run |
 |---|---|---|
-| worst setup slack, slow corner | -6.44 ns (core), every other unit +1.13 ns or better | `make sta` |
-| setup TNS, slow corner | -2,872 ns | `make sta` |
+| worst setup slack, slow corner | -2.51 ns (core), every other unit +1.08 ns or better | `make sta` |
+| setup TNS, slow corner | -2,679 ns | `make sta` |
 | worst hold slack, fast corner | -0.35 ns (data inputs of the SRAM macros) | `make sta` |
 
-The negative setup paths all start at the sequencer's event-bus fields (for example
-`bus.fire_pq`, fanout 200 on one flip-flop across the module boundary, 8.1 ns) and continue
-through chains of 30 buffers that technology mapping put inside the neuron core. Neither is
-buffered across the hierarchy before placement. The hold misses are the macros' 0.47 ns hold
-requirement before any hold repair. The layout of core slice 0 below shows the core after
-placement, buffering and hold repair.
+The first synthesis of this revision's predecessor gave -9.43 ns and the second -6.44 ns, from
+the sequencer's parameter-set field fanning out into every lane's compare. The cores now select
+their compare parameters one cycle ahead. The remaining negative paths are in the neuron cores.
+They start at the core's compare-layer register, whose fanout of several hundred is not buffered
+before placement (3.8 ns clock to output), and run through the parameter store read and the
+reset subtraction into the decay unit. The layout of core slice 0 meets this path after
+buffering (see below). The hold misses are the macros' 0.47 ns hold requirement before any hold
+repair.
 
 ### Layout
 
@@ -195,11 +197,11 @@ What the runs showed:
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- The clock target is not met after synthesis. `make sta` shows -6.44 ns of setup slack in the
-  neuron cores and -0.35 ns of hold slack at the SRAM data inputs (see Synthesis above). A first
-  synthesis of this revision's predecessor gave -9.43 ns, dominated by the unbuffered init level.
-  The remaining paths are the sequencer's event-bus fields that fan out to every core lane, which
-  should get a registered copy per core, and buffer chains that the layout flow rebuilds.
+- The clock target is not met after synthesis. `make sta` shows -2.51 ns of setup slack in the
+  neuron cores and -0.35 ns of hold slack at the SRAM data inputs (see Synthesis above). The
+  path starts at the unbuffered compare-layer register. Registering each lane's threshold and
+  decay at the compare would take the parameter store read out of the reset stage; this is not
+  done.
 - No layout has been routed to the end, after two attempts at core slice 0 and the hit port.
   Both were stopped in detailed routing with 32,965 and 42,142 violations after the first
   iteration. The best timing figures are those of global routing: -0.25 ns setup in core slice 0
