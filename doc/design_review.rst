@@ -161,3 +161,17 @@ faults that its tests found, each with the fix and the test that covers it.
      - low
      - The queue holds 14 entries, and a checker asserts that no trigger is ever dropped.
      - output unit testbench (``trigger_queue_worst_case``)
+   * - A port whose hits seal steps early waits, with no pool stall, while a lane keeps its
+       partial table of two steps back for another port's timer seal. The specification said
+       that only a full pool drops ``hit_ready``.
+     - medium
+     - No RTL change. The specification gives the wait (``T_wait``) and ``hit_ready`` low
+       outside a stall (``T_ready``), and the binner and hit port checkers assert both.
+     - ``lane_hold_late_port``, ``lane_hold_short_period``, ``lane_hold_longest_latency``,
+       binner unit testbench (``table_wait``), hit port unit testbench (``ready_low_bound``)
+   * - The compare's parameter-set select fanned out from one sequencer flip-flop into every
+       lane and missed the clock by 6.4 ns after synthesis.
+     - medium
+     - The sequencer holds the set for the whole step and each core selects the next compare's
+       fields a cycle ahead.
+     - core unit testbench, ``make test``, ``make sta``, ``make pnr-core``
