@@ -252,7 +252,8 @@ Each line is a failing test, a missed target or a weakness found while building 
 - The output unit has no live planted fault after the table was redrawn for the reworked RTL.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
-- `.ci/run` took 48 minutes on the 8-core build machine while a synthesis and two layouts ran
-  beside it (lint, elab, test and formal 17, `make coverage` 19 and `make mutants` 12 minutes), so
-  the aim of about ten minutes for lint, elab and test and half an hour for the whole run is
-  missed. `make coverage` reruns every top-level and unit test with coverage on.
+- `.ci/run` took 65 minutes on a clean checkout on the 8-core build machine, which ran two
+  layouts, a synthesis and other builds beside it for the first half of the run, so the aim of
+  half an hour is missed. `make mutants` now builds one model per unit test and took 2.4 minutes
+  (12 before). `make coverage` still reruns every top-level and unit test with coverage on after
+  `make test` has run them.
