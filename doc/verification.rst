@@ -876,5 +876,8 @@ with a 27 MB class header. ``reset_mid_traffic`` passed with 48,200 cycles per p
 cycles per second (521 s and 469 s), 1,230 hits accepted, 1,061 binned and 113 items compared.
 A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at this size. Under
 the 10 GB address-space limit of that run, Icarus ran out of memory compiling the reset check.
-The full-size netlist of this revision has not been run, because its synthesis had not
-finished in time.
+On the full-size netlist of this revision (``make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic``
+with the netlist of ``make synth``) all three checks passed. The Verilator build took 14.4
+minutes with a largest process of 7.0 GB, each pass of ``reset_mid_traffic`` about 320 s for
+455 us of simulated time with 138 items compared and no mismatch, and the whole run 29.5 minutes
+with a largest process of 9.9 GB, most of it in the Icarus reset check.

@@ -108,6 +108,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | RTL branch coverage | 90% | 99.6% | `make coverage` |
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at full size (`reset_mid_traffic`, 138 items compared) and at the small size (`reset_mid_traffic`, `random_traffic_reset`) | `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic`, `make gls` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 6 of 6 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -2.51 ns setup and -0.35 ns hold after synthesis, -0.25 ns setup in core slice 0 at global route, no routed layout | `make sta`, `make pnr-core` |
 
@@ -216,12 +217,9 @@ Each line is a failing test, a missed target or a weakness found while building 
 - The event pool macro's clock to output time at the slow corner (about 7.5 ns) leaves about
   2.6 ns for the sequencer's merge logic behind it. Registering it needs one more cycle, which
   can only be absorbed by fetching the next descriptor's first entries before it is popped.
-- `make gls` passes on the small-configuration netlist of this revision (397,702 cells:
-  `reset_mid_traffic`, `random_traffic_reset` and the reset check from X). The full-size netlist
-  of this revision has not been run. The full-size netlist of the previous revision passed
-  `reset_mid_traffic` in Verilator (16.8 minute build, 7.0 GB), and its Icarus reset check ran out
-  of memory under a 10 GB limit. Netlist runs compare records, triggers, register reads and
-  counters, not the internal step lines.
+- Netlist runs (`make gls`) compare records, triggers, register reads and counters, not the
+  internal step lines, because the bound monitors need the RTL hierarchy. A full-size netlist
+  run takes about 30 minutes and 10 GB, so only one test is run there.
 - Hit conservation through the binner is proved by induction from the samples into the
   descriptor queue, but from the queue to the popped descriptor only to depth 21, which covers
   steps of at most two events per lane. An inductive invariant of the queue has to follow its
