@@ -435,9 +435,12 @@ module cb_pool_lane
       .dst_data(high_dst_data)
   );
 
+  // The pool data leaves the lane from a flop, because the macro's clock-to-output time
+  // leaves too little of the cycle for the sequencer's merge.
   cb_ram_2p #(
-      .Depth(PoolDepth),
-      .Width($bits(pool_entry_t))
+      .Depth (PoolDepth),
+      .Width ($bits(pool_entry_t)),
+      .OutReg(1'b1)
   ) u_pool (
       .clk    (clk),
       .wr_en  (high_dst_en),

@@ -1,4 +1,4 @@
-// Read port of one lane's event pool. Data is valid in the cycle after rd_en.
+// Read port of one lane's event pool. Data leaves a flop two cycles after rd_en.
 interface cb_pool_rd_if;
   import cb_pkg::*;
 

@@ -1,10 +1,12 @@
 // Two-port RAM wrapper (one write port, one read port): IHP SG13G2 macro for the listed
 // shapes, behavioral model otherwise. The macro has no conflict handling, so a read of the
 // row being written in the same cycle returns an undefined value; callers must avoid it.
+// With OutReg set, the read data passes a flop and arrives two cycles after rd_en.
 module cb_ram_2p #(
-    parameter  int Depth = 1024,
-    parameter  int Width = 32,
-    localparam int AddrW = $clog2(Depth)
+    parameter  int Depth  = 1024,
+    parameter  int Width  = 32,
+    parameter  bit OutReg = 1'b0,
+    localparam int AddrW  = $clog2(Depth)
 ) (
     input  logic             clk,
     input  logic             wr_en,
@@ -14,6 +16,8 @@ module cb_ram_2p #(
     input  logic [AddrW-1:0] rd_addr,
     output logic [Width-1:0] rd_data
 );
+
+  logic [Width-1:0] array_data;
 
 `ifdef CB_IHP_MACROS
   // MACRO MAPPING
@@ -44,7 +48,7 @@ module cb_ram_2p #(
         .B_ADDR     (rd_addr),
         .B_DIN      ('0),
         .B_DLY      (1'b1),
-        .B_DOUT     (rd_data),
+        .B_DOUT     (array_data),
         .B_BM       ('0),
         .B_BIST_CLK (1'b0),
         .B_BIST_EN  (1'b0),
@@ -72,7 +76,7 @@ module cb_ram_2p #(
         .B_ADDR(rd_addr),
         .B_DIN ('0),
         .B_DLY (1'b1),
-        .B_DOUT(rd_data)
+        .B_DOUT(array_data)
     );
   end else if (Depth == 64 && Width == 32) begin : g_64x32
     RM_IHPSG13_2P_64x32_c2 u_macro (
@@ -91,7 +95,7 @@ module cb_ram_2p #(
         .B_ADDR(rd_addr),
         .B_DIN ('0),
         .B_DLY (1'b1),
-        .B_DOUT(rd_data)
+        .B_DOUT(array_data)
     );
   end else begin : g_behav
     // BEHAVIORAL MODEL
@@ -99,7 +103,7 @@ module cb_ram_2p #(
 
     always_ff @(posedge clk) begin
       if (wr_en) mem[wr_addr] <= wr_data;
-      if (rd_en) rd_data <= mem[rd_addr];
+      if (rd_en) array_data <= mem[rd_addr];
     end
   end
 `else
@@ -109,9 +113,19 @@ module cb_ram_2p #(
 
     always_ff @(posedge clk) begin
       if (wr_en) mem[wr_addr] <= wr_data;
-      if (rd_en) rd_data <= mem[rd_addr];
+      if (rd_en) array_data <= mem[rd_addr];
     end
   end
 `endif
+
+  // OUTPUT REGISTER
+  // The flop takes every cycle, because the data is qualified by the caller's own read tracking.
+  if (OutReg) begin : g_out_reg
+    always_ff @(posedge clk) begin
+      rd_data <= array_data;
+    end
+  end else begin : g_out_direct
+    assign rd_data = array_data;
+  end
 
 endmodule

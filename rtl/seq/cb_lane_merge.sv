@@ -24,31 +24,36 @@ module cb_lane_merge
     output pool_entry_t win_entry
 );
 
-  // Three entries per lane cover the two-cycle read loop (pool read, then the registered
-  // macro output) so a lane that wins every cycle never runs dry.
+  // Three entries per lane cover the read loop (macro read, then the lane's output flop), so
+  // a lane that wins every cycle never runs dry.
   localparam int Depth = 3;
   localparam int OccW = 2;
 
   // ==========================================================================
   // PER-LANE PREFETCH
   // ==========================================================================
-  logic        [NumLanes-1:0][  PoolAw-1:0] base_q;
+  logic        [NumLanes-1:0][  PoolAw-1:0] addr_q;  // next pool address to read
   logic        [NumLanes-1:0][PoolCntW-1:0] count_q;
   logic        [NumLanes-1:0][PoolCntW-1:0] issued_q;
-  logic        [NumLanes-1:0]               inflight_q;
-  logic        [NumLanes-1:0][    OccW-1:0] occ_q;
+  logic        [NumLanes-1:0]               inflight_q;  // read in the macro
+  logic        [NumLanes-1:0]               landing_q;  // read data on the port
+  logic        [NumLanes-1:0][    OccW-1:0] occ_q;  // held entries plus the landing one
   logic        [NumLanes-1:0]               lane_valid;
   logic        [NumLanes-1:0]               lane_pop;
   pool_entry_t [NumLanes-1:0][   Depth-1:0] entry_q;
+  pool_entry_t [NumLanes-1:0]               head;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
     logic                    room;
+    logic        [ OccW-1:0] held;
+    logic        [ OccW-1:0] slot;
     logic        [ OccW-1:0] occ_next;
     pool_entry_t [Depth-1:0] entry_next;
 
     // Credit counts the read in flight, and never this cycle's pop, to keep the merge
     // compare out of the macro enable path.
     assign room = ({1'b0, occ_q[k]} + {2'b00, inflight_q[k]}) < 3'(Depth);
+    assign held = occ_q[k] - OccW'(landing_q[k]);
 
     always_comb begin
       if (start) begin
@@ -56,41 +61,49 @@ module cb_lane_merge
         rd_addr[k] = head_base[k];
       end else begin
         rd_en[k]   = fetch_en && room && (issued_q[k] < count_q[k]);
-        rd_addr[k] = base_q[k] + PoolAw'(issued_q[k]);
+        rd_addr[k] = addr_q[k];
       end
     end
 
-    // Pop first, then append the entry that lands this cycle
+    // An entry is taken straight from the port in the cycle it lands when nothing is held,
+    // so the lane's output flop adds no cycle to the step.
+    assign head[k] = (held == '0) ? rd_data[k] : entry_q[k][0];
+
+    // Pop first, then append the landing entry unless it was popped itself
     always_comb begin
       entry_next = entry_q[k];
-      occ_next   = occ_q[k];
-      if (lane_pop[k]) begin
+      slot       = held;
+      if (lane_pop[k] && (held != '0)) begin
         for (int i = 0; i < Depth - 1; i++) begin
           entry_next[i] = entry_q[k][i+1];
         end
-        occ_next = occ_next - 1'b1;
+        slot = held - 1'b1;
       end
-      if (inflight_q[k]) begin
-        entry_next[occ_next] = rd_data[k];
-        occ_next             = occ_next + 1'b1;
+      if (landing_q[k] && !(lane_pop[k] && (held == '0))) begin
+        entry_next[slot] = rd_data[k];
       end
     end
 
+    assign occ_next = occ_q[k] - OccW'(lane_pop[k]) + OccW'(inflight_q[k]);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        base_q[k]     <= '0;
+        addr_q[k]     <= '0;
         count_q[k]    <= '0;
         issued_q[k]   <= '0;
         inflight_q[k] <= 1'b0;
+        landing_q[k]  <= 1'b0;
         occ_q[k]      <= '0;
       end else begin
         inflight_q[k] <= rd_en[k];
+        landing_q[k]  <= inflight_q[k];
         if (start) begin
-          base_q[k]   <= head_base[k];
+          addr_q[k]   <= head_base[k] + PoolAw'(rd_en[k]);
           count_q[k]  <= head_count[k];
           issued_q[k] <= PoolCntW'(rd_en[k]);
           occ_q[k]    <= '0;
         end else begin
+          addr_q[k]   <= addr_q[k] + PoolAw'(rd_en[k]);
           issued_q[k] <= issued_q[k] + PoolCntW'(rd_en[k]);
           occ_q[k]    <= occ_next;
         end
@@ -117,7 +130,7 @@ module cb_lane_merge
     at_least = '0;
     for (int k = 0; k < NumLanes; k++) begin
       for (int j = 0; j < NumLanes; j++) begin
-        at_least[k][j] = entry_q[k][0].value >= entry_q[j][0].value;
+        at_least[k][j] = head[k].value >= head[j].value;
       end
     end
   end
@@ -135,7 +148,7 @@ module cb_lane_merge
   always_comb begin
     win_entry = '0;
     for (int k = 0; k < NumLanes; k++) begin
-      win_entry |= win[k] ? entry_q[k][0] : '0;
+      win_entry |= win[k] ? head[k] : '0;
     end
   end
 

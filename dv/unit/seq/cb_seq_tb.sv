@@ -137,9 +137,13 @@ module cb_seq_tb
   // ==========================================================================
   // POOL MODEL
   // ==========================================================================
+  // Macro read, then the lane's output flop
+  pool_entry_t array_data[NumLanes];
+
   for (genvar k = 0; k < NumLanes; k++) begin : g_pool
     always @(posedge clk) begin
-      if (pool[k].rd_en) pool[k].rd_data <= pool_mem[k][pool[k].rd_addr];
+      if (pool[k].rd_en) array_data[k] <= pool_mem[k][pool[k].rd_addr];
+      pool[k].rd_data <= array_data[k];
     end
   end
 
@@ -741,6 +745,100 @@ module cb_seq_tb
     run_and_check("steps after a reset in mid-step");
   endtask
 
+  // Isolated steps with at most three entries per lane, so every head lands straight into the
+  // merge in the cycles after the pop
+  task automatic test_heads_after_pop();
+    int unsigned per_lane[NumLanes];
+    new_test();
+    for (int i = 0; i < 8; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = $urandom_range(3, i == 0 ? 1 : 0);
+      steps.push_back(make_step(i * 120 + 7, per_lane, 1, 1, 0, 1'b0, 256));
+    end
+    run_and_check("heads after a pop");
+  endtask
+
+  task automatic test_one_event_lanes();
+    int unsigned per_lane[NumLanes];
+    new_test();
+    for (int i = 0; i < 6; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = 1;
+      steps.push_back(make_step(3, per_lane, 0, 0, 0, 1'b0, 256));
+    end
+    for (int i = 0; i < 10; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = $urandom_range(1, 0);
+      if (i % 3 == 2) spread(0, per_lane);
+      steps.push_back(make_step(3, per_lane, $urandom_range(2, 0), $urandom_range(1, 0), 0,
+                                i == 9, i % 2 ? 256 : 2));
+    end
+    run_and_check("back-to-back one-event and empty lanes");
+  endtask
+
+  // Lists start near the top of the pool so that reads pass from the last entry to the first
+  task automatic test_pool_wrap();
+    int unsigned per_lane[NumLanes];
+    new_test();
+    for (int k = 0; k < NumLanes; k++) next_base[k] = PoolDepth - 1 - k;
+    for (int i = 0; i < 4; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = $urandom_range(5, 1);
+      steps.push_back(make_step(2, per_lane, 1, 1, 0, 1'b0, 256));
+    end
+    for (int k = 0; k < NumLanes; k++) next_base[k] = PoolDepth - 2;
+    for (int k = 0; k < NumLanes; k++) per_lane[k] = 2;
+    steps.push_back(make_step(40, per_lane, 0, 0, 0, 1'b0, 256));
+    spread(NumInputs, per_lane);
+    steps.push_back(make_step(41, per_lane, 2, 1, 0, 1'b1, 4));
+    run_and_check("pool reads across the last entry");
+  endtask
+
+  // Caps of one to three inputs cut the merge while later entries are still landing
+  task automatic test_shed_cut();
+    int unsigned per_lane[NumLanes];
+    new_test();
+    for (int i = 0; i < 12; i++) begin
+      spread(NumInputs, per_lane);
+      steps.push_back(make_step(10, per_lane, 2, 1, i % 3, i == 11, i % 2 ? 256 : 2));
+    end
+    pq_cfg[0].shed_inputs = 9'd1;
+    pq_cfg[1].shed_inputs = 9'd2;
+    pq_cfg[2].shed_inputs = 9'd3;
+    run_and_check("shed caps cutting the merge");
+  endtask
+
+  // Each release falls on the end of the step before, one cycle after it, or into idle time
+  task automatic test_release_on_end();
+    int unsigned per_lane[NumLanes];
+    int unsigned release_at = 4;
+    new_test();
+    for (int i = 0; i < 9; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = $urandom_range(4, 0);
+      steps.push_back(make_step(release_at, per_lane, $urandom_range(3, 0), $urandom_range(2, 0),
+                                0, 1'b0, 256));
+      build_expected();
+      release_at = exp_done[exp_done.size()-1].cycle + 1 + (i % 3);
+    end
+    run_and_check("releases on the step end");
+  endtask
+
+  // Reset while the first pool reads of a step are in the macro or landing
+  task automatic test_reset_after_pop(int unsigned delay);
+    int unsigned per_lane[NumLanes];
+    new_test();
+    spread(NumInputs, per_lane);
+    steps.push_back(make_step(0, per_lane, NumL1, NumL2, 0, 1'b0, 256));
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (delay) @(posedge clk);
+    #1;
+
+    new_test();
+    for (int i = 0; i < 3; i++) begin
+      for (int k = 0; k < NumLanes; k++) per_lane[k] = $urandom_range(2, 0);
+      steps.push_back(make_step(i, per_lane, 1, 1, 0, i == 2, 256));
+    end
+    run_and_check($sformatf("reset %0d cycles after a pop", delay));
+  endtask
+
   initial begin
     int unsigned seed = Seed;
     void'($value$plusargs("seed=%d", seed));
@@ -762,6 +860,12 @@ module cb_seq_tb
     test_ties();
     test_shed();
     test_reset_mid_step();
+    test_heads_after_pop();
+    test_one_event_lanes();
+    test_pool_wrap();
+    test_shed_cut();
+    test_release_on_end();
+    for (int delay = 1; delay <= 3; delay++) test_reset_after_pop(delay);
     test_nominal();
     for (int i = 0; i < 4; i++) test_random(40);
 
