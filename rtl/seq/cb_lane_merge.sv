@@ -8,6 +8,7 @@ module cb_lane_merge
     input logic rst_n,
 
     // STEP START
+    input logic                              idle,        // waiting for a descriptor
     input logic                              start,       // descriptor popped this cycle
     input logic [NumLanes-1:0][  PoolAw-1:0] head_base,
     input logic [NumLanes-1:0][PoolCntW-1:0] head_count,
@@ -55,15 +56,14 @@ module cb_lane_merge
     assign room = ({1'b0, occ_q[k]} + {2'b00, inflight_q[k]}) < 3'(Depth);
     assign held = occ_q[k] - OccW'(landing_q[k]);
 
+    // The address takes the head base in every idle cycle, so the descriptor valid only
+    // gates the enable and stays out of the address path.
     always_comb begin
-      if (start) begin
-        rd_en[k]   = head_count[k] != '0;
-        rd_addr[k] = head_base[k];
-      end else begin
-        rd_en[k]   = fetch_en && room && (issued_q[k] < count_q[k]);
-        rd_addr[k] = addr_q[k];
-      end
+      if (start) rd_en[k] = head_count[k] != '0;
+      else rd_en[k] = fetch_en && room && (issued_q[k] < count_q[k]);
     end
+
+    assign rd_addr[k] = idle ? head_base[k] : addr_q[k];
 
     // An entry is taken straight from the port in the cycle it lands when nothing is held,
     // so the lane's output flop adds no cycle to the step.

@@ -55,6 +55,7 @@ module cb_step_sequencer
   /* verilator lint_on UNUSEDSIGNAL */
   logic               shed_q;
   logic               pop;
+  logic               idle;
 
   // Step parameters, taken from the parameter queue in the fetch cycle
   logic   [ CapW-1:0] cap_s1_q;
@@ -90,8 +91,9 @@ module cb_step_sequencer
   // ==========================================================================
   // DESCRIPTOR INTAKE
   // ==========================================================================
-  assign desc.ready = state_q == StIdle;
-  assign pop        = desc.valid && (state_q == StIdle);
+  assign idle       = state_q == StIdle;
+  assign desc.ready = idle;
+  assign pop        = desc.valid && idle;
 
   // Input events kept this step
   logic [NinW-1:0] total_in;
@@ -136,6 +138,7 @@ module cb_step_sequencer
   ) u_merge (
       .clk       (clk),
       .rst_n     (rst_n),
+      .idle      (idle),
       .start     (pop),
       .head_base (head_base),
       .head_count(head_count),
