@@ -103,8 +103,23 @@ step time, the trigger latency or any other cycle at the ports, except where not
   the read multiplexer. Writes keep zero wait states.
 - Init level. ``init_busy`` reaches every unit, so it is driven from a flip-flop. Each neuron
   core registers its own copy, and the window timer derives its own from the cycle count.
+- Event pool read. The pool macro's clock-to-output time is about 7.5 ns at the slow corner,
+  so the lane registers the read data (the ``OutReg`` option of ``cb_ram_2p``) and the pool port
+  leaves the lane from a flip-flop. An entry now reaches the sequencer two cycles after its read
+  instead of one. The merge absorbs the extra cycle with a bypass. A lane whose prefetch buffer
+  is empty compares the entry on the port directly in the cycle it lands, and otherwise the
+  entry joins the buffer behind the held ones. An entry therefore becomes a merge candidate in
+  the same cycle as before, after a pop as well as in a run of wins, and the step time and the
+  cycle table of the specification are unchanged. The lane's occupancy count includes the
+  landing entry, so the read credit and the three-entry buffer did not change.
+- Pool read address. The address leaves the merge through a single multiplexer, which selects
+  the head base of the descriptor queue in every idle cycle and the next address register
+  otherwise. The descriptor valid drives only the read enable.
 
-Known risks for layout: the event pool's macro output (about 7.5 ns clock to output at the slow
-corner) feeds the sequencer's lane entries directly, which leaves about 2.4 ns before wires.
-Registering it needs one more cycle, which can only be absorbed by fetching the next
-descriptor's first entries before it is popped.
+At the sequencer's pool read ports, logic on both sides of the unit boundary shares one cycle:
+
+- ``pool_rd_data`` enters the merge compare, the winner select and the binned-hit adder. The
+  lane drives it from a flip-flop, so only wire delay is spent outside the sequencer.
+- ``pool_rd_en`` and ``pool_rd_addr`` are combinational from ``desc_valid`` and ``desc_head``
+  in the pop cycle, so the descriptor queue's head read, the sequencer's select and the pool
+  macro's address setup share one cycle. Registering them would add a cycle to every step.

@@ -548,7 +548,10 @@ ones.
      - refusals, timer outputs every cycle, cross-group and one-lane maps, dense and equal-value
        sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic
    * - seq
-     - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps
+     - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps,
+       first events after a pop, back-to-back steps with one-event and empty lanes, pool reads
+       across the last entry, caps that cut the merge while entries land, releases on the step
+       end, reset with pool reads in flight
    * - core
      - products and rounding, saturation, both resets, IF mode, recurrence, last-step zeroing,
        every single-bit flip position, double-bit zeroing, scrubbing and cancelled write-back

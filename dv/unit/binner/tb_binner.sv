@@ -171,8 +171,10 @@ module tb_binner;
   int seq_wait;
   bit cmp1_valid[NumLanes];
   bit cmp2_valid[NumLanes];
+  bit cmp3_valid[NumLanes];
   pool_entry_t cmp1[NumLanes];
   pool_entry_t cmp2[NumLanes];
+  pool_entry_t cmp3[NumLanes];
   longint pop_cycle[int];
   longint last_seal[int];  // cycle of the last seal token of a step taken by the binner
   longint first_seen[int];
@@ -515,10 +517,12 @@ module tb_binner;
     int released;
     bit reading;
 
-    // Pool data of the reads issued two edges ago
+    // Pool data of the reads issued three edges ago, behind the lane's output flop
     for (int k = 0; k < NumLanes; k++) begin
-      if (cmp2_valid[k] && rd_data[k] !== cmp2[k])
-        fail($sformatf("lane %0d pool entry %h expected %h", k, rd_data[k], cmp2[k]));
+      if (cmp3_valid[k] && rd_data[k] !== cmp3[k])
+        fail($sformatf("lane %0d pool entry %h expected %h", k, rd_data[k], cmp3[k]));
+      cmp3_valid[k] = cmp2_valid[k];
+      cmp3[k] = cmp2[k];
       cmp2_valid[k] = cmp1_valid[k];
       cmp2[k] = cmp1[k];
       cmp1_valid[k] = 1'b0;
@@ -630,6 +634,7 @@ module tb_binner;
       ring_ptr[k]   = 0;
       cmp1_valid[k] = 1'b0;
       cmp2_valid[k] = 1'b0;
+      cmp3_valid[k] = 1'b0;
     end
     smp_valid <= '0;
     rd_en <= '0;

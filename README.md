@@ -214,9 +214,6 @@ Each line is a failing test, a missed target or a weakness found while building 
   each laid-out unit. Every input with its 0.3 ns minimum delay therefore gets hold repair, which
   added thousands of hold cells to the lane and put delay cells into the core slice's worst
   setup path. The port delays should carry the clock latency of the surrounding block.
-- The event pool macro's clock to output time at the slow corner (about 7.5 ns) leaves about
-  2.6 ns for the sequencer's merge logic behind it. Registering it needs one more cycle, which
-  can only be absorbed by fetching the next descriptor's first entries before it is popped.
 - Netlist runs (`make gls`) compare records, triggers, register reads and counters, not the
   internal step lines, because the bound monitors need the RTL hierarchy. A full-size netlist
   run takes about 30 minutes and 10 GB, so only one test is run there.
