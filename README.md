@@ -185,8 +185,9 @@ What the runs showed:
   times the ports against the ideal clock, while the clock tree adds 0.8 to 1.0 ns inside the
   block, so every input with a 0.3 ns minimum delay gets hold repair.
 - Pooling lane. The event pool macro's clock to output time at the slow corner (7.4 to 7.55 ns)
-  leaves -2.93 ns against the 40% output budget of `pool_rd_data`. In the block this leaves about
-  2.6 ns for the sequencer's merge behind the macro.
+  left -2.93 ns against the 40% output budget of `pool_rd_data`. The lane now registers the pool
+  read data and the merge takes landing entries from the port (design notes, Timing). The lane
+  and the sequencer have not been laid out since that change.
 - Routing. The first attempt, at 73 to 76% utilization and the platform's routing layer
   settings, started detailed routing with about 53,000 violations and left Metal4 and Metal5
   almost unused. The second attempt lowered utilization to about 60% and reserved Metal2 and
