@@ -15,6 +15,7 @@ module cb_seq_chk
     input logic                                     route_emit,
     input logic          [NumLanes-1:0]             lane_pop,
     input logic          [NumLanes-1:0][       1:0] lane_occ,
+    input logic          [NumLanes-1:0]             lane_landing,
     input logic          [NumLanes-1:0]             pool_rd_en,
     input logic          [NumLanes-1:0][PoolAw-1:0] pool_rd_addr,
     input logic                                     ev_valid_q,
@@ -254,6 +255,16 @@ module cb_seq_chk
         lane_occ[k] == 2'd3 && !lane_pop[k] && !pop |=> lane_occ[k] == 2'd3)
     else fail("a_prefetch_no_overflow");
 
+    // The lane's output flop puts read data on the port two cycles after the read, and the
+    // merge occupancy includes that entry
+    a_landing_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_rd_en[k] |-> ##2 lane_landing[k])
+    else fail("a_landing_after_read");
+
+    a_landing_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_landing[k] |-> lane_occ[k] != '0)
+    else fail("a_landing_counted");
+
     a_pop_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n) lane_pop[k] |-> lane_occ[k] != '0)
     else fail("a_pop_nonempty");
@@ -284,6 +295,7 @@ bind cb_step_sequencer cb_seq_chk #(
     .route_emit     (route_emit),
     .lane_pop       (u_merge.lane_pop),
     .lane_occ       (u_merge.occ_q),
+    .lane_landing   (u_merge.landing_q),
     .pool_rd_en     (pool_rd_en),
     .pool_rd_addr   (pool_rd_addr),
     .ev_valid_q     (ev_valid_q),
