@@ -108,3 +108,237 @@ Known risks for layout: the event pool's macro output (about 7.5 ns clock to out
 corner) feeds the sequencer's lane entries directly, which leaves about 2.4 ns before wires.
 Registering it needs one more cycle, which can only be absorbed by fetching the next
 descriptor's first entries before it is popped.
+
+Sample queues ahead of the pooling lanes
+----------------------------------------
+
+A lane flushes a step only once every port has sealed it, and it keeps two partial tables per
+port. A port whose hits seal its steps early therefore had to wait whenever another port was
+sealed two steps back by the timer. We remove that wait by giving every port a sample queue in
+front of the crossbar. The queue takes the port's samples and seal tokens in order, one per
+cycle, and hands them to the crossbar in the same order. The lanes, the crossbar routing and the
+partial tables stay as they are, so the pile-up sums, the input order of the event list, the
+radix sort, the release schedule and the records do not change. The queues are planned and not
+built yet, so the RTL still has the crossbar's two-entry buffer and the wait described in the
+known issues.
+
+Structure
+~~~~~~~~~
+
+Each queue is one 2P 1024x32 macro behind a head of four flip-flop entries. The head replaces
+the crossbar's two-entry input buffer and feeds its routing directly.
+
+- An entry is written into the head when the macro is empty, no macro read is in flight and the
+  head has a free entry. An idle queue therefore adds no cycle, so the lanes still take a seal
+  token one cycle after it reaches the binner and the RELEASE_DELAY minimum is unchanged.
+- Otherwise the entry is written to the macro. The head reads the macro whenever it has an
+  entry free after counting the reads in flight, so a full head streams one entry per cycle.
+- The ready towards the conditioner is taken from the registered row count. A push is never
+  accepted while all 1024 rows are used, even when a row is read in the same cycle, because the
+  macro has no conflict handling and that write would hit the row being read.
+
+An entry is 32 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Use
+   * - 31
+     - kind
+     - sample or seal token
+   * - 30:27
+     - GSN bits 3:0
+     - checked against the head's step count
+   * - 26:19
+     - input index
+     - sample only
+   * - 18:11
+     - value
+     - sample only
+   * - 10:0
+     - hits
+     - hit count of a sample, masked count of a seal token
+
+The head rebuilds the 16-bit GSN from its own step count, which starts at 0 after reset and
+steps on every seal token it hands over, because every port seals each GSN exactly once and in
+order. Eleven bits of hits are enough, because hits of step ``g`` are accepted only from
+``T_start(g)`` to ``Tseal(g) - 1``, which spans at most 2046 cycles (``Tseal(g)`` is shown
+below to be at most ``T_end(g) + 1023``).
+
+Depth
+~~~~~
+
+We size the queue for the longest wait that the specification allows outside overload stage 3
+and a full descriptor queue. Let ``F(s)`` be the cycle in which the last lane frees its partial
+tables of step ``s``. The head sample of the next step in those tables is taken one cycle later.
+
+- ``Tseal(s) <= T_end(s) + 1023`` for every step, because ``Tseal(s)`` is either
+  ``T_end(s) + HIT_LATENCY`` of its own window or ``Tseal(s - 1)``, which is bounded the same way
+  and ends earlier. This holds across window boundaries, for stragglers of the previous window
+  and when HIT_LATENCY or STEP_PERIOD change between windows.
+- The last seal token of ``s`` reaches the binner within ``ChPerPort + 6`` cycles of the timer
+  seal, plus 12 when several steps seal at once. The lane takes it one cycle later, starts the
+  flush a cycle after that and frees the tables within ``ChPerPort + 3`` cycles. An idle lane
+  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 23``.
+- A busy lane spends at most ``ChPerPort + 4`` cycles (68) per step in its flush and in each
+  sort pass, and the queue refills the tables of ``s + 2`` while the flush of ``s + 1`` runs.
+  Every step lasts at least 72 cycles, so a chain of waits for earlier flushes or list buffers
+  that starts at step ``j`` ends before ``T_end(j) + 1023 + Δ + 68 * (s - j)``, which is below
+  ``T_end(s) + 1023 + Δ``. The same bound covers the lagging port's own entries of ``s``,
+  because they wait only for ``F(s - 2)``.
+
+So ``F(s) <= T_end(s) + 1023 + Δ``. A port seals step ``h`` at the earliest with a hit of
+``h + 1``, accepted from ``T_end(h)``, so no entry of ``h`` enters the queue before ``T_end(h)``.
+While the oldest queued step ``g`` waits for ``F(g - 2)``, the queue can only hold steps ``g`` to
+``h`` with ``72 * (h - g + 2) <= 1023 + Δ``. Once the tables are free, step ``g`` leaves at one
+entry per cycle, which is at least as fast as the conditioner fills the queue, so the count does
+not grow while it drains. With ``ChPerPort`` samples and one seal token per step, the queue
+holds at most ``N * (ChPerPort + 1)`` entries, where ``N = floor((1023 + Δ) / 72) - 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 20 40
+
+   * - Size
+     - Δ
+     - N
+     - Entries
+     - Queue
+   * - full
+     - 151
+     - 15
+     - 975
+     - 2P 1024x32 and 4 head entries
+   * - small
+     - 39
+     - 13
+     - 117
+     - 128 rows, behavioral model, and 4 head entries
+
+With its two partial tables a port has room for 17 steps at full size, which is
+``ceil(1023 / 72) + 2``. The count of 15 steps holds for any ``Δ`` up to 200, so the lane may
+free its tables 49 cycles later than derived before the depth is short, and 53 entries stay
+unused at the peak. An empty step costs one entry, so several steps sealed at once add only
+their seal tokens, which the count above already includes.
+
+Reset and parameter changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The synchronous reset clears the pointers, the row count, the head's valid bits and its step
+count. The macro is not cleared, because no row is read before it has been written. The queue
+has no parameters of its own, and the derivation uses only ``HIT_LATENCY <= 1023`` and
+``P >= 72`` for each step, so a change of either between windows needs no drain.
+
+Overload
+~~~~~~~~
+
+Only a lane held by overload stage 3 or a full descriptor queue fills a queue. The queue then
+drops its ready, the conditioner holds its sample, the ingest FIFO fills and ``hit_ready`` falls,
+as with the crossbar buffer before, but up to 15 steps later. Nothing is dropped. Once the lane
+takes the head entry, the head reads the next entry from the macro a cycle later, which frees a
+row, and the registered ready rises in the cycle after that. The restart costs two cycles more
+than before, so ``T_hold`` grows by 2. The wait ``T_wait`` goes away, and ``hit_ready`` bounds
+become:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Longest run of ``hit_ready`` low
+   * - no pool stall and no full descriptor queue
+     - ``T_ready``, unchanged
+   * - behind a pool stall or a full descriptor queue
+     - ``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 26``, at most 1864
+       with one parameter set and 3691 when the parameters change between windows
+
+The ``T_hold`` bound still assumes that the step drained from the queue frees at least the rest
+of the conditioner's flush, which holds when the port has hits on every channel in every step.
+
+The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
+``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last
+seal token and can only delay a flush. Port seals no longer move with another port's timer seal
+outside stage 3, so the model's other predictions are not affected either.
+
+Area
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Item
+     - Before
+     - With queues
+   * - intake macros
+     - none
+     - 4 x 2P 1024x32, 1.06 mm²
+   * - intake flip-flops per port
+     - about 100 (two 49-bit entries)
+     - about 185 (four 32-bit entries, pointers, row count, step count)
+   * - binner macros in total
+     - 3.16 mm² (lanes 2.10, pools 1.06)
+     - 4.21 mm²
+
+The 1024x32 macro is the smallest two-port shape that holds 975 entries. Two 512x32 or two
+1024x16 macros would take 0.30 and 0.31 mm² against 0.26 mm². We rejected these alternatives:
+
+- Partial table rings indexed by step. Every lane would need 17 tables per port, about 4.9 mm²
+  of macros and 17,000 touched flip-flops for the four lanes, because a table keeps 64 entries
+  per port and step where the queue keeps only the samples.
+- A queue per port in each lane. One port can map all its channels into one lane, so each of
+  the 16 queues needs the full depth, about 4.2 mm².
+- Seal tokens in a separate flip-flop queue. It would free 15 rows but not a smaller macro, and
+  one in-order queue is simpler to check.
+
+Pipeline and files
+~~~~~~~~~~~~~~~~~~
+
+Ports share no new resource. Each queue has its own macro, and the ports still meet only where
+they met before, at the seal token that every lane must take in one cycle and at the flush that
+reads all tables of one step. Per port the intake runs as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - ``c``
+     - The conditioner presents a sample and the queue takes it when rows are free. It goes
+       into the head when the macro is empty and no read is in flight, and into the macro
+       otherwise. In the same cycle the head may issue a read of the oldest row.
+   * - ``c + 1``
+     - A bypassed sample is at the crossbar. A macro read returns its data (about 7.5 ns clock
+       to output at the slow corner), which is written into the reserved head entry with no
+       logic in between.
+   * - ``c + 2``
+     - The read entry is at the crossbar. The crossbar routes a sample to its lane and a seal
+       token to all lanes as before, and the lane starts its three-cycle pile-up.
+
+Files:
+
+- ``rtl/bin/cb_sample_queue.sv`` (new) holds the macro, the head and the step count.
+- ``rtl/bin/cb_xbar.sv`` drops its input buffer and takes the head of a queue per port.
+- ``rtl/bin/cb_bin_pkg.sv`` gets the entry type and the depth per size.
+- ``rtl/cb_snn.f``, ``rtl/cb_snn_sva.f`` and ``dv/unit/binner/binner.f`` list the new files.
+- ``rtl/sva/cb_bin_queue_chk.sv`` (new) asserts that no row is written and read in one cycle,
+  that entries leave in order and exactly once, that the stored GSN bits match the step count,
+  that the hits of an entry are below 2048, and that the count stays at or below
+  ``N * (ChPerPort + 1)`` while no lane has stalled its pool and the descriptor queue has not
+  been full since the queue was last empty.
+- ``rtl/sva/cb_binner_chk.sv`` drops the table wait assertion and asserts instead that the
+  binner takes every sample outside a pool stall and a full descriptor queue.
+
+``cb_pool_lane``, ``cb_time_binner``, the conditioner, the window timer, the descriptor queue and
+``cb_ram_2p`` keep their code. The 1024x32 mapping already exists for the event pools.
+
+Open points:
+
+- The queue sits in the binner's top, which no ``make pnr`` unit lays out today.
+- The two extra restart cycles in ``T_hold`` are derived, not measured.
+- The peak of 975 entries is reached only with at least 17 dense steps on the early port behind
+  a port sealed by the timer at HIT_LATENCY 1023 and ``P = 72``. The ``lane_hold_*`` tests run 8.

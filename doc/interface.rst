@@ -297,6 +297,14 @@ descending value, with equal values in ascending input index. An input with no s
 event. Every GSN gets a step descriptor, an empty step included. Each lane's pool holds 1024
 events.
 
+Each port's samples and seal tokens reach the lanes in order through a queue of its own. The
+queue holds the samples and seal tokens of ``floor((1023 + 2 * ChPerPort + 23) / 72) - 1`` steps
+with a sample on every channel (15 steps, 975 entries, at full size and 13 steps, 117 entries,
+at small size). Together with the two partial tables this covers the longest HIT_LATENCY at the
+shortest STEP_PERIOD, so the samples of a port never wait because another port has not yet
+sealed an older step. Only overload stage 3 and a full descriptor queue fill a queue. An empty
+queue adds no cycle to the lane pipeline.
+
 The sort stage of a lane takes up to 68 cycles for a dense step. STEP_PERIOD is therefore at
 least 72, because a shorter period would let the lanes fall behind the steps.
 
@@ -385,74 +393,44 @@ Overload is handled in three stages, all decided by window timing and event coun
    is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
    shed step always takes fewer than ``P`` cycles and the backlog shrinks.
 3. A full event pool makes a lane hold its flush. The lane then keeps its partial tables
-   sealed, which holds the ports' samples and then drops their ready. The hold is counted in
-   POOL_STALL cycles. It shows as a release miss only when it lasts past the held step's release
-   cycle. It needs sustained overload on all channels, with the pools holding the backlog plus
-   the steps that wait for release. A port's ready can also fall without a pool stall, as
-   described at the end of this section.
+   sealed, which fills the ports' sample queues and then drops their ready. The hold is counted
+   in POOL_STALL cycles. It shows as a release miss only when it lasts past the held step's
+   release cycle. It needs sustained overload on all channels, with the pools holding the
+   backlog plus the steps that wait for release.
 
 A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
 (``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
 after the hold starts and then ends within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After
-that end the lane runs its high pass, low pass and flush, and the port's conditioner finishes its
-flush and seals, which takes at most ``4 * ChPerPort + 24`` cycles. With sustained hits on every
-channel of every port, ``hit_ready`` of a port is therefore never low for more than
+that end the lane runs its high pass, low pass and flush, the port's sample queue passes on the
+freed step and takes samples again, and the port's conditioner finishes its flush and seals,
+which takes at most ``4 * ChPerPort + 26`` cycles. With sustained hits on every channel of every
+port, ``hit_ready`` of a port is therefore never low for more than
 
-``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 24``
+``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 26``
 
 consecutive cycles, where ``P_16`` is the real time of the 16 step periods that end the held
 step (``16 * P`` with one parameter set). At full size this is ``max(0, RELEASE_DELAY - 16 * P)
-+ 746``, at most 1862 with one parameter set (``P = 186``, ``RELEASE_DELAY = 4092``) and 3689
++ 748``, at most 1864 with one parameter set (``P = 186``, ``RELEASE_DELAY = 4092``) and 3691
 when the parameters change between windows (``RELEASE_DELAY = 4095`` followed by 16 steps of
 ``P = 72``). At small size at most 37 steps (descriptor queue, done queue and the running step)
 hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is never low because of
 it. The bound assumes that the end of one step frees enough room and that the port has hits in
 every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
 
-Outside a pool stall a port drops ``hit_ready`` only when its 16-entry ingest FIFO, counting
-the hits still in the ingest checks, fills while the conditioner seals steps. The conditioner
+Outside a pool stall and a full descriptor queue the sample queue takes every sample, and a port
+drops ``hit_ready`` only when its 16-entry ingest FIFO, counting the hits still in the ingest
+checks, fills while the conditioner seals steps. The conditioner
 seals one step at a time. Each seal waits for the flush of the step before, at one sample per
 cycle, and the next hits are taken three cycles after the seal starts. The ingest checks, the
 duplicate compare and the stuck-clear queue never hold the FIFO. The longest wait follows a full
 FIFO whose last hits touch every channel of step ``g`` and are followed by a hit of step
-``g + k``. While the sample stream takes every sample, ``hit_ready`` is therefore low for at most
+``g + k``. A run of ``hit_ready`` low therefore lasts at most
 
 ``T_ready = ChPerPort + 8 + 3 * max(0, k - 2)``
 
 consecutive cycles (72 at full size and 16 at small size for ``k <= 2``), where ``k`` counts the
-steps from the last hit the conditioner took to the hit at the FIFO head. Every cycle in which
-the sample stream holds a sample, counted from the last seal start before ``hit_ready`` fell,
-adds one cycle.
-
-Besides a pool stall and a full descriptor queue, a lane holds a port's samples of step ``g``
-while it keeps the port's partial table of ``g - 2``, because it flushes a step only once every
-port has sealed it. A port whose hits seal ``g`` at ``T_end(g)`` can therefore wait for another
-port that seals ``g - 2`` only at ``Tseal(g - 2)``. The lanes take that port's last seal token at
-most ``ChPerPort + 7`` cycles after ``Tseal(g - 2)``, one cycle after it reaches the binner. They
-start the flush one cycle later and free the tables at most ``ChPerPort + 3`` cycles after the
-start. The binner holds the waiting sample for one more cycle, so its last held cycle is at most
-``Tseal(g - 2) + 2 * ChPerPort + 12``. The port then hands over the rest of step ``g`` at one
-sample per cycle, starts the seal of ``g + 1`` in the cycle its seal token of ``g`` is taken and
-takes hits again three cycles later. Its FIFO cannot fill with hits of step ``g + 2`` before
-``T_start(g + 2) + 16``, where ``T_start`` is the first cycle of a step. This wait therefore
-keeps ``hit_ready`` low for at most
-
-``T_wait = Tseal(g - 2) - T_start(g + 2) + 3 * ChPerPort - 1``
-
-consecutive cycles. With one parameter set this is ``HIT_LATENCY - 3 * P + 3 * ChPerPort - 1``,
-for example 203 at full size with HIT_LATENCY 300 and ``P = 96``, and 71 with HIT_LATENCY 96 and
-``P = 72``. The samples can be held once ``HIT_LATENCY + 2 * ChPerPort + 4`` reaches ``2 * P``,
-but ``hit_ready`` falls only where ``T_wait`` is positive, which at full size with the default
-HIT_LATENCY of 96 needs ``P`` below 96.
-
-``T_wait`` grows by one cycle for every cycle by which the last seal token of ``g - 2`` is later
-than above, as when several steps seal at once or that port's own samples are held. It also
-grows by one for every cycle in which the lane's flush of ``g - 2`` waits for its flush of
-``g - 3`` or for a free list buffer. Outside a pool stall and a full descriptor queue, every held
-cycle that ``T_ready`` adds comes from this wait, so a run of ``hit_ready`` low is bounded both by
-``T_ready`` plus those cycles and by the longer of ``T_ready`` and ``T_wait``. Behind a pool stall or a full descriptor queue the
-cycles in which the flush waits for a list buffer belong to the stage 3 hold, so a run that meets
-both is bounded by ``T_hold + T_wait``.
+steps from the last hit the conditioner took to the hit at the FIFO head. A run behind a pool
+stall or a full descriptor queue is bounded by ``T_hold`` alone.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
