@@ -175,3 +175,103 @@ faults that its tests found, each with the fix and the test that covers it.
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
      - core unit testbench, ``make test``, ``make sta``, ``make pnr-core``
+
+Sample queue proposal
+---------------------
+
+The proposal to put a sample queue per port ahead of the pooling lanes (design notes, "Sample
+queues ahead of the pooling lanes") was reviewed before any of it was built. Its depth budget
+holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entries at full size and
+13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
+one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
+four GSN bits and the restated ``T_hold`` figures of 1864 and 3691 also check out. The cases
+below fail for the proposal as written. The fix column gives what we ask of the designer, and a
+test marked as one to add does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A backlog in an early port's queue outlasts a lower HIT_LATENCY. Window A runs at full
+       size with ``P = 72``, HIT_LATENCY 1023 and RELEASE_DELAY 1311. Port 0 hits all 64
+       channels, which feed lane 0, early in every step, and ports 1 to 3 stay quiet. Lane 0
+       flushes each step only after its timer seal, so port 0's queue holds about 14 dense steps
+       when A ends in cycle ``T``. Window B of 256 steps starts in ``T`` with ``P = 72``,
+       HIT_LATENCY 96 and RELEASE_DELAY 384. The timer seals A's last step and B's steps 0 to 11
+       in ``T + 1023``, and from then lane 0 runs at its own rate of one dense step per 68
+       cycles. B's step ``j`` is queued at about ``T + 1233 + 68 * (j + 1)`` but released at
+       ``max(T + 72 * (j + 1) + 384, T + 1311)``, so steps 1 to about 211 are late, step 30 by
+       about 720 cycles. The model takes the last port seal plus 288 cycles and predicts no
+       miss, so RELEASE_MISS, step starts, triggers and records differ from it. Today the same
+       traffic holds port 0 at ``hit_ready``, and the lanes never carry more than the steps in
+       their tables. The design note states that a change of HIT_LATENCY or P between windows
+       needs no drain.
+     - high
+     - A queued backlog drains at only ``P - 68`` cycles per step, so the specification needs
+       a rule for it. Either a window may take a RELEASE_DELAY below the largest
+       ``HIT_LATENCY + 4 * ChPerPort + 32`` of the windows since the engine last drained only
+       after a drain (PAUSE and a STEPS read), which the model checks and reports, or the queue
+       must not run further ahead of the other ports than the new window's RELEASE_DELAY
+       covers. The statement that a change needs no drain must go.
+     - ``skew_latency_drop`` (to add) with the case above at full and small size, compared
+       with the model. ``skew_quiet_port_longest_latency`` (to add) runs 20 dense steps behind
+       quiet ports at HIT_LATENCY 1023 and ``P = 72``, so the queue reaches its 975-entry peak.
+   * - Two dense steps sealed by one timer event miss their release at the RELEASE_DELAY
+       minimum, with or without the queue. Window A (``P = 72``, HIT_LATENCY 1023,
+       RELEASE_DELAY 1311) is followed in ``T`` by window B (``P = 72``, HIT_LATENCY 951,
+       RELEASE_DELAY 1239). The timer seals A's last step and B's step 0 in ``T + 1023``, and
+       both are released in ``T + 1311``. Port 1 hits every channel of A's last step late, port
+       2 every channel of B's step 0, and both feed lane 0. The lane queues A's step about 277
+       cycles after the seal and B's step 0 about 69 cycles later, 58 cycles after its release.
+       The specification allows 12 cycles for several steps sealed at once, which covers only
+       the seal tokens, and even that allowance is short. The conditioner spends three cycles
+       on each further empty step, 42 cycles for the 15 steps that HIT_LATENCY 1023 followed by
+       HIT_LATENCY 0 seals at once at ``P = 72``. The proposal's ``Δ`` and its statement that
+       the RELEASE_DELAY minimum is unchanged rest on this allowance.
+     - medium
+     - The rule of the row above covers this case as well. With RELEASE_DELAY 1311 in window B,
+       step 0 is released in ``T + 1383``, after the lane queues it. The allowance becomes three
+       cycles for each further step sealed at once, and ``Δ`` is derived per step of such a
+       group. The queue depth still holds, because step ``k`` of a group ends ``72 * k`` cycles
+       after its first step, which more than covers its ``3 * k`` cycles.
+     - ``batch_seal_dense_steps`` (to add) with the case above, and ``skew_latency_drop``.
+   * - The end of a stage 3 hold is not defined for the queue. With the parameter change of the
+       ``T_hold`` bound (RELEASE_DELAY 4095 at ``P = 187``, then steps of ``P = 72``), a hold
+       lasts about 3400 cycles, the queue fills after about 1140 and ``hit_ready`` falls. When
+       room frees, POOL_STALL stops counting as the held step's high pass starts, but the queue
+       stays full through that pass, the low pass of the step two after it and the flush of
+       the step four after it, about 200 cycles. The proposed binner assertion that every
+       sample is taken outside a pool stall and a full descriptor queue fails there, and the
+       specification says the same. At ``P = 186`` a hold lasts at most 1582 cycles plus about
+       200 before the queue moves, while the port needs about 2940 cycles to fill its queue, so
+       one hold in ``pool_stall_overload`` cannot drop ``hit_ready``, and the test measures
+       neither the ``T_hold`` path nor the two extra restart cycles.
+     - medium
+     - Define the hold as lasting until the queue has emptied once after the pool stall or the
+       full descriptor queue, and qualify the specification sentence and the binner assertion
+       by that condition instead of the POOL_STALL signal. State that ``hit_ready`` falls behind
+       a stall only once a queue is full, which one hold at ``P = 186`` cannot do.
+     - ``pool_stall_queue_full`` (to add) with RELEASE_DELAY 4095 at ``P = 187`` followed by
+       dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
+       ``T_hold``. ``pool_stall_overload`` then checks that ``hit_ready`` stays high.
+   * - A macro read issued in a one-cycle reset returns after it. The reset clears the
+       pointers, the row count, the head's valid bits and its step count, but not the reads in
+       flight. In the reset cycle the count and the valid bits still hold their old values, so
+       a head with a free entry reads the oldest row. The macro returns that stale row in the
+       first cycle after reset, and if the head takes it as a valid entry the lanes get a
+       sample or seal token of the old traffic as GSN 0. A stale seal token seals the port's
+       GSN 0 tables in every lane and steps the head's count, so every later step of that port
+       is merged one GSN late until the next reset. The statement that no row is read before it
+       has been written does not hold for this read. It is the first-reset-cycle pattern of the
+       TVALID case above.
+     - medium
+     - Clear the reads in flight and the reserved head entries with the reset, and gate the
+       macro read enable with ``rst_n``. The queue checker asserts that no head entry becomes
+       valid in the first two cycles after reset.
+     - ``reset_queue_one_cycle`` (to add), a one-cycle reset while a port's queue holds macro
+       rows. ``random_traffic_reset`` draws resets of 1 to 10 cycles and meets the case only by
+       chance.
