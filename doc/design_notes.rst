@@ -118,9 +118,9 @@ sealed two steps back by the timer. We remove that wait by giving every port a s
 front of the crossbar. The queue takes the port's samples and seal tokens in order, one per
 cycle, and hands them to the crossbar in the same order. The lanes, the crossbar routing and the
 partial tables stay as they are, so the pile-up sums, the input order of the event list, the
-radix sort, the release schedule and the records do not change. The queues are planned and not
-built yet, so the RTL still has the crossbar's two-entry buffer and the wait described in the
-known issues.
+radix sort and the records do not change. The release schedule keeps its form, but
+RELEASE_DELAY must now also cover the longer HIT_LATENCY of an earlier window, as explained
+under Parameter changes below.
 
 Structure
 ~~~~~~~~~
@@ -129,11 +129,12 @@ Each queue is one 2P 1024x32 macro behind a head of four flip-flop entries. The 
 the crossbar's two-entry input buffer and feeds its routing directly.
 
 - An entry is written into the head when the macro is empty, no macro read is in flight and the
-  head has a free entry. An idle queue therefore adds no cycle, so the lanes still take a seal
+  head has a free entry, counting the entries it holds at the start of the cycle. An idle queue therefore adds no cycle, so the lanes still take a seal
   token one cycle after it reaches the binner and the RELEASE_DELAY minimum is unchanged.
 - Otherwise the entry is written to the macro. The head reads the macro whenever it has an
   entry free after counting the reads in flight, so a full head streams one entry per cycle.
-- The ready towards the conditioner is taken from the registered row count. A push is never
+- The ready towards the conditioner is taken from the registered row count, so a full queue
+  holds 1028 entries (132 at small size). A push is never
   accepted while all 1024 rows are used, even when a row is read in the same cycle, because the
   macro has no conflict handling and that write would hit the row being read.
 
@@ -180,9 +181,12 @@ tables of step ``s``. The head sample of the next step in those tables is taken 
   and ends earlier. This holds across window boundaries, for stragglers of the previous window
   and when HIT_LATENCY or STEP_PERIOD change between windows.
 - The last seal token of ``s`` reaches the binner within ``ChPerPort + 6`` cycles of the timer
-  seal, plus 12 when several steps seal at once. The lane takes it one cycle later, starts the
-  flush a cycle after that and frees the tables within ``ChPerPort + 3`` cycles. An idle lane
-  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 23``.
+  seal, plus three cycles and the port's samples of every earlier step that the same timer seal
+  covers. The lane takes it one cycle later, starts the flush a cycle after that and frees the
+  tables within ``ChPerPort + 3`` cycles. For the first step of a timer seal an idle lane
+  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 23``. Each further
+  step of the same seal adds at most ``ChPerPort + 3`` cycles at the port and ends at least 72
+  cycles later, so ``Δ`` holds per step when it is counted from ``T_end(s) + 1023``.
 - A busy lane spends at most ``ChPerPort + 4`` cycles (68) per step in its flush and in each
   sort pass, and the queue refills the tables of ``s + 2`` while the flush of ``s + 1`` runs.
   Every step lasts at least 72 cycles, so a chain of waits for earlier flushes or list buffers
@@ -222,25 +226,52 @@ With its two partial tables a port has room for 17 steps at full size, which is
 ``ceil(1023 / 72) + 2``. The count of 15 steps holds for any ``Δ`` up to 200, so the lane may
 free its tables 49 cycles later than derived before the depth is short, and 53 entries stay
 unused at the peak. An empty step costs one entry, so several steps sealed at once add only
-their seal tokens, which the count above already includes.
+their seal tokens, which the count above already includes. The count holds outside a queue hold
+(see Overload below) for any RELEASE_DELAY, because it uses only ``HIT_LATENCY <= 1023`` and
+``P >= 72``.
 
-Reset and parameter changes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reset
+~~~~~
 
-The synchronous reset clears the pointers, the row count, the head's valid bits and its step
-count. The macro is not cleared, because no row is read before it has been written. The queue
-has no parameters of its own, and the derivation uses only ``HIT_LATENCY <= 1023`` and
-``P >= 72`` for each step, so a change of either between windows needs no drain.
+The synchronous reset clears the pointers, the row count, the head's valid entries, its step
+count and the read in flight. The macro read enable is gated with ``rst_n``, and a read issued in
+the cycle before the reset returns its data in the reset cycle, where the cleared in-flight flag
+discards it. A one-cycle reset therefore cannot hand a stale row to the lanes. The macro itself
+is not cleared, because after reset no row is read before it has been written.
+
+Parameter changes
+~~~~~~~~~~~~~~~~~
+
+The queue has no parameters of its own and needs no drain when HIT_LATENCY or P change. The
+release schedule does. Before the queues, a port that ran ahead was held at ``hit_ready`` and the
+lanes never carried more work than their two tables. With the queues, a window with HIT_LATENCY
+1023 and one early port leaves up to 15 dense steps queued when it ends. If the next window has
+a lower HIT_LATENCY, the timer seals the old window's last step together with the first steps of
+the new one, and the lane then works through the backlog at up to ``ChPerPort + 4`` cycles per
+step while each step lasts at least 72. Two dense steps sealed by one timer event fail the same
+way without any queue. We considered holding a port whose queue runs further ahead than the next
+window's RELEASE_DELAY covers, but that brings back the wait that the queue removes and still
+misses the second case. The specification therefore takes the minimum RELEASE_DELAY from
+``HL_eff``, the largest HIT_LATENCY of the window and of the earlier windows less three cycles
+for each step in between. The credit is three rather than four cycles per step to keep a cycle
+of margin against the handoffs between the flush and the sort passes. The reference model
+checks the rule, and when it is broken every hit still ends exactly once and each late step is
+counted in RELEASE_MISS.
 
 Overload
 ~~~~~~~~
 
-Only a lane held by overload stage 3 or a full descriptor queue fills a queue. The queue then
-drops its ready, the conditioner holds its sample, the ingest FIFO fills and ``hit_ready`` falls,
+Only a lane held by overload stage 3 or a full descriptor queue fills a queue. We define the
+queue hold by the queue's own state: it starts in the first cycle in which a lane stalls its
+pool or the descriptor queue is full, and it ends in the first later cycle in which the queue is
+empty while neither holds. POOL_STALL stops counting when the held step's high pass starts, but
+the queue stays full through that pass, the low pass of the step two after it and the flush of
+the step four after it, about 200 cycles, so a hold defined by POOL_STALL would end too early
+for the checker. A full queue drops its ready, the conditioner holds its sample, the ingest FIFO fills and ``hit_ready`` falls,
 as with the crossbar buffer before, but up to 15 steps later. Nothing is dropped. Once the lane
 takes the head entry, the head reads the next entry from the macro a cycle later, which frees a
 row, and the registered ready rises in the cycle after that. The restart costs two cycles more
-than before, so ``T_hold`` grows by 2. The wait ``T_wait`` goes away, and ``hit_ready`` bounds
+than before, so ``T_hold`` grows by 2. The table wait goes away, and the ``hit_ready`` bounds
 become:
 
 .. list-table::
@@ -251,17 +282,20 @@ become:
      - Longest run of ``hit_ready`` low
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
-   * - behind a pool stall or a full descriptor queue
+   * - starting in a queue hold
      - ``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 26``, at most 1864
        with one parameter set and 3691 when the parameters change between windows
 
 The ``T_hold`` bound still assumes that the step drained from the queue frees at least the rest
 of the conditioner's flush, which holds when the port has hits on every channel in every step.
+A port with a sample on every channel needs 16 held steps to fill an empty queue, so at
+``P = 186`` one hold of at most about 1800 cycles never drops ``hit_ready``.
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last
 seal token and can only delay a flush. Port seals no longer move with another port's timer seal
-outside stage 3, so the model's other predictions are not affected either.
+outside a queue hold, so the model's other predictions are not affected either, as long as
+RELEASE_DELAY keeps the ``HL_eff`` minimum.
 
 Area
 ~~~~
@@ -321,24 +355,28 @@ reads all tables of one step. Per port the intake runs as follows:
 
 Files:
 
-- ``rtl/bin/cb_sample_queue.sv`` (new) holds the macro, the head and the step count.
-- ``rtl/bin/cb_xbar.sv`` drops its input buffer and takes the head of a queue per port.
-- ``rtl/bin/cb_bin_pkg.sv`` gets the entry type and the depth per size.
-- ``rtl/cb_snn.f``, ``rtl/cb_snn_sva.f`` and ``dv/unit/binner/binner.f`` list the new files.
-- ``rtl/sva/cb_bin_queue_chk.sv`` (new) asserts that no row is written and read in one cycle,
-  that entries leave in order and exactly once, that the stored GSN bits match the step count,
-  that the hits of an entry are below 2048, and that the count stays at or below
-  ``N * (ChPerPort + 1)`` while no lane has stalled its pool and the descriptor queue has not
-  been full since the queue was last empty.
-- ``rtl/sva/cb_binner_chk.sv`` drops the table wait assertion and asserts instead that the
-  binner takes every sample outside a pool stall and a full descriptor queue.
+- ``rtl/bin/cb_sample_queue.sv`` holds the macro, the head, the bypass and the step count.
+- ``rtl/bin/cb_time_binner.sv`` places one queue per port between the conditioner's stream and
+  the crossbar.
+- ``rtl/bin/cb_xbar.sv`` drops its input buffer and routes the head of each queue.
+- ``rtl/bin/cb_bin_pkg.sv`` gets the entry type, the head depth and the macro rows per size.
+- ``rtl/sva/cb_bin_queue_chk.sv`` asserts that no row is written and read in one cycle, that the
+  queue never takes an entry while full, that entries leave in order and exactly once against a
+  mirror queue, that the stored GSN bits match the step count, that the hits of an entry are
+  below 2048, and that no macro read returns into the head in the first cycle after reset.
+- ``rtl/sva/cb_binner_chk.sv`` drops the table wait assertion. It tracks the queue hold per port
+  and asserts that the binner takes every sample outside a hold and that a queue outside a hold
+  stays within ``N * (ChPerPort + 1)`` entries.
 
-``cb_pool_lane``, ``cb_time_binner``, the conditioner, the window timer, the descriptor queue and
-``cb_ram_2p`` keep their code. The 1024x32 mapping already exists for the event pools.
+``cb_pool_lane``, the conditioner, the window timer, the descriptor queue and ``cb_ram_2p`` keep
+their code. The 1024x32 mapping already exists for the event pools, and the 128x32 queue of the
+small size uses the behavioral model.
 
 Open points:
 
 - The queue sits in the binner's top, which no ``make pnr`` unit lays out today.
 - The two extra restart cycles in ``T_hold`` are derived, not measured.
+- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths, not measured
+  at the top level.
 - The peak of 975 entries is reached only with at least 17 dense steps on the early port behind
   a port sealed by the timer at HIT_LATENCY 1023 and ``P = 72``. The ``lane_hold_*`` tests run 8.

@@ -185,7 +185,7 @@ holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entrie
 13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits and the restated ``T_hold`` figures of 1864 and 3691 also check out. The cases
-below fail for the proposal as written. The fix column gives what we ask of the designer, and a
+below failed for the proposal as first written. The fix column gives the change made, and a
 test marked as one to add does not exist yet.
 
 .. list-table::
@@ -211,15 +211,17 @@ test marked as one to add does not exist yet.
        their tables. The design note states that a change of HIT_LATENCY or P between windows
        needs no drain.
      - high
-     - A queued backlog drains at only ``P - 68`` cycles per step, so the specification needs
-       a rule for it. Either a window may take a RELEASE_DELAY below the largest
-       ``HIT_LATENCY + 4 * ChPerPort + 32`` of the windows since the engine last drained only
-       after a drain (PAUSE and a STEPS read), which the model checks and reports, or the queue
-       must not run further ahead of the other ports than the new window's RELEASE_DELAY
-       covers. The statement that a change needs no drain must go.
-     - ``skew_latency_drop`` (to add) with the case above at full and small size, compared
-       with the model. ``skew_quiet_port_longest_latency`` (to add) runs 20 dense steps behind
-       quiet ports at HIT_LATENCY 1023 and ``P = 72``, so the queue reaches its 975-entry peak.
+     - The minimum RELEASE_DELAY is taken from ``HL_eff``, the largest HIT_LATENCY of the window
+       and of every earlier window less three cycles per step in between, so window B needs
+       1308. Holding the early port instead would bring back the table wait and still miss the
+       next row. The specification states what the engine does below the minimum (every hit
+       ends once, each late step counts RELEASE_MISS), and the statement that a change needs no
+       drain is gone.
+     - ``skew_latency_drop`` (to add) with the case above at full and small size, once with
+       RELEASE_DELAY 1308 and no miss and once with 384 and the misses counted.
+       ``skew_quiet_port_longest_latency`` (to add) runs 20 dense steps behind quiet ports at
+       HIT_LATENCY 1023 and ``P = 72``. Binner unit testbench (``queue_quiet_port_full_depth``)
+       runs the same skew on the queue.
    * - Two dense steps sealed by one timer event miss their release at the RELEASE_DELAY
        minimum, with or without the queue. Window A (``P = 72``, HIT_LATENCY 1023,
        RELEASE_DELAY 1311) is followed in ``T`` by window B (``P = 72``, HIT_LATENCY 951,
@@ -233,11 +235,11 @@ test marked as one to add does not exist yet.
        HIT_LATENCY 0 seals at once at ``P = 72``. The proposal's ``Δ`` and its statement that
        the RELEASE_DELAY minimum is unchanged rest on this allowance.
      - medium
-     - The rule of the row above covers this case as well. With RELEASE_DELAY 1311 in window B,
-       step 0 is released in ``T + 1383``, after the lane queues it. The allowance becomes three
-       cycles for each further step sealed at once, and ``Δ`` is derived per step of such a
-       group. The queue depth still holds, because step ``k`` of a group ends ``72 * k`` cycles
-       after its first step, which more than covers its ``3 * k`` cycles.
+     - The rule of the row above covers this case. Window B needs RELEASE_DELAY 1308, so step 0
+       is released in ``T + 1380``, after the lane queues it. The specification now allows three
+       cycles and the port's samples for each earlier step of one timer seal instead of 12
+       cycles, and the design notes derive ``Δ`` per step of such a group. The queue depth still
+       holds, because step ``k`` of a group ends at least ``72 * k`` cycles after its first step.
      - ``batch_seal_dense_steps`` (to add) with the case above, and ``skew_latency_drop``.
    * - The end of a stage 3 hold is not defined for the queue. With the parameter change of the
        ``T_hold`` bound (RELEASE_DELAY 4095 at ``P = 187``, then steps of ``P = 72``), a hold
@@ -251,13 +253,16 @@ test marked as one to add does not exist yet.
        one hold in ``pool_stall_overload`` cannot drop ``hit_ready``, and the test measures
        neither the ``T_hold`` path nor the two extra restart cycles.
      - medium
-     - Define the hold as lasting until the queue has emptied once after the pool stall or the
-       full descriptor queue, and qualify the specification sentence and the binner assertion
-       by that condition instead of the POOL_STALL signal. State that ``hit_ready`` falls behind
-       a stall only once a queue is full, which one hold at ``P = 186`` cannot do.
+     - The queue hold lasts from a pool stall or a full descriptor queue until the queue is
+       next empty while neither holds. The specification, the design notes and the binner
+       checker use that hold instead of POOL_STALL, and the specification states that
+       ``hit_ready`` falls behind a hold only once the queue is full, which one hold at
+       ``P = 186`` cannot do.
      - ``pool_stall_queue_full`` (to add) with RELEASE_DELAY 4095 at ``P = 187`` followed by
        dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
-       ``T_hold``. ``pool_stall_overload`` then checks that ``hit_ready`` stays high.
+       ``T_hold``. ``pool_stall_overload`` then checks that ``hit_ready`` stays high. Binner unit
+       testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
+       restart and the hold assertion.
    * - A macro read issued in a one-cycle reset returns after it. The reset clears the
        pointers, the row count, the head's valid bits and its step count, but not the reads in
        flight. In the reset cycle the count and the valid bits still hold their old values, so
@@ -269,9 +274,9 @@ test marked as one to add does not exist yet.
        has been written does not hold for this read. It is the first-reset-cycle pattern of the
        TVALID case above.
      - medium
-     - Clear the reads in flight and the reserved head entries with the reset, and gate the
-       macro read enable with ``rst_n``. The queue checker asserts that no head entry becomes
-       valid in the first two cycles after reset.
+     - The reset clears the read in flight and the head, and the macro read enable is gated
+       with ``rst_n``. The queue checker asserts that no macro read returns into the head in the
+       first cycle after reset and checks every entry against a mirror queue.
      - ``reset_queue_one_cycle`` (to add), a one-cycle reset while a port's queue holds macro
-       rows. ``random_traffic_reset`` draws resets of 1 to 10 cycles and meets the case only by
-       chance.
+       rows. Binner unit testbench (``queue_reset_read_in_flight``). ``random_traffic_reset``
+       draws resets of 1 to 10 cycles and meets the case only by chance.

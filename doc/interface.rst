@@ -297,13 +297,14 @@ descending value, with equal values in ascending input index. An input with no s
 event. Every GSN gets a step descriptor, an empty step included. Each lane's pool holds 1024
 events.
 
-Each port's samples and seal tokens reach the lanes in order through a queue of its own. The
-queue holds the samples and seal tokens of ``floor((1023 + 2 * ChPerPort + 23) / 72) - 1`` steps
-with a sample on every channel (15 steps, 975 entries, at full size and 13 steps, 117 entries,
-at small size). Together with the two partial tables this covers the longest HIT_LATENCY at the
-shortest STEP_PERIOD, so the samples of a port never wait because another port has not yet
-sealed an older step. Only overload stage 3 and a full descriptor queue fill a queue. An empty
-queue adds no cycle to the lane pipeline.
+Each port's samples and seal tokens reach the lanes in order through a sample queue of its own,
+which holds 1028 entries at full size and 132 at small size. A port seals each step with at most
+``ChPerPort`` samples and one seal token, and the queue covers ``floor((1023 + 2 * ChPerPort + 23)
+/ 72) - 1`` such steps (15 steps, 975 entries, at full size and 13 steps, 117 entries, at small
+size). Together with the two partial tables this covers the longest HIT_LATENCY at the shortest
+STEP_PERIOD, so outside a queue hold (see Overload) the queue takes every sample, and the samples
+of a port never wait because another port has not yet sealed an older step. An empty queue adds
+no cycle to the lane pipeline.
 
 The sort stage of a lane takes up to 68 cycles for a dense step. STEP_PERIOD is therefore at
 least 72, because a shorter period would let the lanes fall behind the steps.
@@ -313,19 +314,35 @@ Step ``g`` is released at
 ``R(g) = max(T_end(g) + RELEASE_DELAY, R(g - 1))``
 
 with the RELEASE_DELAY of the step's window. The delay must cover the hit allowance, the
-conditioner flush and the lane pipeline:
+conditioner flush and the lane pipeline, both for the window's own HIT_LATENCY and for the work
+that an earlier window with a longer HIT_LATENCY can leave in the lanes:
 
-``RELEASE_DELAY >= HIT_LATENCY + 4 * ChPerPort + 32``
+``RELEASE_DELAY >= HL_eff + 4 * ChPerPort + 32``
 
-which is ``HIT_LATENCY + 288`` at full size and ``HIT_LATENCY + 64`` at small size. The last seal
-token of a port reaches the binner at most ``6 + ChPerPort`` cycles after the timer seal, plus up
-to 12 cycles when several steps seal at once. The lane pipeline then takes ``3 * ChPerPort + 13``
-cycles from the last seal token to the queued descriptor. The default RELEASE_DELAY of 384 is the
-minimum for the default HIT_LATENCY of 96.
+``HL_eff = max(HIT_LATENCY, HIT_LATENCY(V) - 3 * n(V) for every earlier window V)``
+
+where ``n(V)`` is the GSN of the window's first step minus the GSN of the last step of ``V``.
+The minimum is ``HL_eff + 288`` at full size and ``HL_eff + 64`` at small size. When every window
+has the same HIT_LATENCY, ``HL_eff`` is that HIT_LATENCY, and the default RELEASE_DELAY of 384 is
+the minimum for the default HIT_LATENCY of 96. A window that directly follows one with
+HIT_LATENCY 1023 needs at least 1308, and a window with HIT_LATENCY 96 can use 384 again from 309
+steps after the last step with HIT_LATENCY 1023.
+
+The last seal token of a port for step ``g`` reaches the binner at most ``ChPerPort + 6`` cycles
+after ``Tseal(g)``, plus three cycles and the port's samples of each earlier step that the same
+timer seal covers. An idle lane then takes ``3 * ChPerPort + 13`` cycles from the last seal token
+to the queued descriptor. A lower HIT_LATENCY lets one timer seal cover many steps, and a lane
+works through them at up to ``ChPerPort + 4`` cycles per step in each stage while every step
+lasts at least 72 cycles. The ``3 * n(V)`` term is the part of that difference that the rule
+credits.
 
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
-only guaranteed with RELEASE_DELAY at or above its minimum.
+only guaranteed while every window's RELEASE_DELAY is at or above its minimum. Below it, every
+hit still ends exactly once, no port holds ``hit_ready`` longer than the bounds under Overload
+and the engine keeps running, but steps of that window and of later windows can complete after
+their release cycle. Each of them counts one RELEASE_MISS, and the step starts, shed decisions,
+triggers and records that follow can differ from those of the exact schedule.
 
 Descriptors wait in a 32-entry queue from completion to start. Software must keep
 ``RELEASE_DELAY <= 22 * P`` so that the queue cannot fill while the backlog is still below its
@@ -393,10 +410,17 @@ Overload is handled in three stages, all decided by window timing and event coun
    is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
    shed step always takes fewer than ``P`` cycles and the backlog shrinks.
 3. A full event pool makes a lane hold its flush. The lane then keeps its partial tables
-   sealed, which fills the ports' sample queues and then drops their ready. The hold is counted
-   in POOL_STALL cycles. It shows as a release miss only when it lasts past the held step's
-   release cycle. It needs sustained overload on all channels, with the pools holding the
-   backlog plus the steps that wait for release.
+   sealed, which fills the ports' sample queues. The stall is counted in POOL_STALL cycles. It
+   shows as a release miss only when it lasts past the held step's release cycle. It needs
+   sustained overload on all channels, with the pools holding the backlog plus the steps that
+   wait for release.
+
+A port's queue is held from the first cycle in which a lane stalls its pool or the descriptor
+queue is full until the first later cycle in which the queue is empty while neither holds. The
+hold therefore outlasts POOL_STALL by the cycles that the queue needs to drain. Only a held queue
+can fill, and a port drops ``hit_ready`` behind a hold only once its queue is full. A port with a
+sample on every channel adds ``ChPerPort + 1`` entries per step, so an empty queue needs 16 such
+steps to fill at full size. At ``P = 186`` one hold ends within about 1800 cycles, before that.
 
 A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
 (``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
@@ -417,8 +441,8 @@ hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is neve
 it. The bound assumes that the end of one step frees enough room and that the port has hits in
 every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
 
-Outside a pool stall and a full descriptor queue the sample queue takes every sample, and a port
-drops ``hit_ready`` only when its 16-entry ingest FIFO, counting the hits still in the ingest
+Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
+when its 16-entry ingest FIFO, counting the hits still in the ingest
 checks, fills while the conditioner seals steps. The conditioner
 seals one step at a time. Each seal waits for the flush of the step before, at one sample per
 cycle, and the next hits are taken three cycles after the seal starts. The ingest checks, the
@@ -429,8 +453,8 @@ FIFO whose last hits touch every channel of step ``g`` and are followed by a hit
 ``T_ready = ChPerPort + 8 + 3 * max(0, k - 2)``
 
 consecutive cycles (72 at full size and 16 at small size for ``k <= 2``), where ``k`` counts the
-steps from the last hit the conditioner took to the hit at the FIFO head. A run behind a pool
-stall or a full descriptor queue is bounded by ``T_hold`` alone.
+steps from the last hit the conditioner took to the hit at the FIFO head. A run that starts
+in a queue hold is bounded by ``T_hold`` alone.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
@@ -975,6 +999,9 @@ Changes against the architecture
   input. A one-bit tag cannot tell three live windows apart, which happens with one-step windows
   and HIT_LATENCY above P. The engine keeps no toggle of its own, so a reset of the engine alone
   cannot leave its tag inverted against the front end.
+- Sample queues. Each port feeds the lanes through an in-order queue of 1028 entries (132 at
+  small size), so a port that seals its steps early does not wait for a port sealed by the
+  timer. RELEASE_DELAY must then also cover an earlier window's longer HIT_LATENCY.
 - Per-port partial tables. Each pooling lane keeps one partial table per source port, so it takes
   one sample per port per cycle and its pipeline latency stays at ``3 * ChPerPort + 13``
   cycles.
