@@ -546,7 +546,10 @@ ones.
        masking, release, stuck detection and clear, random traffic with backpressure, reset
    * - binner
      - refusals, timer outputs every cycle, cross-group and one-lane maps, dense and equal-value
-       sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic
+       sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic, a sample
+       queue at its full depth behind quiet ports, back-to-back windows with stragglers at and
+       below the ``HL_eff`` release minimum, a full queue behind held lanes and its two-cycle
+       restart, a one-cycle reset with a queue read in flight
    * - seq
      - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps
    * - core

@@ -23,6 +23,7 @@ rtl/hit/cb_noise_conditioner.sv
 rtl/hit/cb_hit_port.sv
 rtl/bin/cb_bin_pkg.sv
 rtl/bin/cb_window_timer.sv
+rtl/bin/cb_sample_queue.sv
 rtl/bin/cb_xbar.sv
 rtl/bin/cb_radix_pass.sv
 rtl/bin/cb_pool_lane.sv

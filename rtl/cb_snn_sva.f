@@ -1,5 +1,6 @@
 rtl/sva/cb_binner_chk.sv
 rtl/sva/cb_bin_lane_chk.sv
+rtl/sva/cb_bin_queue_chk.sv
 rtl/sva/cb_bin_desc_chk.sv
 rtl/sva/cb_regs_chk.sv
 rtl/sva/cb_hit_port_chk.sv

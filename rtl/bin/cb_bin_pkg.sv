@@ -8,6 +8,30 @@ package cb_bin_pkg;
   localparam int InfoDepth = 64;  // started steps waiting for their descriptor
   localparam int DoneDepth = 4;  // finished steps waiting in each lane
   localparam int PartHitsW = 14;  // hits of one port's samples in one step, at most 2046
+  localparam int QueueHitsW = 11;  // hits of one sample or seal token, at most 2046
+  localparam int QueueGsnW = 4;  // GSN bits kept in a queue entry for the checker
+  localparam int HeadDepth = 4;  // flip-flop entries in front of the queue macro
+  localparam int LongestLatency = 1023;
+  localparam int ShortestPeriod = 72;
+
+  // Steps with a sample on every channel that a port can queue outside a queue hold
+  function automatic int queue_steps(input int ch_per_port);
+    return (LongestLatency + 2 * ch_per_port + 23) / ShortestPeriod - 1;
+  endfunction
+
+  // Macro rows of one sample queue, a power of two
+  function automatic int queue_rows(input int ch_per_port);
+    return 1 << $clog2(queue_steps(ch_per_port) * (ch_per_port + 1));
+  endfunction
+
+  // Sample or seal token as stored in a sample queue
+  typedef struct packed {
+    smp_kind_e             kind;
+    logic [QueueGsnW-1:0]  gsn_low;
+    logic [InW-1:0]        input_idx;
+    logic [ValW-1:0]       value;
+    logic [QueueHitsW-1:0] hits;
+  } queue_entry_t;
 
   // Real-time facts of one step, written when the step ends
   typedef struct packed {

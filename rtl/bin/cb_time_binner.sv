@@ -1,24 +1,24 @@
-// Window timer, crossbar, pooling lanes, event pools and release schedule.
+// Window timer, sample queues, crossbar, pooling lanes, event pools and release schedule.
 // NumCores is part of the shared unit header and has no use in the binner.
 // verilator lint_off UNUSEDPARAM
 module cb_time_binner
   import cb_pkg::*;
 #(
-    parameter int NumPorts = NumPortsFull,
+    parameter int NumPorts  = NumPortsFull,
     parameter int ChPerPort = ChPerPortFull,
-    parameter int NumCores = NumCoresFull
+    parameter int NumCores  = NumCoresFull
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             window_start,
-    input logic [TagW-1:0]  window_tag,
-    input logic             eos,
-    cb_timer_if.timer       timer,
-    cb_cfg_if.binner        cfg,
-    cb_sample_if.dst        smp [NumPorts],
-    cb_desc_if.binner       desc,
-    cb_pool_rd_if.pool      pool [NumPorts],
-    cb_stat_if.binner       stat
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         window_start,
+    input logic              [TagW-1:0] window_tag,
+    input logic                         eos,
+          cb_timer_if.timer             timer,
+          cb_cfg_if.binner              cfg,
+          cb_sample_if.dst              smp         [NumPorts],
+          cb_desc_if.binner             desc,
+          cb_pool_rd_if.pool            pool        [NumPorts],
+          cb_stat_if.binner             stat
 );
   // verilator lint_on UNUSEDPARAM
   localparam int NumLanes = NumPorts;
@@ -49,30 +49,48 @@ module cb_time_binner
   );
 
   // ==========================================================================
-  // CROSSBAR
+  // SAMPLE QUEUES
   // ==========================================================================
-  logic    [NumPorts-1:0]               smp_valid;
-  logic    [NumPorts-1:0]               smp_ready;
-  sample_t [NumPorts-1:0]               smp_data;
-  logic    [NumLanes-1:0][NumPorts-1:0] lane_valid;
-  logic    [NumLanes-1:0][NumPorts-1:0] lane_ready;
-  sample_t [NumPorts-1:0]               lane_data;
+  logic    [NumPorts-1:0] smp_valid;
+  logic    [NumPorts-1:0] smp_ready;
+  sample_t [NumPorts-1:0] smp_data;
+  logic    [NumPorts-1:0] head_valid;
+  logic    [NumPorts-1:0] head_ready;
+  sample_t [NumPorts-1:0] head_data;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_smp
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
     assign smp_valid[p] = smp[p].valid;
     assign smp_data[p]  = smp[p].data;
     assign smp[p].ready = smp_ready[p];
+
+    cb_sample_queue #(
+        .ChPerPort(ChPerPort)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (smp_valid[p]),
+        .in_ready (smp_ready[p]),
+        .in_data  (smp_data[p]),
+        .out_valid(head_valid[p]),
+        .out_ready(head_ready[p]),
+        .out_data (head_data[p])
+    );
   end
+
+  // ==========================================================================
+  // CROSSBAR
+  // ==========================================================================
+  logic    [NumLanes-1:0][NumPorts-1:0] lane_valid;
+  logic    [NumLanes-1:0][NumPorts-1:0] lane_ready;
+  sample_t [NumPorts-1:0]               lane_data;
 
   cb_xbar #(
       .NumPorts (NumPorts),
       .ChPerPort(ChPerPort)
   ) u_xbar (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (smp_valid),
-      .in_ready (smp_ready),
-      .in_data  (smp_data),
+      .in_valid (head_valid),
+      .in_ready (head_ready),
+      .in_data  (head_data),
       .out_valid(lane_valid),
       .out_ready(lane_ready),
       .out_data (lane_data)

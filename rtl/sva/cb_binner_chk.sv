@@ -10,8 +10,8 @@ module cb_binner_chk
     input logic    [NumPorts-1:0] smp_valid,
     input logic    [NumPorts-1:0] smp_ready,
     input sample_t [NumPorts-1:0] smp_data,
-    input logic    [NumPorts-1:0] lane_taken,    // sample handed to lane 0, which takes every seal
-    input sample_t [NumPorts-1:0] lane_data,
+    input logic    [NumPorts-1:0] pool_stall,
+    input logic                   desc_full,
     input logic                   desc_valid,
     input logic                   desc_ready,
     input desc_t                  desc_head,
@@ -25,7 +25,6 @@ module cb_binner_chk
 );
 
   localparam int NumInputs = NumPorts * ChPerPort;
-  localparam int NumLanes = NumPorts;
 
   function automatic logic time_reached(input logic [TimeW-1:0] t_now, input logic [TimeW-1:0] t);
     logic [TimeW-1:0] diff;
@@ -78,151 +77,44 @@ module cb_binner_chk
   end
 
   // ==========================================================================
-  // PARTIAL TABLE WAIT
+  // QUEUE HOLD
   // ==========================================================================
-  // A lane keeps a port's table of step s sealed until every port has sealed s and the lane
-  // has flushed s - 1, so the port's samples of s + 2 wait. The flush can start one cycle after
-  // the lanes take the last seal token of s or finish s - 1, it frees the tables at most
-  // ChPerPort + 3 cycles after its start, and the held sample is taken one cycle later. Every
-  // cycle in which the flush waits for a free list buffer adds one.
-  localparam int TableWait = ChPerPort + 5;
-  localparam int Slots = 8;  // steps tracked at once
-  localparam int SlotW = $clog2(Slots);
-  localparam int PortCountW = $clog2(NumPorts + 1);
+  // A queue is held from a pool stall or a full descriptor queue until it is next empty while
+  // neither holds. Outside a hold it takes every sample and stays within the steps that the
+  // longest HIT_LATENCY at the shortest STEP_PERIOD can queue.
+  localparam int QueueLimit = cb_bin_pkg::queue_steps(ChPerPort) * (ChPerPort + 1);
+  localparam int EntryW = $clog2(cb_bin_pkg::queue_rows(ChPerPort) + cb_bin_pkg::HeadDepth) + 1;
 
-  // Read from the lanes by upward name, because a bind cannot list a parameterized number of
+  // Read from the queues by upward name, because a bind cannot list a parameterized number of
   // generate instances.
-  logic [NumLanes-1:0]           lane_freed;
-  logic [NumLanes-1:0][GsnW-1:0] lane_flush_gsn;
-  logic [NumLanes-1:0]           lane_list_wait;
+  logic [NumPorts-1:0][EntryW-1:0] queue_entries;
+  logic                            hold_cause;
+  logic [NumPorts-1:0]             held;
+  logic [NumPorts-1:0]             held_q;
 
-  for (genvar k = 0; k < NumLanes; k++) begin : g_lane_view
-    assign lane_freed[k] = g_lane[k].u_lane.flush_done;
-    assign lane_flush_gsn[k] = g_lane[k].u_lane.flush_gsn_q;
-    assign lane_list_wait[k] = !g_lane[k].u_lane.flush_run_q && g_lane[k].u_lane.all_sealed &&
-        g_lane[k].u_lane.list_full_q[g_lane[k].u_lane.list_wr_q];
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue_view
+    assign queue_entries[p] = EntryW'(g_queue[p].u_queue.rows_q)
+        + EntryW'(g_queue[p].u_queue.read_pending_q) + EntryW'(g_queue[p].u_queue.head_count_q);
   end
 
-  // Per step: seal tokens taken by the lanes, list buffer waits and lanes that freed it
-  logic [Slots-1:0][      GsnW-1:0] sealed_gsn_q;
-  logic [Slots-1:0][PortCountW-1:0] sealed_count_q;
-  logic [Slots-1:0][     TimeW-1:0] sealed_at_q;
-  logic [Slots-1:0][     TimeW-1:0] list_wait_q;
-  logic [Slots-1:0][      GsnW-1:0] freed_gsn_q;
-  logic [Slots-1:0][PortCountW-1:0] freed_count_q;
-  logic [Slots-1:0][     TimeW-1:0] freed_at_q;
+  assign hold_cause = (|pool_stall) | desc_full;
 
-  logic [Slots-1:0][      GsnW-1:0] sealed_gsn_next;
-  logic [Slots-1:0][PortCountW-1:0] sealed_count_next;
-  logic [Slots-1:0][     TimeW-1:0] sealed_at_next;
-  logic [Slots-1:0][     TimeW-1:0] list_wait_next;
-  logic [Slots-1:0][      GsnW-1:0] freed_gsn_next;
-  logic [Slots-1:0][PortCountW-1:0] freed_count_next;
-  logic [Slots-1:0][     TimeW-1:0] freed_at_next;
-  logic [Slots-1:0]                 list_wait_now;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_hold
+    assign held[p] = hold_cause | (held_q[p] & (queue_entries[p] != '0));
 
-  always_comb begin
-    logic [SlotW-1:0] slot;
-    sealed_gsn_next   = sealed_gsn_q;
-    sealed_count_next = sealed_count_q;
-    sealed_at_next    = sealed_at_q;
-    list_wait_next    = list_wait_q;
-    freed_gsn_next    = freed_gsn_q;
-    freed_count_next  = freed_count_q;
-    freed_at_next     = freed_at_q;
-    list_wait_now     = '0;
+    a_queue_takes :
+    assert property (@(posedge clk) disable iff (!rst_n) smp_valid[p] && !smp_ready[p] |-> held[p])
+    else $error("port %0d sample refused outside a queue hold", p);
 
-    // The first seal token of a step takes over the slot of the step eight earlier
-    for (int p = 0; p < NumPorts; p++) begin
-      slot = lane_data[p].gsn[SlotW-1:0];
-      if (lane_taken[p] && lane_data[p].kind == SmpSeal) begin
-        if (sealed_gsn_next[slot] != lane_data[p].gsn) begin
-          sealed_gsn_next[slot]   = lane_data[p].gsn;
-          sealed_count_next[slot] = '0;
-          list_wait_next[slot]    = '0;
-        end
-        sealed_count_next[slot] = sealed_count_next[slot] + 1'b1;
-        sealed_at_next[slot]    = now;
-      end
-    end
-
-    for (int k = 0; k < NumLanes; k++) begin
-      slot = lane_flush_gsn[k][SlotW-1:0];
-      if (lane_list_wait[k]) list_wait_now[slot] = 1'b1;
-      if (lane_freed[k]) begin
-        if (freed_gsn_next[slot] != lane_flush_gsn[k]) begin
-          freed_gsn_next[slot]   = lane_flush_gsn[k];
-          freed_count_next[slot] = '0;
-        end
-        freed_count_next[slot] = freed_count_next[slot] + 1'b1;
-        freed_at_next[slot]    = now;
-      end
-    end
-
-    for (int i = 0; i < Slots; i++) begin
-      list_wait_next[i] = list_wait_next[i] + TimeW'(list_wait_now[i]);
-    end
+    a_queue_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !held[p] |-> int'(queue_entries[p]) <= QueueLimit)
+    else $error("port %0d queue holds %0d entries outside a hold", p, queue_entries[p]);
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sealed_gsn_q   <= '0;
-      sealed_count_q <= '0;
-      sealed_at_q    <= '0;
-      list_wait_q    <= '0;
-      freed_gsn_q    <= '0;
-      freed_count_q  <= '0;
-      freed_at_q     <= '0;
-    end else begin
-      sealed_gsn_q   <= sealed_gsn_next;
-      sealed_count_q <= sealed_count_next;
-      sealed_at_q    <= sealed_at_next;
-      list_wait_q    <= list_wait_next;
-      freed_gsn_q    <= freed_gsn_next;
-      freed_count_q  <= freed_count_next;
-      freed_at_q     <= freed_at_next;
-    end
-  end
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_wait
-    logic [ GsnW-1:0] held_step;  // step whose tables the held sample waits for
-    logic [ GsnW-1:0] before_step;
-    logic [SlotW-1:0] held_slot;
-    logic [SlotW-1:0] before_slot;
-    logic             known;
-    logic [TimeW-1:0] start;
-    logic [TimeW-1:0] limit;
-
-    assign held_step = smp_data[p].gsn - GsnW'(2);
-    assign before_step = smp_data[p].gsn - GsnW'(3);
-    assign held_slot = held_step[SlotW-1:0];
-    assign before_slot = before_step[SlotW-1:0];
-
-    // Until every port has sealed the step and every lane has flushed the one before, the
-    // flush cannot start and any wait is allowed.
-    assign known = sealed_gsn_q[held_slot] == held_step &&
-        sealed_count_q[held_slot] == PortCountW'(NumPorts) &&
-        freed_gsn_q[before_slot] == before_step &&
-        freed_count_q[before_slot] == PortCountW'(NumLanes);
-    assign start = time_reached(
-        sealed_at_q[held_slot], freed_at_q[before_slot]
-    ) ? sealed_at_q[held_slot] : freed_at_q[before_slot];
-    assign limit = start + TimeW'(TableWait) + list_wait_q[held_slot];
-
-    a_table_wait :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        smp_valid[p] && !smp_ready[p] && known |-> time_reached(
-        limit, now
-    ))
-    else
-      $error(
-          "port %0d sample of step %0d held at %0d, tables of step %0d free by %0d",
-          p,
-          smp_data[p].gsn,
-          now,
-          held_step,
-          limit
-      );
+    if (!rst_n) held_q <= '0;
+    else held_q <= held;
   end
 
   // ==========================================================================
@@ -302,8 +194,8 @@ bind cb_time_binner cb_binner_chk #(
     .smp_valid   (smp_valid),
     .smp_ready   (smp_ready),
     .smp_data    (smp_data),
-    .lane_taken  (lane_valid[0]),
-    .lane_data   (lane_data),
+    .pool_stall  (lane_stall),
+    .desc_full   (u_desc_queue.full),
     .desc_valid  (desc.valid),
     .desc_ready  (desc.ready),
     .desc_head   (desc.head),

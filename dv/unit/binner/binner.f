@@ -9,6 +9,7 @@ rtl/mem/cb_ram_2p.sv
 rtl/mem/cb_ram_ff.sv
 rtl/bin/cb_bin_pkg.sv
 rtl/bin/cb_window_timer.sv
+rtl/bin/cb_sample_queue.sv
 rtl/bin/cb_xbar.sv
 rtl/bin/cb_radix_pass.sv
 rtl/bin/cb_pool_lane.sv

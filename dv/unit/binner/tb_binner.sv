@@ -146,6 +146,7 @@ module tb_binner;
   bit jitter = 1'b1;
   int flush_lag = 0;  // cycles from a port's seal to its first sample
   bit [NumPorts-1:0] early_ports = '0;  // ports whose steps are sealed at the step end
+  bit [NumPorts-1:0] quiet_ports = '0;  // ports that send seal tokens only
 
   // Ports
   sample_t port_q[NumPorts][$];
@@ -359,7 +360,7 @@ module tb_binner;
       list.delete();
       for (int ch = p * ChPerPort; ch < (p + 1) * ChPerPort; ch++) begin
         sample_t s;
-        if (map[ch] < 0 || int'($urandom_range(99)) >= density_pct) continue;
+        if (map[ch] < 0 || quiet_ports[p] || int'($urandom_range(99)) >= density_pct) continue;
         s.kind = SmpData;
         s.gsn = GsnW'(g);
         s.input_idx = InW'(map[ch]);
@@ -669,6 +670,54 @@ module tb_binner;
   end
 
   // ==========================================================================
+  // SAMPLE QUEUE MONITORS
+  // ==========================================================================
+  localparam int QueueCapacity = cb_bin_pkg::queue_rows(ChPerPort) + cb_bin_pkg::HeadDepth;
+  localparam int QueueLimit = cb_bin_pkg::queue_steps(ChPerPort) * (ChPerPort + 1);
+
+  int     queue_entries                                                                  [NumPorts];
+  logic   queue_full                                                                     [NumPorts];
+  logic   queue_pop                                                                      [NumPorts];
+  logic   queue_row_read                                                                 [NumPorts];
+  int     queue_peak                                                                     [NumPorts];
+  int     ready_low_cycles;
+  int     restart_max;  // cycles from a pop at a full queue until it takes samples again
+  longint full_pop_cycle                                                                 [NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue_view
+    assign queue_entries[p] = int'(u_dut.g_queue[p].u_queue.rows_q)
+        + int'(u_dut.g_queue[p].u_queue.read_pending_q)
+        + int'(u_dut.g_queue[p].u_queue.head_count_q);
+    assign queue_full[p] = u_dut.g_queue[p].u_queue.full_q;
+    assign queue_pop[p] = u_dut.g_queue[p].u_queue.pop;
+    assign queue_row_read[p] = u_dut.g_queue[p].u_queue.row_read;
+  end
+
+  task automatic clear_queue_stats();
+    ready_low_cycles = 0;
+    restart_max = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      queue_peak[p] = 0;
+      full_pop_cycle[p] = -1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (queue_entries[p] > queue_peak[p]) queue_peak[p] = queue_entries[p];
+        if (smp_valid[p] && !smp_ready[p]) ready_low_cycles++;
+        if (queue_full[p] && queue_pop[p] && full_pop_cycle[p] < 0) full_pop_cycle[p] = cyc;
+        if (!queue_full[p] && full_pop_cycle[p] >= 0) begin
+          if (int'(cyc - full_pop_cycle[p]) > restart_max)
+            restart_max = int'(cyc - full_pop_cycle[p]);
+          full_pop_cycle[p] = -1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // STIMULUS
   // ==========================================================================
   int tests_passed = 0;
@@ -790,6 +839,112 @@ module tb_binner;
     free_tag = (free_tag + 1) % NumTags;
     return free_tag;
   endfunction
+
+  // Smallest release delay for a window after one with HIT_LATENCY 1023, one step apart
+  function automatic int release_after_longest(input int steps_between);
+    int latency;
+    latency = 1023 - 3 * steps_between;
+    return latency + 4 * ChPerPort + 32;
+  endfunction
+
+  task automatic run_queue_tests();
+    int miss_before;
+    int w;
+    bit ok;
+
+    // Port 0 hits every channel from each step's end while the other ports are quiet and
+    // sealed by the timer at HIT_LATENCY 1023 and P = 72, so port 0's queue runs ahead by the
+    // full depth and never refuses a sample.
+    begin_test("queue_quiet_port_full_depth");
+    identity_map();
+    density_pct = 100;
+    jitter = 1'b0;
+    strict = 1'b1;
+    early_ports = NumPorts'(1);
+    quiet_ports = ~NumPorts'(1);
+    clear_queue_stats();
+    commit(24, 72, 1023, 1023 + 4 * ChPerPort + 32);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    $display("queue_quiet_port_full_depth: peak %0d of %0d, limit %0d, refused cycles %0d",
+             queue_peak[0], QueueCapacity, QueueLimit, ready_low_cycles);
+    end_test(1, 0,
+             ready_low_cycles == 0 && queue_peak[0] <= QueueLimit
+             && queue_peak[0] >= QueueLimit - 2 * (ChPerPort + 1));
+
+    // Back-to-back windows: the early port's backlog from HIT_LATENCY 1023 meets a window with
+    // HIT_LATENCY 96 whose steps are sealed together with the stragglers of the first. At the
+    // HL_eff minimum every release is exact. One cycle below it in a third window after a
+    // second backlog, steps are late, counted and still complete.
+    begin_test("queue_back_to_back_stragglers");
+    quiet_ports = '0;
+    density_pct = 60;
+    clear_queue_stats();
+    miss_before = miss_count;
+    commit(20, 72, 1023, release_after_longest(0));
+    start_window_at(cyc + 5, next_tag());
+    commit(30, 72, 96, release_after_longest(1));
+    start_window_at(planned_end(wins.size() - 1), next_tag());
+    drain();
+    ok = (miss_count == miss_before && ready_low_cycles == 0);
+    $display("queue_back_to_back_stragglers: %0d misses at the minimum", miss_count - miss_before);
+    strict = 1'b0;
+    miss_before = miss_count;
+    commit(20, 72, 1023, release_after_longest(0));
+    start_window_at(cyc + 5, next_tag());
+    commit(30, 72, 96, 96 + 4 * ChPerPort + 32);
+    start_window_at(planned_end(wins.size() - 1), next_tag());
+    drain();
+    strict = 1'b1;
+    $display("queue_back_to_back_stragglers: %0d misses below the minimum",
+             miss_count - miss_before);
+    ok &= (miss_count > miss_before && ready_low_cycles == 0);
+    end_test(4, 0, ok);
+
+    // A sequencer that stops holds the lanes (a full pool at full size, a full descriptor queue
+    // at small size), every port's queue fills and refuses, and after the restart a queue takes
+    // samples again two cycles after the lanes take its head.
+    begin_test("queue_full_pool_stall");
+    early_ports = '0;
+    density_pct = 100;
+    seq_delay = 20_000;
+    strict = 1'b0;
+    clear_queue_stats();
+    commit(60, 72, 0, 0);
+    start_window_at(cyc + 5, next_tag());
+    w = wins.size() - 1;
+    while (!(queue_full[0] && wins[w].nsteps >= 50)) tick();
+    seq_delay = 2;
+    drain();
+    strict = 1'b1;
+    $display("queue_full_pool_stall: peak %0d of %0d, refused cycles %0d, restart %0d cycles",
+             queue_peak[0], QueueCapacity, ready_low_cycles, restart_max);
+    end_test(1, 0, queue_peak[0] == QueueCapacity && ready_low_cycles > 0 && restart_max == 2);
+
+    // One-cycle reset in the cycle after a macro read of a queue holding rows, so the read
+    // returns in the reset cycle, then a window checked in full
+    begin_test("queue_reset_read_in_flight");
+    density_pct = 100;
+    jitter = 1'b0;
+    early_ports = NumPorts'(1);
+    quiet_ports = ~NumPorts'(1);
+    commit(24, 72, 1023, 1023 + 4 * ChPerPort + 32);
+    start_window_at(cyc + 5, next_tag());
+    while (!(queue_row_read[0] && queue_entries[0] > 2 * (ChPerPort + 1))) tick();
+    tick();
+    ok = (u_dut.g_queue[0].u_queue.read_pending_q == 1'b1);
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    early_ports = '0;
+    quiet_ports = '0;
+    jitter = 1'b1;
+    density_pct = 50;
+    shadow.length = 9'd3;
+    start_window_at(InitCycles + 4, 9);
+    drain();
+    end_test(2, 0, ok && wins.size() == 1);
+  endtask
 
   initial begin
     int miss_before;
@@ -1017,10 +1172,8 @@ module tb_binner;
 
     // Port 0 seals every step at its end and offers its samples at the conditioner's pace,
     // while the other ports seal at the timer and flush every channel. The lanes keep port 0's
-    // tables of g - 2 until the last seal token of g - 2, so its samples of g wait. The last
-    // held cycle lies 2 * ChPerPort + 12 after the timer seal of g - 2: the flush lag, the
-    // ChPerPort samples and the crossbar before the last seal token, and the lane's flush of
-    // ChPerPort inputs and the crossbar before the held sample is taken.
+    // tables of g - 2 until the last seal token of g - 2, and port 0's queue takes its samples
+    // of g meanwhile, so no sample is ever held.
     begin_test("table_wait");
     identity_map();
     density_pct = 100;
@@ -1034,8 +1187,9 @@ module tb_binner;
     flush_lag = 0;
     early_ports = '0;
     jitter = 1'b1;
-    $display("table_wait: last held cycle %0d after the timer seal of g - 2", wait_max);
-    end_test(1, 0, wait_max == 2 * ChPerPort + 12);
+    $display("table_wait: last held cycle %0d after the timer seal of g - 2, queue peak %0d",
+             wait_max, queue_peak[0]);
+    end_test(1, 0, wait_max == 0 && queue_peak[0] > 0);
 
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
@@ -1065,6 +1219,9 @@ module tb_binner;
     start_window_at(InitCycles + 4, 9);
     drain();
     end_test(2, 1, wins.size() == 1 && wins[0].length == 2);
+
+    // SAMPLE QUEUE TESTS
+    run_queue_tests();
 
     $display("max backlog %0d, release misses %0d, pool stall cycles %0d", max_backlog, miss_count,
              stall_count);

@@ -1,0 +1,141 @@
+// Sample queue of one port: macro rows behind a flip-flop head, handed to the crossbar in order.
+module cb_sample_queue
+  import cb_pkg::*;
+  import cb_bin_pkg::*;
+#(
+    parameter  int ChPerPort = ChPerPortFull,
+    localparam int Rows      = queue_rows(ChPerPort)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONDITIONER SIDE
+    input  logic    in_valid,
+    output logic    in_ready,
+    input  sample_t in_data,
+
+    // CROSSBAR SIDE
+    output logic    out_valid,
+    input  logic    out_ready,
+    output sample_t out_data
+);
+
+  localparam int RowAw = $clog2(Rows);
+  localparam int HeadAw = $clog2(HeadDepth);
+
+  // ==========================================================================
+  // PUSH
+  // ==========================================================================
+  queue_entry_t              in_entry;
+  logic                      push;
+  logic                      pop;
+  logic                      bypass;
+  logic                      row_write;
+  logic                      row_read;
+  logic         [ RowAw-1:0] wr_ptr_q;
+  logic         [ RowAw-1:0] rd_ptr_q;
+  logic         [   RowAw:0] rows_q;  // rows written and not yet read
+  logic                      full_q;
+  logic                      read_pending_q;  // macro read returns in this cycle
+  logic         [  HeadAw:0] head_count_q;
+  logic         [HeadAw-1:0] head_wr_q;
+  logic         [HeadAw-1:0] head_rd_q;
+  queue_entry_t              row_data;
+
+  assign in_entry.kind = in_data.kind;
+  assign in_entry.gsn_low = in_data.gsn[QueueGsnW-1:0];
+  assign in_entry.input_idx = in_data.input_idx;
+  assign in_entry.value = in_data.value;
+  assign in_entry.hits = in_data.hits[QueueHitsW-1:0];
+
+  // A full macro refuses even when its oldest row is read in the same cycle, because the write
+  // would then hit the row being read and the macro has no conflict handling.
+  assign in_ready = ~full_q;
+  assign push = in_valid & in_ready;
+
+  // Bypass into the head only while every older entry is already there
+  assign bypass = push & (rows_q == '0) & ~read_pending_q &
+      (head_count_q != (HeadAw + 1)'(HeadDepth));
+  assign row_write = push & ~bypass;
+
+  // Reads run ahead while the head has room for them
+  assign row_read = rst_n & (rows_q != '0) &
+      ((head_count_q + (HeadAw + 1)'(read_pending_q)) != (HeadAw + 1)'(HeadDepth));
+
+  // ==========================================================================
+  // MACRO
+  // ==========================================================================
+  cb_ram_2p #(
+      .Depth(Rows),
+      .Width($bits(queue_entry_t))
+  ) u_rows (
+      .clk    (clk),
+      .wr_en  (row_write),
+      .wr_addr(wr_ptr_q),
+      .wr_data(in_entry),
+      .rd_en  (row_read),
+      .rd_addr(rd_ptr_q),
+      .rd_data(row_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      rows_q         <= '0;
+      full_q         <= 1'b0;
+      read_pending_q <= 1'b0;
+    end else begin
+      if (row_write) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (row_read) rd_ptr_q <= rd_ptr_q + 1'b1;
+      rows_q <= rows_q + (RowAw + 1)'(row_write) - (RowAw + 1)'(row_read);
+      full_q <= (rows_q + (RowAw + 1)'(row_write) - (RowAw + 1)'(row_read)) == (RowAw + 1)'(Rows);
+      read_pending_q <= row_read;
+    end
+  end
+
+  // ==========================================================================
+  // HEAD
+  // ==========================================================================
+  // The macro output goes straight into a head entry, so its clock to output time meets no
+  // logic before the flip-flops.
+  queue_entry_t            head_q                                  [HeadDepth];
+  logic                    head_write;
+  queue_entry_t            head_in;
+  queue_entry_t            head_out;
+  logic         [GsnW-1:0] step_q;  // GSN of the entry at the head
+
+  assign head_write = bypass | read_pending_q;
+  assign head_in = read_pending_q ? row_data : in_entry;
+  assign head_out = head_q[head_rd_q];
+
+  always_ff @(posedge clk) begin
+    if (head_write) head_q[head_wr_q] <= head_in;
+  end
+
+  assign out_valid = (head_count_q != '0);
+  assign pop = out_valid & out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_count_q <= '0;
+      head_wr_q    <= '0;
+      head_rd_q    <= '0;
+      step_q       <= '0;
+    end else begin
+      if (head_write) head_wr_q <= head_wr_q + 1'b1;
+      if (pop) head_rd_q <= head_rd_q + 1'b1;
+      head_count_q <= head_count_q + (HeadAw + 1)'(head_write) - (HeadAw + 1)'(pop);
+      if (pop && head_out.kind == SmpSeal) step_q <= step_q + 1'b1;
+    end
+  end
+
+  // GSN REBUILD
+  // Every port seals each GSN once and in order, so the head's own seal count is the GSN.
+  assign out_data.kind = head_out.kind;
+  assign out_data.gsn = step_q;
+  assign out_data.input_idx = head_out.input_idx;
+  assign out_data.value = head_out.value;
+  assign out_data.hits = HitsW'(head_out.hits);
+
+endmodule
