@@ -230,14 +230,22 @@ Each line is a failing test, a missed target or a weakness found while building 
   set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
   held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
   all-channel case only (1018 cycles seen).
-- A pooling lane keeps two partial tables per port, so a port whose hits seal steps early waits
-  for the timer seal of another port two steps back, with no pool stall. `hit_ready` can then
-  stay low for `T_wait = HIT_LATENCY - 3P + 3 * ChPerPort - 1` cycles with one parameter set
-  (203 at HIT_LATENCY 300 and P 96, 71 at the default HIT_LATENCY and P 72, 998 at the largest
-  HIT_LATENCY of 1023 and P 72, each reached exactly by a `lane_hold_*` test). Three tables per
-  port would remove the wait at the default HIT_LATENCY for every allowed P, at about 0.7 mm² of
-  macros; this is not done. How `T_wait` adds to `T_ready` and `T_hold` is derived by reasoning,
-  and each cause was driven alone only.
+- The sample queues removed the table wait, but the `lane_hold_*` top-level tests still check
+  the old `T_wait` bound and must be restated against `T_ready`. The top-level tests that the
+  queue review asks for (`skew_latency_drop`, `skew_quiet_port_longest_latency`,
+  `batch_seal_dense_steps`, `pool_stall_queue_full`, `reset_queue_one_cycle`) do not exist yet.
+  The binner unit testbench covers the queue depth, a full queue and its restart, a reset with a
+  read in flight and the `HL_eff` release minimum in one back-to-back case.
+- The three-cycle credit per step in the `HL_eff` release minimum and the two restart cycles in
+  `T_hold` are derived from the stage lengths and checked in the binner unit testbench only.
+  The peak of 975 entries is not reached by a test (858 at full size and 117 of 117 at small
+  size in `queue_quiet_port_full_depth`).
+- The formal harness of `bin_conservation` and `bin_release` still counts hits in the crossbar's
+  two-entry buffers, which the sample queues replaced, so both proofs fail to elaborate until
+  the harness counts the hits held in each queue (head entries, macro rows and the read in
+  flight) and its file lists name `cb_sample_queue.sv`.
+- The sample queues sit in the binner's top, which no `make pnr` unit lays out, so the four
+  2P 1024x32 macros and their paths are not timed after layout.
 - Interrupt status bits are specified to show their event within two cycles, not at one exact
   cycle, because only WIN_REFUSED was pinned by a test (`read_edges`).
 - The model does not predict a pool stall. Through a stall it checks only what the stall cannot
