@@ -226,7 +226,7 @@ Each line is a failing test, a missed target or a weakness found while building 
   chain of release groups over 32 entries, and no engine finished that proof within ten minutes.
   The property also runs as concurrent SVA in every simulation, where it checks popped
   descriptors only.
-- The stage 3 bound on `hit_ready` low (`T_hold`, 1862 cycles at full size with one parameter
+- The stage 3 bound on `hit_ready` low (`T_hold`, 1864 cycles at full size with one parameter
   set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
   held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
   all-channel case only (1018 cycles seen).
