@@ -129,14 +129,15 @@ Each queue is one 2P 1024x32 macro behind a head of four flip-flop entries. The 
 the crossbar's two-entry input buffer and feeds its routing directly.
 
 - An entry is written into the head when the macro is empty, no macro read is in flight and the
-  head has a free entry, counting the entries it holds at the start of the cycle. An idle queue therefore adds no cycle, so the lanes still take a seal
-  token one cycle after it reaches the binner and the RELEASE_DELAY minimum is unchanged.
+  head has a free entry, counting the entries it holds at the start of the cycle. An idle queue
+  therefore adds no cycle, so the lanes still take a seal token one cycle after it reaches the
+  binner and the lane pipeline's part of the RELEASE_DELAY minimum is unchanged.
 - Otherwise the entry is written to the macro. The head reads the macro whenever it has an
   entry free after counting the reads in flight, so a full head streams one entry per cycle.
-- The ready towards the conditioner is taken from the registered row count, so a full queue
-  holds 1028 entries (132 at small size). A push is never
-  accepted while all 1024 rows are used, even when a row is read in the same cycle, because the
-  macro has no conflict handling and that write would hit the row being read.
+- The ready towards the conditioner is a flip-flop set from the next row count, so a full queue
+  holds 1028 entries (132 at small size). A push is never accepted while all 1024 rows are used,
+  even when a row is read in the same cycle, because the macro has no conflict handling and that
+  write would hit the row being read.
 
 An entry is 32 bits:
 
@@ -242,8 +243,8 @@ is not cleared, because after reset no row is read before it has been written.
 Parameter changes
 ~~~~~~~~~~~~~~~~~
 
-The queue has no parameters of its own and needs no drain when HIT_LATENCY or P change. The
-release schedule does. Before the queues, a port that ran ahead was held at ``hit_ready`` and the
+The queue has no parameters of its own and needs no drain when HIT_LATENCY or P change, but the
+release schedule is affected. Before the queues, a port that ran ahead was held at ``hit_ready`` and the
 lanes never carried more work than their two tables. With the queues, a window with HIT_LATENCY
 1023 and one early port leaves up to 15 dense steps queued when it ends. If the next window has
 a lower HIT_LATENCY, the timer seals the old window's last step together with the first steps of
