@@ -6,6 +6,7 @@ RTL_F := rtl/cb_snn.f
 SVA_F := rtl/cb_snn_sva.f
 RTL_SRC := $(shell cat $(RTL_F))
 SVA_SRC := $(shell cat $(SVA_F))
+FLAT_SRC := $(wildcard syn/cb_*_flat.sv)
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
 
@@ -15,12 +16,18 @@ JOBS ?= $(shell nproc)
 all: lint elab test
 
 # LINT
+# The layout wrappers leave interface members of their unit unused, so only their own lines count
 lint:
 	verilator --lint-only -Wall rtl/cb_snn.vlt --top-module cb_snn -f $(RTL_F) -f $(SVA_F)
 	verilator --lint-only -Wall rtl/cb_snn.vlt --top-module cb_snn $(SMALL) -f $(RTL_F) -f $(SVA_F)
 	slang -q --top cb_snn -f $(RTL_F) -f $(SVA_F)
 	slang -q --top cb_snn $(SMALL) -f $(RTL_F) -f $(SVA_F)
-	verible-verilog-lint --rules_config=.rules.verible_lint $(RTL_SRC) $(SVA_SRC)
+	verible-verilog-lint --rules_config=.rules.verible_lint $(RTL_SRC) $(SVA_SRC) $(FLAT_SRC)
+	@mkdir -p $(BUILD)
+	@for top in $(basename $(notdir $(FLAT_SRC))); do \
+	  verilator --lint-only -Wall -Wno-fatal rtl/cb_snn.vlt -f $(RTL_F) syn/$$top.sv \
+	    --top-module $$top 2>&1 | grep -A3 -E '^%(Error|Warning[^:]*: syn/)'; \
+	done | tee $(BUILD)/lint-flat.log; test ! -s $(BUILD)/lint-flat.log
 
 # ELABORATION
 elab:

@@ -2,11 +2,11 @@
 module cb_core_slice_flat
   import cb_pkg::*;
 #(
-    parameter  int Core = 0,
-    parameter  int NumPorts = NumPortsFull,
-    parameter  int ChPerPort = ChPerPortFull,
-    parameter  int NumCores = NumCoresFull,
-    parameter  int CoreLanes = CoreLanesFull,
+    parameter int Core = 0,
+    parameter int NumPorts = NumPortsFull,
+    parameter int ChPerPort = ChPerPortFull,
+    parameter int NumCores = NumCoresFull,
+    parameter int CoreLanes = CoreLanesFull,
     localparam int NumCh = NumPorts * ChPerPort,
     localparam int NumTargets = NumPorts + NumCores
 ) (
@@ -20,25 +20,25 @@ module cb_core_slice_flat
     input win_params_t [PqDepth-1:0] cfg_pq,
 
     // TABLE ACCESS
-    input  logic                tbl_req,
-    input  logic                tbl_we,
-    input  tbl_sel_e            tbl_sel,
-    input  logic [ TblIdxW-1:0] tbl_index,
-    input  logic [TblDataW-1:0] tbl_wdata,
-    output logic                tbl_ack,
-    output logic [TblDataW-1:0] tbl_rdata,
+    input  logic                    tbl_req,
+    input  logic                    tbl_we,
+    input  tbl_sel_e                tbl_sel,
+    input  logic     [ TblIdxW-1:0] tbl_index,
+    input  logic     [TblDataW-1:0] tbl_wdata,
+    output logic                    tbl_ack,
+    output logic     [TblDataW-1:0] tbl_rdata,
 
     // EVENT BUS
-    input  logic                 ev_valid,
-    input  phase_e               ev_phase,
-    input  logic [          7:0] ev_src,
-    input  logic [     ValW-1:0] ev_value,
-    input  logic                 ev_carry,
-    input  logic                 fire_valid,
-    input  phase_e               fire_phase,
-    input  logic                 fire_last,
-    input  logic [      PqW-1:0] fire_pq,
-    output logic [CoreLanes-1:0] spk_bits,
+    input  logic                   ev_valid,
+    input  phase_e                 ev_phase,
+    input  logic   [          7:0] ev_src,
+    input  logic   [     ValW-1:0] ev_value,
+    input  logic                   ev_carry,
+    input  logic                   fire_valid,
+    input  phase_e                 fire_phase,
+    input  logic                   fire_last,
+    input  logic   [      PqW-1:0] fire_pq,
+    output logic   [CoreLanes-1:0] spk_bits,
 
     // STATUS
     output logic sec,

@@ -55,11 +55,12 @@ $(BUILD)/small/cb_seq_tb: $(SOURCES) | $(BUILD)
 	verilator $(VFLAGS) $(SMALL) --Mdir $(BUILD)/small -o cb_seq_tb $(SOURCES) \
 	  > $(BUILD)/small_build.log 2>&1 || (cat $(BUILD)/small_build.log; false)
 
-# Unit lint: the harness leaves interface members unused, so only this unit's files count
+# Unit lint through the layout wrapper, which leaves interface members unused, so only this
+# unit's files and the wrapper count
 lint: | $(BUILD)
 	@for cfg in "" "$(SMALL)"; do \
-	  verilator --lint-only -Wall $(filter-out cb_seq_tb.sv,$(SOURCES)) cb_seq_lint_top.sv \
-	    --top-module cb_seq_lint_top $$cfg 2>&1 | grep -A3 -E '^%(Warning|Error)[^:]*: [^ ]*rtl/(seq|sva)/'; \
+	  verilator --lint-only -Wall $(filter-out cb_seq_tb.sv,$(SOURCES)) $(ROOT)/syn/cb_step_sequencer_flat.sv \
+	    --top-module cb_step_sequencer_flat $$cfg 2>&1 | grep -A3 -E '^%(Warning|Error)[^:]*: [^ ]*(rtl/(seq|sva)|syn)/'; \
 	done | tee $(BUILD)/lint.log; test ! -s $(BUILD)/lint.log
 
 clean:
