@@ -141,83 +141,136 @@ def area(args):
 
 
 # LAYOUT
-def one_file(pattern):
-    matches = sorted(glob.glob(pattern))
-    if len(matches) != 1:
-        raise ReportError(f"expected one file for {pattern}, found {len(matches)}")
-    return matches[0]
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
 
 
-def metric(path, key):
+def sdc_period():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "constraint.sdc")
     with open(path) as handle:
-        data = json.load(handle)
+        match = re.search(r"^set clk_period ([0-9.]+)$", handle.read(), re.MULTILINE)
+    if not match:
+        raise ReportError("constraint.sdc sets no clk_period")
+    return float(match.group(1))
+
+
+def read_json(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"no {os.path.basename(path)}")
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def metric(data, name, key):
     if key not in data:
-        raise ReportError(f"{os.path.basename(path)} has no {key}")
+        raise ReportError(f"{name} has no {key}")
     return data[key]
 
 
-def corner_slack(path):
+def corner_slack(path, period):
+    if not os.path.isfile(path):
+        raise ReportError("no 6_corner_slack.rpt, so the final timing was not reported")
+    periods = {}
     slack = {}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
             if not fields:
                 continue
+            if len(fields) >= 3 and fields[2] == "ERROR":
+                raise ReportError(f"6_corner_slack.rpt: {line.strip()}")
             try:
-                if len(fields) != 3 or fields[0] not in ("setup", "hold"):
+                if len(fields) != 3:
                     raise ValueError
-                slack[(fields[0], fields[1])] = float(fields[2])
+                if fields[0] == "period":
+                    periods[fields[1]] = float(fields[2])
+                elif fields[0] in CHECKS and fields[1] in CORNERS:
+                    slack[(fields[0], fields[1])] = float(fields[2])
+                else:
+                    raise ValueError
             except ValueError:
-                raise ReportError(f"{os.path.basename(path)}: cannot parse '{line.strip()}'")
-    for key in (("setup", "slow"), ("hold", "fast")):
-        if key not in slack:
-            raise ReportError(f"{os.path.basename(path)} has no {key[0]} slack at {key[1]}")
+                raise ReportError(f"6_corner_slack.rpt: cannot parse '{line.strip()}'")
+    if not periods or any(abs(value - period) > 1e-6 for value in periods.values()):
+        raise ReportError(f"6_corner_slack.rpt: clock periods {periods}, expected {period} ns")
+    for check in CHECKS:
+        for corner in CORNERS:
+            if (check, corner) not in slack:
+                raise ReportError(f"6_corner_slack.rpt has no {check} slack at {corner}")
     return slack
+
+
+def drc_count(path):
+    """Violations listed in the detailed router's final report, one 'violation type' each."""
+    if not os.path.isfile(path):
+        raise ReportError("no 5_route_drc.rpt")
+    with open(path) as handle:
+        return sum(1 for line in handle if line.strip().startswith("violation type"))
 
 
 def last_stage(work):
     logs = sorted(glob.glob(os.path.join(work, "logs", "*", "*", "base", "[0-9]_*.log")))
     if not logs:
-        return "no final report and no stage log"
-    return f"no final report, the last stage log is {os.path.basename(logs[-1]).split('.')[0]}"
+        return "did not run, no stage log"
+    return f"did not finish, the last stage log is {os.path.basename(logs[-1])}"
 
 
-def design(work):
-    # Detailed routing stops on an unrouted net, so a final report means every net is routed.
+def design(work, period):
     finals = glob.glob(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
     if not finals:
         raise ReportError(last_stage(work))
-    final = one_file(os.path.join(work, "logs", "*", "*", "base", "6_report.json"))
-    logs = os.path.dirname(final)
-    reports = os.path.join(work, "reports", *logs.split(os.sep)[-3:])
-    route = os.path.join(logs, "5_2_route.json")
-    slack = corner_slack(os.path.join(reports, "6_corner_slack.rpt"))
-    return {
-        "design": logs.split(os.sep)[-2],
-        "cells": int(metric(final, "finish__design__instance__count__stdcell")),
-        "core_area": float(metric(final, "finish__design__core__area")),
-        "utilization": float(metric(final, "finish__design__instance__utilization")),
-        "setup_slow": slack[("setup", "slow")],
-        "hold_fast": slack[("hold", "fast")],
-        "drc": int(metric(route, "detailedroute__route__drc_errors")),
+    if len(finals) != 1:
+        raise ReportError(f"{len(finals)} final reports")
+    logs = os.path.dirname(finals[0])
+    platform, name = logs.split(os.sep)[-3:-1]
+    reports = os.path.join(work, "reports", platform, name, "base")
+    results = os.path.join(work, "results", platform, name, "base")
+
+    # Detailed routing stops on an unrouted net, so a final report means every net is routed
+    with open(os.path.join(logs, "6_report.log")) as handle:
+        if "Falling back to global route-based estimates" in handle.read():
+            raise ReportError("final timing used global-route estimates, not extraction")
+    if not os.path.isfile(os.path.join(results, "6_final.spef")):
+        raise ReportError("no 6_final.spef, so the final timing has no extracted parasitics")
+
+    final = read_json(finals[0])
+    route = read_json(os.path.join(logs, "5_2_route.json"))
+    drc = int(metric(route, "5_2_route.json", "detailedroute__route__drc_errors"))
+    listed = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+    if listed != drc:
+        raise ReportError(f"5_route_drc.rpt lists {listed} violations, 5_2_route.json {drc}")
+    row = {
+        "design": name,
+        "cells": int(metric(final, "6_report.json", "finish__design__instance__count__stdcell")),
+        "core_area": float(metric(final, "6_report.json", "finish__design__core__area")),
+        "utilization": float(metric(final, "6_report.json",
+                                    "finish__design__instance__utilization")),
+        "drc": drc,
+        "antenna": int(metric(route, "5_2_route.json",
+                              "detailedroute__antenna__violating__nets")),
     }
+    row.update(corner_slack(os.path.join(reports, "6_corner_slack.rpt"), period))
+    return row
 
 
 def layout(args):
+    period = args.period if args.period else sdc_period()
     rows = []
     failed = False
     for work in args.work:
         try:
-            rows.append(design(work))
+            rows.append(design(work, period))
         except (ReportError, OSError, ValueError) as error:
-            print(f"{work}: {error}")
+            print(f"FAIL {work}: {error}")
             failed = True
-    print(f"{'design':<18} {'cells':>8} {'core um2':>10} {'util':>6} {'setup slow':>10} "
-          f"{'hold fast':>9} {'DRC':>5}")
+    print(f"{'design':<22} {'cells':>7} {'core um2':>9} {'util':>6} {'setup slow':>10} "
+          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'DRC':>5} {'antenna':>7}")
     for row in rows:
-        print(f"{row['design']:<18} {row['cells']:>8} {row['core_area']:>10.0f} "
-              f"{row['utilization'] * 100:>5.1f}% {row['setup_slow']:>10.3f} "
-              f"{row['hold_fast']:>9.3f} {row['drc']:>5}")
+        print(f"{row['design']:<22} {row['cells']:>7} {row['core_area']:>9.0f} "
+              f"{row['utilization'] * 100:>5.1f}% {row[('setup', 'slow')]:>10.3f} "
+              f"{row[('hold', 'slow')]:>9.3f} {row[('setup', 'fast')]:>10.3f} "
+              f"{row[('hold', 'fast')]:>9.3f} {row['drc']:>5} {row['antenna']:>7}")
+    print(f"clock period {period} ns, slack in ns after extraction, DRC and antenna nets left "
+          f"after detailed routing")
     return 1 if failed else 0
 
 
@@ -227,6 +280,7 @@ def main():
     stat = sub.add_parser("area", help="area per unit from a hierarchical synth_stat.txt")
     stat.add_argument("stat")
     work = sub.add_parser("layout", help="layout figures of flow work folders")
+    work.add_argument("--period", type=float, help="clock period in ns, from the SDC if not given")
     work.add_argument("work", nargs="+")
     args = parser.parse_args()
     try:
