@@ -67,7 +67,7 @@ FLOW_JOBS ?= 4
 SYNTH_WORK ?= $(CURDIR)/$(BUILD)/synth
 SYNTH_OUT := $(SYNTH_WORK)/results/ihp-sg13g2/cb_snn/base
 STA_OUT ?= $(BUILD)/sta
-PNR_DESIGNS := core hit lane seq out regs
+PNR_DESIGNS := $(shell awk '!/^\#/ && NF {print $$1}' syn/units.txt)
 include syn/srams.mk
 
 synth:

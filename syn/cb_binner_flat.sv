@@ -1,0 +1,147 @@
+// Time binner without its pooling lanes, with flat ports.
+module cb_binner_flat
+  import cb_pkg::*;
+  import cb_bin_pkg::*;
+#(
+    parameter int NumPorts = NumPortsFull,
+    parameter int ChPerPort = ChPerPortFull,
+    localparam int NumLanes = NumPorts,
+    localparam int NumCh = NumPorts * ChPerPort,
+    localparam int NumTags = 1 << TagW
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // WINDOW CONTROL
+    input logic            window_start,
+    input logic [TagW-1:0] window_tag,
+    input logic            eos,
+
+    // WINDOW TIMER
+    output logic [  TimeW-1:0]            timer_now,
+    output logic                          timer_rt_valid,
+    output logic [   GsnW-1:0]            timer_rt_gsn,
+    output logic [   GsnW-1:0]            timer_seal_ptr,
+    output logic [NumTags-1:0]            timer_win_valid,
+    output logic [NumTags-1:0][ GsnW-1:0] timer_win_base_gsn,
+    output logic [NumTags-1:0][StepW-1:0] timer_win_last_step,
+
+    // WINDOW START
+    input  logic                 cfg_ws_pause,
+    input  logic                 cfg_ws_commit_pending,
+    input  logic                 cfg_ws_pq_full,
+    input  logic       [PqW-1:0] cfg_ws_pq_idx,
+    input  fe_params_t           cfg_ws_fe,
+    output logic                 cfg_ws_accept,
+    output logic                 cfg_ws_refuse,
+
+    // SAMPLES
+    input  logic    [NumPorts-1:0] smp_valid,
+    output logic    [NumPorts-1:0] smp_ready,
+    input  sample_t [NumPorts-1:0] smp_data,
+
+    // LANES
+    output logic       [NumLanes-1:0][NumPorts-1:0] lane_valid,
+    input  logic       [NumLanes-1:0][NumPorts-1:0] lane_ready,
+    output sample_t    [NumPorts-1:0]               lane_data,
+    input  logic       [NumLanes-1:0]               done_valid,
+    output logic       [NumLanes-1:0]               done_ready,
+    input  lane_done_t [NumLanes-1:0]               done_data,
+    input  logic       [NumLanes-1:0]               lane_stall,
+
+    // DESCRIPTORS
+    output logic        desc_valid,
+    input  logic        desc_ready,
+    output desc_t       desc_head,
+    output logic  [5:0] desc_backlog,
+
+    // STATUS
+    output logic win_opened,
+    output logic win_refused,
+    output logic release_miss,
+    output logic pool_stall,
+    output logic window_open
+);
+  cb_timer_if timer ();
+  cb_cfg_if #(.NumCh(NumCh)) cfg ();
+  cb_desc_if desc ();
+
+  // PORT MAPPING
+  assign timer_now             = timer.now;
+  assign timer_rt_valid        = timer.rt_valid;
+  assign timer_rt_gsn          = timer.rt_gsn;
+  assign timer_seal_ptr        = timer.seal_ptr;
+  assign timer_win_valid       = timer.win_valid;
+  assign timer_win_base_gsn    = timer.win_base_gsn;
+  assign timer_win_last_step   = timer.win_last_step;
+
+  assign cfg.init_busy         = 1'b0;
+  assign cfg.glob              = '0;
+  assign cfg.ws_pause          = cfg_ws_pause;
+  assign cfg.ws_commit_pending = cfg_ws_commit_pending;
+  assign cfg.ws_pq_full        = cfg_ws_pq_full;
+  assign cfg.ws_pq_idx         = cfg_ws_pq_idx;
+  assign cfg.ws_fe             = cfg_ws_fe;
+  assign cfg_ws_accept         = cfg.ws_accept;
+  assign cfg_ws_refuse         = cfg.ws_refuse;
+
+  assign desc_valid            = desc.valid;
+  assign desc.ready            = desc_ready;
+  assign desc_head             = desc.head;
+  assign desc_backlog          = desc.backlog;
+  assign desc.free_valid       = 1'b0;
+  assign desc.free_count       = '0;
+
+  assign pool_stall            = |lane_stall;
+
+  // WINDOW TIMER
+  logic       info_valid;
+  step_info_t info;
+
+  cb_window_timer u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_start(window_start),
+      .window_tag  (window_tag),
+      .eos         (eos),
+      .timer       (timer),
+      .cfg         (cfg),
+      .info_valid  (info_valid),
+      .info        (info),
+      .window_open (window_open),
+      .win_opened  (win_opened),
+      .win_refused (win_refused)
+  );
+
+  // CROSSBAR
+  cb_xbar #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort)
+  ) u_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (smp_valid),
+      .in_ready (smp_ready),
+      .in_data  (smp_data),
+      .out_valid(lane_valid),
+      .out_ready(lane_ready),
+      .out_data (lane_data)
+  );
+
+  // DESCRIPTORS AND RELEASE
+  cb_desc_queue #(
+      .NumLanes(NumLanes)
+  ) u_desc_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (timer.now),
+      .info_valid  (info_valid),
+      .info        (info),
+      .done_valid  (done_valid),
+      .done_ready  (done_ready),
+      .done_data   (done_data),
+      .desc        (desc),
+      .release_miss(release_miss)
+  );
+
+endmodule

@@ -1,0 +1,12 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
+
+export DESIGN_NAME = cb_noise_conditioner_flat
+export DESIGN_NICKNAME = cb_noise_conditioner
+export VERILOG_FILES += $(PROJ_DIR)/syn/cb_noise_conditioner_flat.sv
+export SYNTH_HIERARCHICAL = 0
+
+export DIE_AREA = 0 0 1460 1460
+export CORE_AREA = 20 20 1440 1440
+export REMOVE_ABC_BUFFERS = 1
+export PLACE_DENSITY = 0.65
+export MACRO_PLACE_HALO = 10 10
