@@ -10,3 +10,7 @@ export CORE_AREA = 20 20 1440 1440
 export REMOVE_ABC_BUFFERS = 1
 export PLACE_DENSITY = 0.65
 export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_cond.tcl
+
+# The 785 um wide history macro covers the bottom edge up to Metal4 from the left corner
+export PLACE_PINS_ARGS = -exclude bottom:0-830
