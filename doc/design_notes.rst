@@ -108,3 +108,116 @@ Known risks for layout: the event pool's macro output (about 7.5 ns clock to out
 corner) feeds the sequencer's lane entries directly, which leaves about 2.4 ns before wires.
 Registering it needs one more cycle, which can only be absorbed by fetching the next
 descriptor's first entries before it is popped.
+
+Layout
+------
+
+The block is laid out in partitions, one flow run each. Every partition has a flat-port wrapper
+``syn/cb_<unit>_flat.sv``, which is also the unit's lint top in ``make lint``, and a
+configuration ``syn/config_<key>.mk``. The keys and instance paths are listed once in
+``syn/units.txt``, which ``make pnr``, ``make sta`` and ``make area`` all read. Where a unit
+appears more than once, index 0 is laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Contents
+     - Cells after flow synthesis
+     - Cells at floorplan
+     - Cell area at floorplan
+     - Core
+   * - ingest
+     - hit ingest of port 0
+     - 6,831
+     - 7,952
+     - 0.185 mm²
+     - 630 µm square
+   * - cond
+     - noise conditioner of port 0 with its history macro
+     - 110,795
+     - 59,377
+     - 0.942 mm²
+     - 1,420 µm square
+   * - binner
+     - window timer, crossbar and descriptor queue with its ten macros
+     - 32,449
+     - 29,321
+     - 0.523 mm²
+     - 1,440 by 1,240 µm
+   * - lane
+     - pooling lane 0 with its 13 macros
+     -
+     -
+     -
+     - 1,640 by 1,080 µm
+   * - seq
+     - step sequencer
+     -
+     -
+     -
+     - 500 µm square
+   * - core
+     - core slice 0 with its three macros
+     -
+     -
+     -
+     - 1,460 by 1,400 µm
+   * - out
+     - readout, trigger and record output
+     - 19,657
+     - 18,381
+     - 0.256 mm²
+     - 740 µm square
+   * - regs
+     - registers
+     - 34,770
+     - 30,358
+     - 0.562 mm²
+     - 1,100 µm square
+
+The hit port is split at the interface between ingest and conditioner, and the pooling lanes are
+laid out apart from the rest of the binner. The figures come from the flow's synthesis and
+floorplan steps of ``make pnr-<key>``. The lane, sequencer and core slice were not synthesized
+again for this table. The cell counts after synthesis include the synthesis buffers, which the
+flow removes before placement (59,000 of the conditioner's cells). The cell area at floorplan is
+taken after buffer removal and tie insertion, without macros.
+
+The binner figures are for the descriptor queue in two-port macros. With the queue in
+flip-flops the binner has 123,159 cells after synthesis and does not fit its die. Until a
+placement script is given, the flow's macro placer places the descriptor macros, so a fixed
+placement needs one line in ``syn/config_binner.mk``.
+
+Sizing:
+
+- Every die is sized for 47% utilization at floorplan (``2_1_floorplan.log``, after buffer
+  removal and tie cells), or, with macros, for 47% standard cells in the area outside the
+  macros and their halos. Placement adds port buffers, about 2,900 fanout buffers per 18,000
+  cells (the library's maximum fanout is 8) and timing repair. In ``make pnr-out`` these took
+  the readout and output from 63% at floorplan to 77% after global placement, and the placer
+  raised its target density from 0.65 to 0.83 with 3.3% of its routing tiles overflowed. Sized
+  for 47%, the same design ends global placement at 57% with a target density of 0.73 and 1.1%
+  of the tiles overflowed.
+- IHP SG13G2 has no flip-flop without a reset, so every flop is ``sg13g2_dfrbpq_1`` with its
+  reset tied high, and the floorplan adds one tie cell per flop.
+
+Routing:
+
+- The detailed router starts on IHP SG13G2 with 0.4 to 1.4 violations per cell, mostly Metal2
+  spacing and shorts, and clears them in later iterations. The reference metrics of the flow's
+  own ihp-sg13g2 designs start the same way (ibex 26,748 violations after the first iteration
+  and 0 after the fourteenth, jpeg 48,687 and 0 after the ninth), so a run is judged at its
+  fourth or fifth iteration, by which it should be down by an order of magnitude. Our earlier
+  runs were stopped after the first.
+- ``syn/fastroute.tcl`` reserves 45% of Metal2 and 30% of Metal3 in global routing for pin
+  access. The flow's own designs route with 5% on every layer, so the reservation is not what
+  makes a run converge.
+- Detailed routing has taken about an hour per 30,000 cells, which sets the size of a
+  partition. The conditioner has 59,377 cells at floorplan and no interface inside to split
+  at, so it is expected to take longer than two hours.
+
+``make pnr-report`` prints, for every partition, the cells, core area and utilization of the
+final report, the worst setup and hold slack at the slow and fast corners after extraction
+(``syn/corner_slack.tcl``, which also records the clock period), and the violations and antenna
+nets left after detailed routing. It fails on a partition whose run did not finish, whose final
+timing was not extracted, whose clock is not the SDC's, or whose report it cannot parse.
