@@ -252,6 +252,11 @@ def design(work, period):
     return row
 
 
+def signed_off(row):
+    slack = [row[(check, corner)] for check in CHECKS for corner in CORNERS]
+    return row["drc"] == 0 and row["antenna"] == 0 and min(slack) >= 0
+
+
 def layout(args):
     period = args.period if args.period else sdc_period()
     rows = []
@@ -263,12 +268,13 @@ def layout(args):
             print(f"FAIL {work}: {error}")
             failed = True
     print(f"{'design':<22} {'cells':>7} {'core um2':>9} {'util':>6} {'setup slow':>10} "
-          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'DRC':>5} {'antenna':>7}")
+          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'DRC':>5} {'antenna':>7} sign-off")
     for row in rows:
         print(f"{row['design']:<22} {row['cells']:>7} {row['core_area']:>9.0f} "
               f"{row['utilization'] * 100:>5.1f}% {row[('setup', 'slow')]:>10.3f} "
               f"{row[('hold', 'slow')]:>9.3f} {row[('setup', 'fast')]:>10.3f} "
-              f"{row[('hold', 'fast')]:>9.3f} {row['drc']:>5} {row['antenna']:>7}")
+              f"{row[('hold', 'fast')]:>9.3f} {row['drc']:>5} {row['antenna']:>7} "
+              f"{'met' if signed_off(row) else 'not met'}")
     print(f"clock period {period} ns, slack in ns after extraction, DRC and antenna nets left "
           f"after detailed routing")
     return 1 if failed else 0
