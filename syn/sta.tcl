@@ -54,6 +54,9 @@ foreach line [split [read $unit_file] "\n"] {
   if {$line eq "" || [string index $line 0] eq "#"} {
     continue
   }
+  if {[llength $line] < 3} {
+    error "units.txt: cannot parse '$line'"
+  }
   set key [lindex $line 0]
   set patterns {}
   foreach path [split [lindex $line 1] ,] {
