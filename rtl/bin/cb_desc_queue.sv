@@ -3,7 +3,8 @@ module cb_desc_queue
   import cb_pkg::*;
   import cb_bin_pkg::*;
 #(
-    parameter int NumLanes = NumPortsFull
+    parameter int NumLanes = NumPortsFull,
+    parameter int Depth    = DescDepth
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -24,7 +25,11 @@ module cb_desc_queue
 );
 
   localparam int InfoAw = $clog2(InfoDepth);
-  localparam int DescAw = $clog2(DescDepth);
+  localparam int DescAw = $clog2(Depth);
+  localparam int SliceW = 32;  // widest two-port macro of 64 rows
+  localparam int NarrowW = 22;  // narrower macro for the last slice
+  localparam int InfoW = $bits(step_info_t);
+  localparam int InfoSlices = (InfoW + SliceW - 1) / SliceW;
 
   typedef struct packed {
     logic [GsnW-1:0]                   gsn;
@@ -49,24 +54,55 @@ module cb_desc_queue
   // ==========================================================================
   // STEP INFO FIFO
   // ==========================================================================
-  logic       [InfoAw:0] info_wr_q;
-  logic       [InfoAw:0] info_rd_q;
-  logic                  info_empty;
-  step_info_t            info_head;
+  // The head entry is kept in flops and the macro reads the entry behind it one cycle ahead.
+  // The macro has no read-during-write, so an entry written in the cycle it is read comes from
+  // the copy of the last write, and an entry written into an empty FIFO goes straight to the
+  // head.
+  logic       [  InfoAw:0] info_wr_q;
+  logic       [  InfoAw:0] info_rd_q;
+  logic       [  InfoAw:0] info_rd_next;
+  logic                    info_empty;
+  logic                    info_pop;
+  step_info_t              info_head;  // entry at info_rd_q
+  step_info_t              info_last_q;  // last entry written
+  logic                    info_last_sel_q;  // the entry behind the head was written last cycle
+  logic       [ InfoW-1:0] info_ram_out;
+  logic       [InfoAw-1:0] info_ram_addr;
 
   assign info_empty = (info_wr_q == info_rd_q);
+  assign info_rd_next = info_rd_q + (InfoAw + 1)'(info_pop);
+  assign info_ram_addr = info_rd_next[InfoAw-1:0] + 1'b1;
 
-  cb_ram_ff #(
-      .Depth(InfoDepth),
-      .Width($bits(step_info_t))
-  ) u_info_fifo (
-      .clk    (clk),
-      .wr_en  (info_valid),
-      .wr_addr(info_wr_q[InfoAw-1:0]),
-      .wr_data(info),
-      .rd_addr(info_rd_q[InfoAw-1:0]),
-      .rd_data(info_head)
-  );
+  for (genvar s = 0; s < InfoSlices; s++) begin : g_info_ram
+    localparam int Lsb = s * SliceW;
+    localparam int Bits = (InfoW - Lsb < SliceW) ? InfoW - Lsb : SliceW;
+    localparam int RamW = (Bits <= NarrowW) ? NarrowW : SliceW;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic [RamW-1:0] rd_word;  // padding bits unused
+    // verilator lint_on UNUSEDSIGNAL
+
+    cb_ram_2p #(
+        .Depth(InfoDepth),
+        .Width(RamW)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (info_valid),
+        .wr_addr(info_wr_q[InfoAw-1:0]),
+        .wr_data(RamW'(info[Lsb+:Bits])),
+        .rd_en  (~info_empty),
+        .rd_addr(info_ram_addr),
+        .rd_data(rd_word)
+    );
+
+    assign info_ram_out[Lsb+:Bits] = rd_word[Bits-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_valid) info_last_q <= info;
+    if (info_valid && info_wr_q == info_rd_next) info_head <= info;
+    else if (info_pop) info_head <= info_last_sel_q ? info_last_q : step_info_t'(info_ram_out);
+  end
 
   // ==========================================================================
   // ASSEMBLY
@@ -81,6 +117,7 @@ module cb_desc_queue
 
   assign full = (wr_q[DescAw] != rd_q[DescAw]) && (wr_q[DescAw-1:0] == rd_q[DescAw-1:0]);
   assign push = (&done_valid) & ~info_empty & ~full;
+  assign info_pop = push;
   assign done_ready = {NumLanes{push}};
 
   always_comb begin
@@ -109,40 +146,77 @@ module cb_desc_queue
   assign release_miss = push & time_reached(now, info_head.t_release);
 
   // ==========================================================================
-  // QUEUE
+  // DESCRIPTOR FIFO
+  // ==========================================================================
+  // Same head prefetch as the step info FIFO. The macro has twice the rows of the queue, so
+  // the pointers address it with their wrap bit and a row is rewritten only after a full lap.
+  localparam int EntryW = $bits(entry_t);
+  localparam int EntrySlices = (EntryW + SliceW - 1) / SliceW;
+
+  logic   [  DescAw:0] rd_next;
+  logic   [  DescAw:0] ram_addr;
+  logic   [EntryW-1:0] ram_out;
+  entry_t              head_entry;  // entry at rd_q
+  entry_t              last_entry_q;  // last entry written
+  logic                last_sel_q;  // the entry behind the head was written last cycle
+
+  assign rd_next  = rd_q + (DescAw + 1)'(pop);
+  assign ram_addr = rd_next + 1'b1;
+
+  for (genvar s = 0; s < EntrySlices; s++) begin : g_desc_ram
+    localparam int Lsb = s * SliceW;
+    localparam int Bits = (EntryW - Lsb < SliceW) ? EntryW - Lsb : SliceW;
+    localparam int RamW = (Bits <= NarrowW) ? NarrowW : SliceW;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic [RamW-1:0] rd_word;  // padding bits unused
+    // verilator lint_on UNUSEDSIGNAL
+
+    cb_ram_2p #(
+        .Depth(2 * Depth),
+        .Width(RamW)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (push),
+        .wr_addr(wr_q),
+        .wr_data(RamW'(push_entry[Lsb+:Bits])),
+        .rd_en  (wr_q != rd_q),
+        .rd_addr(ram_addr),
+        .rd_data(rd_word)
+    );
+
+    assign ram_out[Lsb+:Bits] = rd_word[Bits-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) last_entry_q <= push_entry;
+    if (push && wr_q == rd_next) head_entry <= push_entry;
+    else if (pop) head_entry <= last_sel_q ? last_entry_q : entry_t'(ram_out);
+  end
+
+  // ==========================================================================
+  // RELEASE SCHEDULE
   // ==========================================================================
   // Release times never decrease along the queue, so the released entries are a prefix. Only
   // the first entry not yet released is compared with the clock. Entries with equal release
   // times form a group whose size is kept at its first entry, so a whole group is released in
   // the cycle its time is reached.
-  entry_t                            head_entry;
-  logic   [DescDepth-1:0][TimeW-1:0] release_q;
-  logic   [DescDepth-1:0][ DescAw:0] group_q;  // group size, kept at the group's first entry
-  logic   [     DescAw:0]            pend_q;  // first entry not yet released
-  logic   [     DescAw:0]            tail_q;  // first entry of the newest pending group
-  logic   [     DescAw:0]            tail_size_q;
-  logic   [    TimeW-1:0]            last_release_q;  // release time of the newest entry
-  logic   [     DescAw:0]            released;
-  logic                              pending;
-  logic                              pend_hit;
-  logic                              pend_all;  // the pending entries all go this cycle
-  logic   [     DescAw:0]            pend_size;
-  logic                              push_release;
-  logic                              push_join;
-  logic                              push_group;
-  logic   [    TimeW-1:0]            now_next;
+  logic [Depth-1:0][TimeW-1:0] release_q;
+  logic [Depth-1:0][ DescAw:0] group_q;  // group size, kept at the group's first entry
+  logic [ DescAw:0]            pend_q;  // first entry not yet released
+  logic [ DescAw:0]            tail_q;  // first entry of the newest pending group
+  logic [ DescAw:0]            tail_size_q;
+  logic [TimeW-1:0]            last_release_q;  // release time of the newest entry
+  logic [ DescAw:0]            released;
+  logic                        pending;
+  logic                        pend_hit;
+  logic                        pend_all;  // the pending entries all go this cycle
+  logic [ DescAw:0]            pend_size;
+  logic                        push_release;
+  logic                        push_join;
+  logic                        push_group;
+  logic [TimeW-1:0]            now_next;
 
-  cb_ram_ff #(
-      .Depth(DescDepth),
-      .Width($bits(entry_t))
-  ) u_desc_fifo (
-      .clk    (clk),
-      .wr_en  (push),
-      .wr_addr(wr_q[DescAw-1:0]),
-      .wr_data(push_entry),
-      .rd_addr(rd_q[DescAw-1:0]),
-      .rd_data(head_entry)
-  );
 
   assign pop = desc.valid & desc.ready;
   assign now_next = now + 1'b1;
@@ -158,15 +232,19 @@ module cb_desc_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      info_wr_q      <= '0;
-      info_rd_q      <= '0;
-      wr_q           <= '0;
-      rd_q           <= '0;
-      pend_q         <= '0;
-      tail_q         <= '0;
-      tail_size_q    <= '0;
-      last_release_q <= '0;
+      info_wr_q       <= '0;
+      info_rd_q       <= '0;
+      wr_q            <= '0;
+      rd_q            <= '0;
+      pend_q          <= '0;
+      tail_q          <= '0;
+      tail_size_q     <= '0;
+      last_release_q  <= '0;
+      info_last_sel_q <= 1'b0;
+      last_sel_q      <= 1'b0;
     end else begin
+      info_last_sel_q <= info_valid && info_wr_q == info_rd_next + 1'b1;
+      last_sel_q <= push && wr_q == rd_next + 1'b1;
       if (info_valid) info_wr_q <= info_wr_q + 1'b1;
       if (push) begin
         info_rd_q      <= info_rd_q + 1'b1;

@@ -3,7 +3,9 @@ module cb_bin_desc_chk
   import cb_pkg::*;
   import cb_bin_pkg::*;
 #(
-    parameter int NumLanes = NumPortsFull
+    parameter int NumLanes = NumPortsFull,
+    parameter int Depth    = DescDepth,
+    parameter int EntryW   = 168
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -17,18 +19,20 @@ module cb_bin_desc_chk
     input logic                             push,
     input logic                             pop,
     input logic                             full,
-    input logic       [$clog2(DescDepth):0] wr_q,
-    input logic       [$clog2(DescDepth):0] rd_q,
+    input logic       [    $clog2(Depth):0] wr_q,
+    input logic       [    $clog2(Depth):0] rd_q,
     input step_info_t                       info_head,
     // verilator lint_on UNUSEDSIGNAL
     input logic       [          TimeW-1:0] now,
     input logic                             pending,
     input logic       [          TimeW-1:0] pend_release,
-    input lane_done_t [       NumLanes-1:0] done_data
+    input lane_done_t [       NumLanes-1:0] done_data,
+    input logic       [         EntryW-1:0] push_entry,
+    input logic       [         EntryW-1:0] head_entry
 );
 
   localparam int InfoAw = $clog2(InfoDepth);
-  localparam int DescAw = $clog2(DescDepth);
+  localparam int DescAw = $clog2(Depth);
 
   logic [ GsnW-1:0] info_gsn_q;
   logic [ GsnW-1:0] push_gsn_q;
@@ -69,8 +73,32 @@ module cb_bin_desc_chk
 
   a_desc_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (DescAw + 1)'(wr_q - rd_q) <= (DescAw + 1)'(DescDepth))
+      (DescAw + 1)'(wr_q - rd_q) <= (DescAw + 1)'(Depth))
   else $error("descriptor FIFO level");
+
+  // ==========================================================================
+  // PREFETCHED HEADS
+  // ==========================================================================
+  // Both FIFOs keep their head in flops in front of a macro. The heads are compared with a
+  // copy of every entry written, which covers the forwarding around a read of the row being
+  // written.
+  step_info_t              info_copy [InfoDepth];
+  logic       [EntryW-1:0] entry_copy[    Depth];
+
+  always_ff @(posedge clk) begin
+    if (info_valid) info_copy[info_wr_q[InfoAw-1:0]] <= info;
+    if (push) entry_copy[wr_q[DescAw-1:0]] <= push_entry;
+  end
+
+  a_info_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !info_empty |-> info_head == info_copy[info_rd_q[InfoAw-1:0]])
+  else $error("step info head differs from entry %0d", info_rd_q);
+
+  a_desc_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_q != rd_q |-> head_entry == entry_copy[rd_q[DescAw-1:0]])
+  else $error("descriptor head differs from entry %0d", rd_q);
 
   // ==========================================================================
   // ORDER AND RELEASE
@@ -112,7 +140,9 @@ module cb_bin_desc_chk
 endmodule
 
 bind cb_desc_queue cb_bin_desc_chk #(
-    .NumLanes(NumLanes)
+    .NumLanes(NumLanes),
+    .Depth   (Depth),
+    .EntryW  ($bits(push_entry))
 ) u_desc_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -129,6 +159,8 @@ bind cb_desc_queue cb_bin_desc_chk #(
     .info_head   (info_head),
     .now         (now),
     .pending     (pending),
-    .pend_release(release_q[pend_q[$clog2(DescDepth)-1:0]]),
-    .done_data   (done_data)
+    .pend_release(release_q[pend_q[$clog2(Depth)-1:0]]),
+    .done_data   (done_data),
+    .push_entry  (push_entry),
+    .head_entry  (head_entry)
 );

@@ -785,6 +785,78 @@ module tb_binner;
     for (int ch = 0; ch < NumCh; ch++) map[ch] = ch;
   endtask
 
+  // ==========================================================================
+  // DESCRIPTOR QUEUE CORNERS
+  // ==========================================================================
+  // Queue cases around the macro heads, counted over the whole run. The model checks the
+  // content and release of every popped descriptor, and the bound checker every head.
+  localparam int QueueAw = $clog2(DescDepth);
+  localparam int InfoAw = $clog2(cb_bin_pkg::InfoDepth);
+
+  int queue_full_held = 0;  // lanes done while the queue is full
+  int queue_push_pop = 0;
+  int queue_pop_fresh = 0;  // pop of an entry pushed in the cycle before
+  int queue_pop_wrap = 0;  // pop of the last row, the next head from the first
+  int queue_pop_forward = 0;  // next head written in the cycle before the pop
+  int info_pop_wrap = 0;
+  int queue_level_max = 0;
+  logic queue_pushed_q = 1'b0;
+  logic [QueueAw:0] queue_pushed_at_q;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic push;
+      logic pop;
+      logic [QueueAw:0] wr;
+      logic [QueueAw:0] rd;
+      push = u_dut.u_desc_queue.push;
+      pop  = u_dut.u_desc_queue.pop;
+      wr   = u_dut.u_desc_queue.wr_q;
+      rd   = u_dut.u_desc_queue.rd_q;
+      if (u_dut.u_desc_queue.full && (&u_dut.u_desc_queue.done_valid)) queue_full_held++;
+      if (push && pop) queue_push_pop++;
+      if (pop && queue_pushed_q && queue_pushed_at_q == rd) queue_pop_fresh++;
+      if (pop && rd[QueueAw-1:0] == QueueAw'(DescDepth - 1) && wr - rd > 1) queue_pop_wrap++;
+      if (pop && u_dut.u_desc_queue.last_sel_q) queue_pop_forward++;
+      if (u_dut.u_desc_queue.info_pop && u_dut.u_desc_queue.info_rd_q[InfoAw-1:0] == '1)
+        info_pop_wrap++;
+      if (int'(wr - rd) > queue_level_max) queue_level_max = int'(wr - rd);
+      queue_pushed_q <= push;
+      queue_pushed_at_q <= wr;
+    end else begin
+      queue_pushed_q <= 1'b0;
+    end
+  end
+
+  // Empty steps released at once against a sequencer one cycle slower than the step period,
+  // so the pop drifts over every cycle of the step and meets the push of the next entry. Then
+  // sparse steps against a sequencer three times slower fill the queue.
+  task automatic queue_corner_test();
+    begin_test("queue_corners");
+    strict = 1'b0;
+    density_pct = 0;
+    seq_delay = 64 - 2;
+    commit(100, 64, 0, 0);
+    start_window_at(cyc + 5, next_tag());
+    drain();
+    density_pct = 5;
+    seq_delay   = 3 * 64;
+    commit(72, 64, 0, 320);
+    start_window_at(cyc + 5, next_tag());
+    while (wins[$].nsteps < 72) tick();
+    seq_delay = 2;
+    drain();
+    strict = 1'b1;
+    $display("queue_corners: level %0d, full with lanes done %0d, push and pop %0d",
+             queue_level_max, queue_full_held, queue_push_pop);
+    $display("queue_corners: fresh pops %0d, forwarded heads %0d, wraps %0d, info wraps %0d",
+             queue_pop_fresh, queue_pop_forward, queue_pop_wrap, info_pop_wrap);
+    end_test(2, 0,
+             queue_level_max == DescDepth && queue_full_held > 0 && queue_push_pop > 0 &&
+             queue_pop_fresh > 0 && queue_pop_forward > 0 && queue_pop_wrap > 0 &&
+             info_pop_wrap > 0);
+  endtask
+
   int free_tag = 0;
   function automatic int next_tag();
     free_tag = (free_tag + 1) % NumTags;
@@ -1065,6 +1137,8 @@ module tb_binner;
     start_window_at(InitCycles + 4, 9);
     drain();
     end_test(2, 1, wins.size() == 1 && wins[0].length == 2);
+
+    queue_corner_test();
 
     $display("max backlog %0d, release misses %0d, pool stall cycles %0d", max_backlog, miss_count,
              stall_count);
