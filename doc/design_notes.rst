@@ -43,7 +43,16 @@ behavioral model otherwise. ``cb_ram_ff`` builds flip-flops with a combinational
      - 16
      - 64 by 32
      - 2P 64x32
-   * - membranes, neuron parameters, channel tables, descriptor and parameter queues, FIFOs
+   * - descriptor queue, step info
+     - 1
+     - 64 by 100
+     - 3 x 2P 64x32 and 1 x 2P 64x22
+   * - descriptor queue, descriptors
+     - 1
+     - 32 by 168, in 64 rows
+     - 5 x 2P 64x32 and 1 x 2P 64x22
+   * - membranes, neuron parameters, channel tables, release times and group sizes of the
+       descriptor queue, parameter queue, FIFOs
      - 
      - small or wide and shallow
      - flip-flops
@@ -72,10 +81,28 @@ port against 0.05 mm² for the macro, and its read-modify-write already spans tw
 that are 64 rows apart, so no forwarding is needed. Two 2P 64x32 macros would take twice the
 area of the 1P macro for no gain.
 
-The descriptor queue's step-info FIFO (64 by 100 bits) and descriptor FIFO (32 by about 200
-bits) are still flip-flops, about 1.1 mm². A macro needs a registered read, which must be
-absorbed before the release cycle so that push and release timing do not change. This is the
-next area item.
+The descriptor queue's step info FIFO (64 by 100 bits) and descriptor FIFO (32 by 168 bits)
+were flip-flops, about 1.1 mm². They now sit in ten two-port macros, each word split into
+32-bit slices with the remainder in a 64x22 macro. From the LEF sizes (64x32 is 702.83 by
+74.87 um, 64x22 is 526.03 by 74.87 um) the step info FIFO takes 0.197 mm² and the descriptor FIFO
+0.302 mm², 0.50 mm² of macros in all. The FIFO arrays held 11,776 flip-flops (6,400 and 5,376).
+The prefetch described below adds 538, so 11,238 flip-flops are removed. The release time and
+group size of every entry (1,216 bits) stay in flip-flops, because only the first pending entry
+is compared with the clock and that entry moves in steps of a whole group. The standard-cell
+area of the queue after the change has not been synthesized.
+
+Each FIFO keeps its head entry in flip-flops, so the macro's registered read is spent before
+the entry is needed and push, release and pop keep their cycles:
+
+- The macro reads the entry behind the head in every cycle, at the address that follows the
+  head after this cycle's pop, so a pop in the next cycle loads it into the head.
+- An entry written into an empty FIFO, or in the cycle its predecessor leaves the head, goes
+  straight to the head. A descriptor released in the cycle after its push is therefore valid at
+  once.
+- The macros do not forward a row written in the cycle it is read. The last written entry is
+  kept in flip-flops, and a pop in the next cycle takes that copy.
+- The descriptor macro has 64 rows for 32 entries and is addressed with the pointers' wrap
+  bit, so a row is rewritten only a full lap after its read.
 
 Timing
 ------

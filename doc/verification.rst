@@ -569,7 +569,8 @@ popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal
 ``cb_seal_masked_chk.sv``).
 Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under load. The whole run took 3 minutes 40 seconds.
+machine under load, except ``queue_conservation``, which was run alone after it at its
+present depth.
 
 .. list-table::
    :header-rows: 1
@@ -585,25 +586,31 @@ machine under load. The whole run took 3 minutes 40 seconds.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 14 s
+     - 19 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 171 s
+     - 255 s
    * - bin_conservation
      - every hit count taken by the binner in a sample is written exactly once into the
        descriptor queue, as total or masked hits
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 49 s
+     - 72 s
    * - bin_release
      - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
        or masked hits
      - smtbmc bitwuzla
      - 21
-     - 110 s
+     - 152 s
+   * - queue_conservation
+     - at a queue depth of 4, every hit count written into the descriptor queue leaves exactly
+       once in a popped descriptor, and the queue never pops while empty
+     - smtbmc bitwuzla
+     - 6
+     - 19 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
@@ -613,7 +620,7 @@ machine under load. The whole run took 3 minutes 40 seconds.
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - 6 s
+     - 7 s
 
 Step bound
 ~~~~~~~~~~
@@ -684,8 +691,23 @@ first pending entry to the tail. We stated that chain over the 32 entries, with 
 mirrored in the harness. A k-induction of that chain with bitwuzla did not finish within five
 minutes, on the queue alone or in the binner harness, and shorter runs with yices and boolector
 (up to three minutes) did not finish either. abc pdr, which has to find such an invariant itself,
-did not finish within five minutes on the queue alone nor within ten on the whole binner. The
-queue is therefore left to the bounded proof and to simulation.
+did not finish within five minutes on the queue alone nor within ten on the whole binner.
+
+A second attempt took the queue alone (``queue_conservation``) with the queue depth as a
+parameter of ``cb_desc_queue``. Step info, lane results, time and the sink are free, so release
+times need not grow. The harness mirrors which entries start a group and how many entries of its
+group are left from each entry on, which turns the chain into local conditions between
+neighbouring entries: every group counts down to one, the entry after that starts a group, the
+size kept at a group's first entry is its count, and the newest group ends at the write pointer.
+It adds the hits held in the macro rows between the pointers, the prefetched head and the entry
+behind it. A 1-induction of these invariants with bitwuzla did not finish within ten minutes at
+the full depth of 32, nor at a reduced depth of 4. Versions of the harness with a wrong
+invariant failed the induction within a minute. Where the solver spends its time once the
+invariants hold was not isolated.
+``queue_conservation`` therefore runs bounded at a queue depth of 4, where it checks the
+invariants as well. It reaches depth 6 only, a few pushes and pops after reset, because a
+run to depth 24 spent over a minute on step 6. The queue at full depth is left to
+``bin_release`` and to simulation.
 
 ``hit_conservation`` is bounded as well. With the free timer a step can seal one cycle after its
 first hit, so depth 20 takes hits through a timer seal and the flush of two or three channels (a

@@ -109,7 +109,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Test-plan cover points | all | 54 of 54 | `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at full size (`reset_mid_traffic`, 138 items compared) and at the small size (`reset_mid_traffic`, `random_traffic_reset`) | `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic`, `make gls` |
-| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 6 of 6 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21) | `make formal` |
+| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21; through the queue alone at a queue depth of 4, depth 6) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -2.51 ns setup and -0.35 ns hold after synthesis, -0.25 ns setup in core slice 0 at global route, no routed layout | `make sta`, `make pnr-core` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
@@ -223,9 +223,11 @@ Each line is a failing test, a missed target or a weakness found while building 
 - Hit conservation through the binner is proved by induction from the samples into the
   descriptor queue, but from the queue to the popped descriptor only to depth 21, which covers
   steps of at most two events per lane. An inductive invariant of the queue has to follow its
-  chain of release groups over 32 entries, and no engine finished that proof within ten minutes.
-  The property also runs as concurrent SVA in every simulation, where it checks popped
-  descriptors only.
+  chain of release groups. Stated over the whole binner, and again on the queue alone with the
+  chain as local conditions between neighbouring entries, no engine finished the induction
+  within ten minutes, at the full depth of 32 nor at a reduced depth of 4. The queue alone is
+  proved bounded at depth 4 (`queue_conservation`). The property also runs as concurrent SVA in
+  every simulation, where it checks popped descriptors only.
 - The stage 3 bound on `hit_ready` low (`T_hold`, 1862 cycles at full size with one parameter
   set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
   held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
@@ -246,7 +248,6 @@ Each line is a failing test, a missed target or a weakness found while building 
 - The reset tests compare the traffic before a reset with the model only for steps that ended
   at least 12 cycles before it, a margin taken from the testbench's hooks rather than from the
   specification. No counter is compared for the part before the reset.
-- The descriptor queue's two FIFOs are still flip-flops, about 1.1 mm² (`doc/design_notes.rst`).
 - The output unit has no live planted fault after the table was redrawn for the reworked RTL.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
