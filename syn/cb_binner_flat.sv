@@ -113,16 +113,34 @@ module cb_binner_flat
       .win_refused (win_refused)
   );
 
+  // SAMPLE QUEUES
+  logic    [NumPorts-1:0] head_valid;
+  logic    [NumPorts-1:0] head_ready;
+  sample_t [NumPorts-1:0] head_data;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
+    cb_sample_queue #(
+        .ChPerPort(ChPerPort)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (smp_valid[p]),
+        .in_ready (smp_ready[p]),
+        .in_data  (smp_data[p]),
+        .out_valid(head_valid[p]),
+        .out_ready(head_ready[p]),
+        .out_data (head_data[p])
+    );
+  end
+
   // CROSSBAR
   cb_xbar #(
       .NumPorts (NumPorts),
       .ChPerPort(ChPerPort)
   ) u_xbar (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (smp_valid),
-      .in_ready (smp_ready),
-      .in_data  (smp_data),
+      .in_valid (head_valid),
+      .in_ready (head_ready),
+      .in_data  (head_data),
       .out_valid(lane_valid),
       .out_ready(lane_ready),
       .out_data (lane_data)
