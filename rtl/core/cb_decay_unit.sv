@@ -77,13 +77,11 @@ module cb_decay_unit
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < Mults; k++) begin
-      logic signed [ProdW-1:0] operand;
-      logic signed [ProdW-1:0] factor;
-      operand = ProdW'($signed(value_q[k]));
-      factor  = ProdW'(beta_q[k]);
+      logic signed [ProdW-1:0] product;
+      product = $signed(value_q[k]) * $signed({1'b0, beta_q[k]});
       if (last_q) prod_q[k] <= '0;
-      else if (if_mode_q) prod_q[k] <= operand <<< DecayW;
-      else prod_q[k] <= operand * factor;
+      else if (if_mode_q) prod_q[k] <= {value_q[k], DecayW'(0)};
+      else prod_q[k] <= product;
     end
   end
 

@@ -39,6 +39,12 @@ module cb_neuron_core
   localparam int SlotW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int SumW = AccW + 2;
   localparam int ProdW = 16;
+  localparam int GroupLanes = (CoreLanes < 4) ? CoreLanes : 4;
+  localparam int Groups = CoreLanes / GroupLanes;
+
+  if (CoreLanes % GroupLanes != 0) begin : g_bad_lanes
+    $error("lane count must be a multiple of the select group size");
+  end
 
   typedef struct packed {
     logic            parity;
@@ -119,12 +125,10 @@ module cb_neuron_core
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < CoreLanes; l++) begin
-      logic signed [ProdW-1:0] weight;
-      logic signed [ProdW-1:0] factor;
+      logic signed [ProdW-1:0] product;
       logic [CorrW-1:0] magnitude;
       logic negative;
-      weight = ProdW'($signed(wgt.weight[l]));
-      factor = ProdW'(wgt.value);
+      product   = $signed(wgt.weight[l]) * $signed({1'b0, wgt.value});
       magnitude = '0;
       for (int k = 0; k < WgtW; k++) begin
         if (wgt.flip[l][k]) magnitude |= CorrW'(multiplicand) << k;
@@ -132,7 +136,7 @@ module cb_neuron_core
       negative = |(wgt.flip[l] & wgt.weight[l] & 8'h7f) | |(wgt.flip[l] & ~wgt.weight[l] & 8'h80);
       if (wgt.drop[l]) prod_q[l] <= '0;
       else if (wgt.spike) prod_q[l] <= {wgt.weight[l], ValW'(0)};
-      else prod_q[l] <= weight * factor;
+      else prod_q[l] <= product;
       corr_q[l] <= (wgt.drop[l] || wgt.flip[l] == '0) ? '0 : (negative ? ~magnitude : magnitude);
       corr_neg_q[l] <= ~wgt.drop[l] & (wgt.flip[l] != '0) & negative;
     end
@@ -167,7 +171,20 @@ module cb_neuron_core
   end
 
   assign fire_layer = cmp_layer_q;
-  assign fire_now   = bus.fire_valid & hosted(fire_layer);
+
+  // Every lane group reads with its own copy of the selects derived from the compare layer, so
+  // no single flop drives the whole row. The copies are built in the compare section below.
+  layer_e cmp_layer_next;
+  logic [Groups-1:0][SlotW-1:0] mem_slot_q;  // membrane read slot
+  logic [Groups-1:0][SlotW-1:0] param_slot_q;  // parameter read slot
+  logic [Groups-1:0] rec_sel_q;  // recurrent carry joins the compare
+  logic [Groups-1:0] thr_own_q;  // per-neuron threshold
+  logic [Groups-1:0] decay_own_q;  // per-neuron decay
+  logic [Groups-1:0] zero_q;  // reset to zero
+
+  assign cmp_layer_next = bus.fire_valid ? next_layer(cmp_layer_q) : cmp_layer_q;
+
+  assign fire_now = bus.fire_valid & hosted(fire_layer);
 
   // Contribution round_half_even((product + correction) / 4). Only the two low bits are added
   // ahead of the accumulator. The accumulator, product and correction meet in one carry-save
@@ -250,21 +267,22 @@ module cb_neuron_core
     else if (init_q) init_slot_q <= (Slots > 1) ? ~init_slot_q : '0;
   end
 
-  cb_ram_ff #(
-      .Depth(Slots),
-      .Width(CoreLanes * $bits(mem_word_t))
-  ) u_membrane (
-      .clk    (clk),
-      .wr_en  (mem_wr_en),
-      .wr_addr(mem_wr_slot),
-      .wr_data(mem_wr_row),
-      .rd_addr(layer_slot(fire_layer)),
-      .rd_data(mem_rd_row)
-  );
+  for (genvar g = 0; g < Groups; g++) begin : g_membrane
+    cb_ram_ff #(
+        .Depth(Slots),
+        .Width(GroupLanes * $bits(mem_word_t))
+    ) u_membrane (
+        .clk    (clk),
+        .wr_en  (mem_wr_en),
+        .wr_addr(mem_wr_slot),
+        .wr_data(mem_wr_row[g*GroupLanes+:GroupLanes]),
+        .rd_addr(mem_slot_q[g]),
+        .rd_data(mem_rd_row[g*GroupLanes+:GroupLanes])
+    );
+  end
 
   nrn_param_t [CoreLanes-1:0] param_row;
   nrn_param_t [CoreLanes-1:0] param_wr_row;
-  logic [SlotW-1:0] param_rd_slot;
   logic nrn_go;
   logic tbl_own_q;
   logic [SlotW-1:0] tbl_slot_q;
@@ -272,8 +290,9 @@ module cb_neuron_core
   layer_e f1_layer_q;
 
   // Table accesses arrive only while paused and yield to the compare and reset stages. An
-  // accepted access owns the store in the following cycle, so the read slot is chosen by
-  // registers only and neither the table decode nor the bus reaches the lane datapath.
+  // accepted access owns the store in the following cycle. The read slot of each lane group is
+  // a register that follows the access or the next compare layer, so neither the table decode
+  // nor the bus reaches the lane datapath.
   assign nrn_go = nrn_req & ~tbl_own_q & ~nrn_ack & ~fire_now & ~f1_valid_q;
 
   always_ff @(posedge clk) begin
@@ -287,28 +306,24 @@ module cb_neuron_core
   end
 
   always_comb begin
-    if (tbl_own_q) param_rd_slot = tbl_slot_q;
-    else if (f1_valid_q) param_rd_slot = layer_slot(f1_layer_q);
-    else param_rd_slot = layer_slot(fire_layer);
-  end
-
-  always_comb begin
     param_wr_row = param_row;
     param_wr_row[nrn_lane].thr = nrn_thr;
     param_wr_row[nrn_lane].decay = nrn_decay;
   end
 
-  cb_ram_ff #(
-      .Depth(Slots),
-      .Width(CoreLanes * $bits(nrn_param_t))
-  ) u_params (
-      .clk    (clk),
-      .wr_en  (tbl_own_q & nrn_we),
-      .wr_addr(tbl_slot_q),
-      .wr_data(param_wr_row),
-      .rd_addr(param_rd_slot),
-      .rd_data(param_row)
-  );
+  for (genvar g = 0; g < Groups; g++) begin : g_params
+    cb_ram_ff #(
+        .Depth(Slots),
+        .Width(GroupLanes * $bits(nrn_param_t))
+    ) u_params (
+        .clk    (clk),
+        .wr_en  (tbl_own_q & nrn_we),
+        .wr_addr(tbl_slot_q),
+        .wr_data(param_wr_row[g*GroupLanes+:GroupLanes]),
+        .rd_addr(param_slot_q[g]),
+        .rd_data(param_row[g*GroupLanes+:GroupLanes])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) nrn_ack <= 1'b0;
@@ -329,17 +344,63 @@ module cb_neuron_core
   // compare is known from the last one, so the fields of the next compare are selected one
   // cycle ahead. Neither the set select nor the layer select reaches the lane datapath, and
   // the reset stage takes its copy at the compare.
+  layer_cfg_t next_cfg;
+  // The per-neuron flags are read from their group copies instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   layer_cfg_t fire_cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic count_mode_q;
   logic [CoreLanes-1:0] fire_spike;
   logic [CoreLanes-1:0][MemW-1:0] fire_v;
+  logic [CoreLanes-1:0][ThrW-1:0] fire_thr;
+  logic [CoreLanes-1:0][DecayW-1:0] fire_beta;
   logic [CoreLanes-1:0] lane_parity_error;
 
+  assign next_cfg = select_cfg(
+      cfg.pq[bus.fire_pq].l1, cfg.pq[bus.fire_pq].l2, cfg.pq[bus.fire_pq].ro, cmp_layer_q
+  );
+
   always_ff @(posedge clk) begin
-    fire_cfg_q <= select_cfg(
-        cfg.pq[bus.fire_pq].l1, cfg.pq[bus.fire_pq].l2, cfg.pq[bus.fire_pq].ro, cmp_layer_q
-    );
+    fire_cfg_q   <= next_cfg;
     count_mode_q <= cmp_layer_q != LayerRo || cfg.pq[bus.fire_pq].ro_spike_mode;
+  end
+
+  // Select copies. Synthesis merges flops with equal inputs, so every group has its own block
+  // marked keep, which the frontend passes on to the flops.
+  for (genvar g = 0; g < Groups; g++) begin : g_select
+    logic [SlotW-1:0] mem_slot_copy_q;
+    logic [SlotW-1:0] param_slot_copy_q;
+    logic rec_sel_copy_q;
+    logic thr_own_copy_q;
+    logic decay_own_copy_q;
+    logic zero_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mem_slot_copy_q   <= layer_slot(LayerL1);
+        param_slot_copy_q <= layer_slot(LayerL1);
+        rec_sel_copy_q    <= 1'b0;
+      end else begin
+        mem_slot_copy_q   <= layer_slot(cmp_layer_next);
+        param_slot_copy_q <= nrn_go ? SlotW'(nrn_slot) : layer_slot(cmp_layer_next);
+        rec_sel_copy_q    <= HostsL2 && cmp_layer_next == LayerL2;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      thr_own_copy_q   <= next_cfg.per_neuron_thr;
+      decay_own_copy_q <= next_cfg.per_neuron_decay;
+      zero_copy_q      <= fire_cfg_q.reset_zero;
+    end
+
+    assign mem_slot_q[g]   = mem_slot_copy_q;
+    assign param_slot_q[g] = param_slot_copy_q;
+    assign rec_sel_q[g]    = rec_sel_copy_q;
+    assign thr_own_q[g]    = thr_own_copy_q;
+    assign decay_own_q[g]  = decay_own_copy_q;
+    assign zero_q[g]       = zero_copy_q;
   end
 
   // The spike test takes the sign of the unsaturated sum minus the threshold, which agrees
@@ -355,16 +416,18 @@ module cb_neuron_core
       logic [ThrW-1:0] thr;
       csa_t operands;
       csa_t with_thr;
-      thr = fire_cfg_q.per_neuron_thr ? param_row[l].thr : fire_cfg_q.thr;
+      thr = thr_own_q[l/GroupLanes] ? param_row[l].thr : fire_cfg_q.thr;
       membrane = SumW'($signed(mem_rd_row[l].value));
       accumulated = SumW'($signed(acc_q[l]));
-      recurrent = (HostsL2 && fire_layer == LayerL2) ? SumW'($signed(carry_q[l])) : '0;
+      recurrent = rec_sel_q[l/GroupLanes] ? SumW'($signed(carry_q[l])) : '0;
       operands = csa(membrane, accumulated, recurrent, 1'b0);
       with_thr = csa(operands.value, operands.carry, ~SumW'(thr), 1'b1);
       sum = operands.value + operands.carry;
       margin = with_thr.value + with_thr.carry;
       fire_v[l] = sat16(sum);
       fire_spike[l] = count_mode_q & ~margin[SumW-1];
+      fire_thr[l] = thr;
+      fire_beta[l] = decay_own_q[l/GroupLanes] ? param_row[l].decay : fire_cfg_q.decay;
       lane_parity_error[l] = ^mem_rd_row[l];
     end
   end
@@ -372,7 +435,9 @@ module cb_neuron_core
   logic [CoreLanes-1:0][MemW-1:0] v_q;
   logic [CoreLanes-1:0] spike_q;
   logic [CoreLanes-1:0] spk_q;
-  layer_cfg_t reset_cfg_q;
+  logic [CoreLanes-1:0][ThrW-1:0] thr_q;
+  logic [CoreLanes-1:0][DecayW-1:0] beta_q;
+  logic if_mode_q;
   logic f1_last_q;
 
   always_ff @(posedge clk) begin
@@ -397,10 +462,17 @@ module cb_neuron_core
 
   always_ff @(posedge clk) begin
     if (fire_now) begin
-      v_q         <= fire_v;
-      spike_q     <= fire_spike;
-      reset_cfg_q <= fire_cfg_q;
+      v_q       <= fire_v;
+      spike_q   <= fire_spike;
+      if_mode_q <= fire_cfg_q.if_mode;
     end
+  end
+
+  // The reset stage reads only in the cycle after a compare, so its parameters are taken in
+  // every cycle and need no enable from the bus.
+  always_ff @(posedge clk) begin
+    thr_q  <= fire_thr;
+    beta_q <= fire_beta;
   end
 
   assign bus.spk_bits[Core] = spk_q;
@@ -410,17 +482,15 @@ module cb_neuron_core
   // ==========================================================================
   // RESET
   // ==========================================================================
-  logic [CoreLanes-1:0][MemW-1:0] reset_v;
+  logic [CoreLanes-1:0][  MemW-1:0] reset_v;
   logic [CoreLanes-1:0][DecayW-1:0] reset_beta;
 
   always_comb begin
     for (int l = 0; l < CoreLanes; l++) begin
-      logic [ThrW-1:0] thr;
-      thr = reset_cfg_q.per_neuron_thr ? param_row[l].thr : reset_cfg_q.thr;
       if (!spike_q[l]) reset_v[l] = v_q[l];
-      else if (reset_cfg_q.reset_zero) reset_v[l] = '0;
-      else reset_v[l] = sat16(SumW'($signed(v_q[l])) - SumW'(thr));
-      reset_beta[l] = reset_cfg_q.per_neuron_decay ? param_row[l].decay : reset_cfg_q.decay;
+      else if (zero_q[l/GroupLanes]) reset_v[l] = '0;
+      else reset_v[l] = sat16(SumW'($signed(v_q[l])) - SumW'(thr_q[l]));
+      reset_beta[l] = beta_q[l];
     end
   end
 
@@ -434,7 +504,7 @@ module cb_neuron_core
       .rst_n     (rst_n),
       .start     (f1_valid_q),
       .layer     (f1_layer_q),
-      .if_mode   (reset_cfg_q.if_mode),
+      .if_mode   (if_mode_q),
       .last      (f1_last_q),
       .value     (reset_v),
       .beta      (reset_beta),
