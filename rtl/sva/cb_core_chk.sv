@@ -5,7 +5,8 @@ module cb_core_chk
     parameter int Core = 0,
     parameter int NumCores = NumCoresFull,
     parameter int NumTargets = NumPortsFull + NumCoresFull,
-    parameter int Target = 0
+    parameter int Target = 0,
+    parameter int Groups = 4
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -30,10 +31,15 @@ module cb_core_chk
     input logic                    wb_valid,
     input logic                    carry_zero,
     input layer_e                  cmp_layer,
-    input logic                    tbl_own
+    input logic                    tbl_own,
+    input logic                    tbl_slot,
+    input logic   [    Groups-1:0] mem_slot,
+    input logic   [    Groups-1:0] param_slot,
+    input logic   [    Groups-1:0] rec_sel
 );
 
   localparam bit HostsL2 = Core < NumCores / 2;
+  localparam bit TwoSlots = Core <= NumCores / 2;
   localparam int CompareGap = 5;  // decay unit and reset stage are free again after five cycles
 
   default clocking cb @(posedge clk);
@@ -122,6 +128,21 @@ module cb_core_chk
     assert property (carry_zero);
   end
 
+  // ==========================================================================
+  // SELECT COPIES
+  // ==========================================================================
+  // Every lane group reads with its own copy of the selects derived from the compare layer
+  logic layer_slot;
+
+  assign layer_slot = TwoSlots && cmp_layer != LayerL1;
+
+  a_membrane_slot_copies :
+  assert property (mem_slot == {Groups{layer_slot}});
+  a_param_slot_copies :
+  assert property (param_slot == {Groups{tbl_own ? tbl_slot : layer_slot}});
+  a_recurrent_copies :
+  assert property (rec_sel == {Groups{HostsL2 && cmp_layer == LayerL2}});
+
 endmodule
 
 // The weight pipeline and macro sharing are observed inside the synapse memory and the
@@ -130,7 +151,8 @@ bind cb_core_slice cb_core_chk #(
     .Core      (Core),
     .NumCores  (NumCores),
     .NumTargets(NumTargets),
-    .Target    (Target)
+    .Target    (Target),
+    .Groups    ((CoreLanes < 4) ? 1 : CoreLanes / 4)
 ) u_core_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -155,5 +177,9 @@ bind cb_core_slice cb_core_chk #(
     .wb_valid    (u_neuron.wb_valid & ~cfg.init_busy),
     .carry_zero  (u_neuron.carry_q == '0),
     .cmp_layer   (u_neuron.cmp_layer_q),
-    .tbl_own     (u_neuron.tbl_own_q)
+    .tbl_own     (u_neuron.tbl_own_q),
+    .tbl_slot    (u_neuron.tbl_slot_q),
+    .mem_slot    (u_neuron.mem_slot_q),
+    .param_slot  (u_neuron.param_slot_q),
+    .rec_sel     (u_neuron.rec_sel_q)
 );
