@@ -789,7 +789,7 @@ module tb_core;
     base = cnt_parity[core];
     run_step(0, 1'b0, '{1, 2}, '{100, 200});
     repeat (12) @(posedge clk);
-    g_core[NumCores-1].u_core.u_neuron.u_membrane.mem[0][17*(CoreLanes-1)+4] ^= 1'b1;
+    g_core[NumCores-1].u_core.u_neuron.g_membrane[CoreLanes/4-1].u_membrane.mem[0][17*3+4] ^= 1'b1;
     m1[core*CoreLanes+lane] ^= 16;
     run_step(0, 1'b0, '{3}, '{50});
     run_step(0, 1'b1, '{4}, '{60});
@@ -852,6 +852,26 @@ module tb_core;
   endtask
 
   // Reset in the middle of a step, a table read in the first cycle after it, then a window.
+  // Per-neuron parameters rewritten between windows, and steps that alternate between the
+  // scalar and the per-neuron set, so every compare follows a change of the selects.
+  task automatic test_param_change();
+    for (int round = 0; round < 2; round++) begin
+      paused = 1'b1;
+      for (int n = 0; n < L1Neurons; n++)
+      load_neuron(0, n, $urandom_range(1500, 100), $urandom_range(255, 0));
+      for (int n = 0; n < L2Neurons; n++)
+      load_neuron(1, n, $urandom_range(1500, 100), $urandom_range(255, 0));
+      for (int n = 0; n < Classes; n++)
+      load_neuron(2, n, $urandom_range(1500, 100), $urandom_range(255, 0));
+      paused = 1'b0;
+      run_window(1, 3, NumInputs);
+      check_state_zero("per-neuron window after a table write");
+    end
+    for (int s = 0; s < 8; s++) random_step(s % 2, s == 7, NumInputs);
+    repeat (12) @(posedge clk);
+    check_state_zero("alternating parameter sets");
+  endtask
+
   task automatic test_reset();
     int waited;
     logic [127:0] data;
@@ -1003,6 +1023,7 @@ module tb_core;
     paused = 1'b0;
     for (int w = 0; w < 6; w++) run_window(w % 3, $urandom_range(6, 1), 32);
     test_sec_sweep();
+    test_param_change();
     test_reset();
 
     repeat (20) @(posedge clk);
