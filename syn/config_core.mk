@@ -7,10 +7,10 @@ export SYNTH_HIERARCHICAL = 0
 
 # Core 0 hosts layers 1 and 2, so it has the deepest synapse store (448 rows). Its two
 # 512x64 macros sit on the bottom and top edges and the 512x16 macro beside the top one.
-# The die is sized for about 60 % utilization once the synthesis buffers are removed; at
-# 73 % detailed routing started with over 50,000 Metal2 violations.
-export DIE_AREA = 0 0 1500 1440
-export CORE_AREA = 20 20 1480 1420
+# The die is sized for under 50 % utilization once the synthesis buffers are removed, because
+# placement buffering took an earlier run from about 50 % to 57 % at global routing.
+export DIE_AREA = 0 0 1640 1580
+export CORE_AREA = 20 20 1620 1560
 export REMOVE_ABC_BUFFERS = 1
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_core.tcl
 export MACRO_PLACE_HALO = 10 10
