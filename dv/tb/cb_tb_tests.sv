@@ -61,6 +61,10 @@ package cb_tb_tests_pkg;
     int ready_limit = 8;  // longest hit_ready low stretch after init, in cycles
     int ready_low_run[NumPortsFull];
     int ready_low_max[NumPortsFull];
+    int ready_run_port[$];  // every finished run of hit_ready low
+    int ready_run_first[$];
+    int ready_run_cycles[$];
+    bit check_ready_bound;  // every run must stay within T_ready of its own k
 
     // Results the model does not predict
     bit [63:0] rec_ignore[int];
@@ -95,6 +99,11 @@ package cb_tb_tests_pkg;
         @(negedge vif.clk);
         for (int p = 0; p < num_ports; p++) begin
           if (!vif.rst_n || vif.next_cycle <= InitCycles || vif.hit_ready[p]) begin
+            if (ready_low_run[p] > 0 && vif.rst_n) begin
+              ready_run_port.push_back(p);
+              ready_run_first.push_back(vif.next_cycle - ready_low_run[p]);
+              ready_run_cycles.push_back(ready_low_run[p]);
+            end
             ready_low_run[p] = 0;
           end else begin
             ready_low_run[p]++;
@@ -502,6 +511,7 @@ package cb_tb_tests_pkg;
       foreach (obs_cnt[name]) out.push_back($sformatf("CNT %s %0d", name, obs_cnt[name]));
       void'(write_lines(obs_path, out));
       measure_targets();
+      if (check_ready_bound) check_ready_runs();
       if (!apb.aborted) end_checks(obs_lines);
 
       errors = tb_errors;
@@ -2445,8 +2455,6 @@ package cb_tb_tests_pkg;
     localparam int HoldHitsPerStep = 32;  // port 0, twice its FIFO
     localparam int HoldRoundStep = 7;  // amplitude step between pile-up rounds
 
-    bit hold_expect_wait;  // the run must outlast T_ready
-
     // Port 0 hits every channel from the first cycle of each step, one hit per cycle, so it
     // seals each step at its end. Port 1 seals only by the timer and flushes a full step behind
     // it, once in step 0 (late_every_step = 0) or in every step. The other ports stay idle.
@@ -2487,8 +2495,8 @@ package cb_tb_tests_pkg;
       end
 
       measure_ready = 1;
-      ready_limit = partial_table_wait_bound();
-      hold_expect_wait = hold_wait() > ch_per_port + 8;
+      ready_limit = ch_per_port + 8;
+      check_ready_bound = 1;
     endtask
 
     function int hold_rounds();
@@ -2500,16 +2508,6 @@ package cb_tb_tests_pkg;
       return 40 + (channel * 5 + step * 11) % 200;
     endfunction
 
-    // T_wait of the Overload section with one parameter set
-    function int hold_wait();
-      return hit_latency - 3 * period + 3 * ch_per_port - 1;
-    endfunction
-
-    // The longer of T_ready and T_wait. Port 0 has hits in every step, so k is at most 1.
-    function int partial_table_wait_bound();
-      int t_ready = ch_per_port + 8;
-      return hold_wait() > t_ready ? hold_wait() : t_ready;
-    endfunction
 
     // ========================================================================
     // GSN WRAP
@@ -2772,17 +2770,13 @@ package cb_tb_tests_pkg;
                      ready_low_max[p], ready_limit);
           end
           check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
-          if (hold_expect_wait) begin
-            check(ready_low_max[0] > ch_per_port + 8, $sformatf(
-                  "hit_ready[0] low for at most %0d cycles, the partial table wait was not reached",
-                  ready_low_max[0]));
-          end
         end
         default: ;
       endcase
     endtask
 
     `include "cb_tb_random.svh"
+    `include "cb_tb_intake.svh"
   endclass
 
 endpackage
