@@ -89,6 +89,9 @@ TESTS = [
     ("lane_hold_late_port", 142, 200000),
     ("lane_hold_short_period", 143, 200000),
     ("lane_hold_longest_latency", 144, 200000),
+    ("port_skew_quiet", 145, 200000),
+    ("port_skew_random", 146, 300000),
+    ("port_skew_random", 147, 300000),
     ("random_traffic", 201, 300000),
     ("random_traffic", 202, 300000),
     ("random_traffic", 203, 300000),
@@ -109,6 +112,10 @@ KNOWN_ISSUES = {
     "lane_hold_longest_latency": "a pooling lane holds a port's samples of step g until every port "
                                  "has sealed g - 2, so hit_ready of port 0 stays low for T_wait, "
                                  "beyond T_ready",
+    "port_skew_quiet": "a pooling lane holds the busy ports' samples until the quiet port's timer "
+                       "seal two steps back, so their hit_ready stays low beyond T_ready",
+    "port_skew_random": "a pooling lane holds the prompt ports' samples until the late port has "
+                        "sealed two steps back, so their hit_ready stays low beyond T_ready",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
@@ -116,7 +123,8 @@ KNOWN_ISSUES = {
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
-               "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency"]
+               "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
+               "port_skew_quiet", "port_skew_random"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

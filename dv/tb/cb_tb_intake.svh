@@ -114,3 +114,150 @@
       end
       $display("READY %0d runs above T_ready", over);
     endfunction
+
+    // ========================================================================
+    // PORT SKEW
+    // ========================================================================
+    localparam int SkewPeriod = 72;
+    localparam int SkewLatency = 1023;
+    localparam int SkewLength = 16;
+    localparam int SkewWindows = 5;
+    localparam int SkewQuietFirst = 6;  // GSN of the quiet port's first silent step
+    localparam int SkewQuietSteps = 48;
+    localparam int SkewMargin = 100;  // latest arrival before the timer seal of a late port
+
+    int skew_prompt_high[NumPortsFull];  // arrival delay after the hit's own cycle, per port
+    int skew_late_percent[NumPortsFull];  // share of hits with a late delay
+    int skew_late_low[NumPortsFull];
+    int skew_late_high[NumPortsFull];
+    int skew_quiet_port = -1;
+    int skew_quiet_first;
+    int skew_quiet_last;
+
+    // Each hit gets its own cycle in the step and a delay drawn for its port. A port's words
+    // keep their order, so a word never leaves before the one queued ahead of it.
+    function void skew_queue(ref hit_t hits[$], input int tag, int gsn, int start);
+      for (int p = 0; p < num_ports; p++) begin
+        bit [31:0] words[$];
+        int arrival[$];
+        bit burst = $urandom_range(3) == 0 && skew_late_percent[p] < 100;
+        if (p == skew_quiet_port && gsn >= skew_quiet_first && gsn <= skew_quiet_last) continue;
+        foreach (hits[i]) begin
+          if (hits[i].port == p) begin
+            bit [31:0] word = hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp);
+            if (hits[i].bad_parity) word[31] = ~word[31];
+            words.push_back(word);
+          end
+        end
+        foreach (words[i]) begin
+          int delay = int'($urandom_range(skew_prompt_high[p]));
+          int offset = burst ? int'($urandom_range(4)) : int'($urandom_range(period - 1));
+          if (int'($urandom_range(99)) < skew_late_percent[p]) begin
+            delay = skew_late_low[p] + int'($urandom_range(skew_late_high[p] - skew_late_low[p]));
+          end
+          arrival.push_back(start + offset + delay);
+        end
+        arrival.sort();
+        foreach (words[i]) dig[p].push(arrival[i], words[i]);
+      end
+    endfunction
+
+    // One window of showers and noise through skew_queue, with an optional dense step
+    function int skew_window(int first_gsn, int dense_at = -1);
+      shower_e kinds[4] = '{ShowerNarrow, ShowerWide, ShowerDouble, ShowerLate};
+      int t0;
+      int tag = open_window(t0);
+      shower.kind = kinds[$urandom_range(3)];
+      shower.centre = int'($urandom_range(num_channels() - 1));
+      shower.peak = 80 + int'($urandom_range(170));
+      for (int s = 0; s < length; s++) begin
+        hit_t hits[$];
+        if (s == dense_at) begin
+          for (int ch = 0; ch < num_channels(); ch++) begin
+            cb_shower_gen::add_hit(hits, s, ch, 150 + int'($urandom_range(100)));
+          end
+        end else begin
+          shower.step_hits(s, length, hits);
+        end
+        skew_queue(hits, tag, first_gsn + s, t0 + s * period);
+      end
+      return first_gsn + length;
+    endfunction
+
+    // HIT_LATENCY 1023 and P = 72. The last port has no hit from GSN 6 to 53, across three
+    // window boundaries, so the timer seals those steps on it about 14 steps after the other
+    // ports have sealed them with their own hits. The busy ports send their hits within the
+    // step, spread or as a burst that leans on hit_ready.
+    task test_port_skew_quiet();
+      int gsn = 0;
+      hit_latency = SkewLatency;
+      release_delay = hit_latency + 4 * ch_per_port + 32;
+      wait_init();
+      lower_shed_caps();
+      bring_up(SkewLength, SkewPeriod);
+      set_readout(RuleFirstCode, 0);
+      commit();
+      shower.noise_permille = 30;
+      skew_quiet_port = num_ports - 1;
+      skew_quiet_first = SkewQuietFirst;
+      skew_quiet_last = SkewQuietFirst + SkewQuietSteps - 1;
+      for (int p = 0; p < num_ports; p++) begin
+        skew_prompt_high[p] = 2;
+        skew_late_percent[p] = 0;
+      end
+      for (int w = 0; w < SkewWindows; w++) gsn = skew_window(gsn);
+      check_ready_bound = 1;
+      expect_nonzero = '{"BINNED", "TRIGGERS"};
+    endtask
+
+    // Random front end with HIT_LATENCY of 300 to 1023. Port 0 sends every hit within two
+    // cycles of its own cycle and the last port 100 to 164 cycles before the timer seal. Port 1
+    // spreads its hits over the allowance, and port 2 sends most within 24 cycles and a fifth
+    // late.
+    task test_port_skew_random();
+      int gsn = 0;
+      int windows = 6 + int'($urandom_range(4));
+      int minimum;
+      int rule = int'($urandom_range(3));
+      bit spike_mode = $urandom_range(1);
+      hit_latency = 300 + int'($urandom_range(SkewLatency - 300));
+      minimum = hit_latency + 4 * ch_per_port + 32;
+      period = SkewPeriod + int'($urandom_range(48));
+      while (minimum > 22 * period) period++;
+      release_delay = minimum + int'($urandom_range(64));
+      if (release_delay > 22 * period) release_delay = 22 * period;
+      wait_init();
+      lower_shed_caps();
+      bring_up(4 + int'($urandom_range(12)), period);
+      apb.set(RegL1Thr, 500 + int'($urandom_range(1000)));
+      apb.set(RegL2Thr, 500 + int'($urandom_range(1000)));
+      set_readout(rule, spike_mode, spike_mode ? 1 + int'($urandom_range(3)) :
+                  'h0800 + int'($urandom_range('h1000)));
+      set_trig_latency($urandom_range(1) ? 0 : 16 + int'($urandom_range(400)));
+      commit();
+
+      shower.noise_permille = 10 + int'($urandom_range(30));
+      shower.malformed_permille = 20 + int'($urandom_range(60));
+      repeat ($urandom_range(2)) shower.hot.push_back(int'($urandom_range(num_channels() - 1)));
+      for (int p = 0; p < num_ports; p++) begin
+        skew_prompt_high[p] = 2;
+        skew_late_percent[p] = 0;
+        skew_late_low[p] = hit_latency - SkewMargin - 64;
+        skew_late_high[p] = hit_latency - SkewMargin;
+        if (p == num_ports - 1) skew_late_percent[p] = 100;
+        else if (p % 2 == 1) begin
+          skew_late_percent[p] = 100;
+          skew_late_low[p] = 0;
+        end else if (p > 0) begin
+          skew_prompt_high[p] = 24;
+          skew_late_percent[p] = 20;
+        end
+      end
+      $display("SKEW length %0d period %0d hit_latency %0d release_delay %0d rule %0d%s", length,
+               period, hit_latency, release_delay, rule, spike_mode ? " spike mode" : "");
+      for (int w = 0; w < windows; w++) begin
+        gsn = skew_window(gsn, $urandom_range(3) == 0 ? int'($urandom_range(length - 1)) : -1);
+      end
+      check_ready_bound = 1;
+      expect_nonzero = '{"BINNED"};
+    endtask

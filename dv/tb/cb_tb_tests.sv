@@ -712,6 +712,8 @@ package cb_tb_tests_pkg;
         "lane_hold_short_period": test_lane_hold(HoldShortPeriod, hit_latency, release_delay, 1);
         "lane_hold_longest_latency":
         test_lane_hold(HoldShortPeriod, HoldLongestLatency, HoldLongestDelay, 0);
+        "port_skew_quiet": test_port_skew_quiet();
+        "port_skew_random": test_port_skew_random();
         "gsn_wrap": test_gsn_wrap();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
@@ -2770,6 +2772,12 @@ package cb_tb_tests_pkg;
                      ready_low_max[p], ready_limit);
           end
           check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
+        end
+        "port_skew_quiet", "port_skew_random": begin
+          check(obs_cnt["POOL_STALL"] == 0 && obs_cnt["WIN_REFUSED"] == 0, $sformatf(
+                "POOL_STALL %0d WIN_REFUSED %0d", obs_cnt["POOL_STALL"], obs_cnt["WIN_REFUSED"]));
+          check(obs_rec.size() == win_t0.size(), $sformatf(
+                "%0d records for %0d windows", obs_rec.size(), win_t0.size()));
         end
         default: ;
       endcase
