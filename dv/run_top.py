@@ -92,6 +92,8 @@ TESTS = [
     ("port_skew_quiet", 145, 200000),
     ("port_skew_random", 146, 300000),
     ("port_skew_random", 147, 300000),
+    ("pool_read_back_to_back", 151, 200000),
+    ("pool_read_wrap", 152, 300000),
     ("random_traffic", 201, 300000),
     ("random_traffic", 202, 300000),
     ("random_traffic", 203, 300000),
@@ -124,7 +126,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
                "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
-               "port_skew_quiet", "port_skew_random"]
+               "port_skew_quiet", "port_skew_random", "pool_read_back_to_back",
+               "pool_read_wrap"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

@@ -261,3 +261,218 @@
       check_ready_bound = 1;
       expect_nonzero = '{"BINNED"};
     endtask
+
+    // ========================================================================
+    // POOL READ
+    // ========================================================================
+    typedef enum int {
+      PoolDense,  // every input
+      PoolOnePerLane,  // exactly one event in every lane
+      PoolOneLane,  // one event in one lane, the others empty
+      PoolEmpty,  // no event
+      PoolTies,  // one equal value in every lane, so the merge goes by lane
+      PoolFew,  // up to six events in some lanes
+      PoolCounts  // the per-lane counts of pool_count
+    } pool_step_e;
+
+    pool_step_e pool_plan[$];  // kind of every GSN the test queued
+    int pool_count[NumPortsFull][$];  // events per lane of every PoolCounts step
+    int pool_lane_events[NumPortsFull][$];  // events of every GSN per lane, as sent
+
+    function int lane_size();
+      return num_channels() / num_ports;
+    endfunction
+
+    // Events on count distinct inputs of one lane, with values from low to high
+    function void lane_events(ref hit_t hits[$], input int step, int lane, int count, int low,
+                              int high);
+      int order[$];
+      for (int i = 0; i < lane_size(); i++) order.push_back(i);
+      order.shuffle();
+      for (int i = 0; i < count && i < order.size(); i++) begin
+        int value = low + int'($urandom_range(high - low));
+        cb_shower_gen::add_hit(hits, step, lane * lane_size() + order[i], 8 + value);
+      end
+    endfunction
+
+    // Hits of one planned step. The channel table takes 8 off as pedestal and keeps values
+    // above 6, and the identity map puts channel i on input i, so every hit is one event.
+    function void pool_step_hits(pool_step_e kind, int gsn, int step, ref hit_t hits[$]);
+      int lane = int'($urandom_range(num_ports - 1));
+      int value = 10 + int'($urandom_range(200));
+      case (kind)
+        PoolDense: begin
+          for (int ch = 0; ch < num_channels(); ch++) begin
+            cb_shower_gen::add_hit(hits, step, ch, 150 + int'($urandom_range(100)));
+          end
+        end
+        PoolOnePerLane: begin
+          for (int l = 0; l < num_ports; l++) lane_events(hits, step, l, 1, 10, 210);
+        end
+        PoolOneLane: lane_events(hits, step, lane, 1, 10, 210);
+        PoolTies: begin
+          for (int l = 0; l < num_ports; l++) lane_events(hits, step, l, 1, value, value);
+        end
+        PoolFew: begin
+          for (int l = 0; l < num_ports; l++) begin
+            if ($urandom_range(2) != 0) lane_events(hits, step, l, 1 + int'($urandom_range(5)), 10, 210);
+          end
+        end
+        PoolCounts: begin
+          for (int l = 0; l < num_ports; l++) lane_events(hits, step, l, pool_count[l][gsn], 10, 90);
+        end
+        default: ;
+      endcase
+    endfunction
+
+
+    // One window whose steps follow the plan from GSN first_gsn on
+    function void pool_window(int first_gsn);
+      int t0;
+      int tag = open_window(t0);
+      for (int s = 0; s < length; s++) begin
+        hit_t hits[$];
+        pool_step_hits(pool_plan[first_gsn+s], first_gsn + s, s, hits);
+        for (int l = 0; l < num_ports; l++) begin
+          int events = 0;
+          foreach (hits[i]) if (hits[i].channel / lane_size() == l) events++;
+          pool_lane_events[l].push_back(events);
+        end
+        queue_hits(hits, tag, t0 + s * period);
+      end
+    endfunction
+
+    // Without decay in the spike layers each step stands alone, so the steps after a dense
+    // step are short. Masks and stuck detection are off, so every hit becomes an event.
+    task pool_settings();
+      apb.set(RegL1Cfg, layer_cfg('h00));
+      apb.set(RegL2Cfg, layer_cfg('h00));
+      set_readout(RuleFirstCode, 0, 'h0200);
+      apb.set(RegMaskCfg, 0);
+      commit();
+    endtask
+
+    // Windows alternate between the minimum RELEASE_DELAY and six periods more, so the first
+    // six steps of every window at the minimum are released with the last step of the window
+    // before. They start in the cycle the step before them ends, with their descriptors already
+    // queued. Windows are queued one at a time, so each one takes its own committed delay.
+    localparam int PoolEarlySteps = 6;
+
+    task pool_windows();
+      int low_delay = hit_latency + 4 * ch_per_port + 32;
+      for (int w = 0; w < pool_plan.size() / length; w++) begin
+        if (w > 0) wait_window_started();
+        set_front_end(length, period, hit_latency,
+                      w % 2 == 0 ? low_delay + PoolEarlySteps * period : low_delay);
+        commit();
+        pool_window(w * length);
+      end
+    endtask
+
+    // At full size a dense step in the middle of every window at the minimum delay also fills
+    // the backlog. The seven steps behind it and the later releases of the next window let the
+    // backlog drain, so no step is shed.
+    localparam int PoolB2bLength = 15;
+    localparam int PoolB2bWindows = 10;
+
+    task test_pool_read_back_to_back();
+      pool_step_e kinds[5] = '{PoolOnePerLane, PoolEmpty, PoolOneLane, PoolTies, PoolFew};
+      hit_latency = 96;
+      release_delay = 384;
+      wait_init();
+      lower_shed_caps();
+      bring_up(PoolB2bLength, SkewPeriod);
+      pool_settings();
+      for (int w = 0; w < PoolB2bWindows; w++) begin
+        pool_step_e kind = w % 2 == 1 ? kinds[(w / 2) % 5] : kinds[$urandom_range(4)];
+        for (int s = 0; s < length; s++) begin
+          pool_plan.push_back(w % 2 == 1 && s == length / 2 ? PoolDense : kind);
+        end
+      end
+      pool_windows();
+      expect_nonzero = '{"BINNED", "TRIGGERS"};
+    endtask
+
+    // Every lane passes at least three times its 1024 pool entries, with counts that differ
+    // from step to step and lane to lane. A dense step every 12 steps and the early releases
+    // backlog the sequencer across the pool ends. Argmax decides every window, so every window
+    // triggers.
+    localparam int PoolWrapPeriod = 200;
+    localparam int PoolWrapLength = 16;
+
+    task test_pool_read_wrap();
+      int least = 0;
+      int totals[NumPortsFull];
+      hit_latency = 96;
+      release_delay = 384;
+      wait_init();
+      if (num_channels() < 64) lower_shed_caps();
+      bring_up(PoolWrapLength, num_channels() < 64 ? SkewPeriod : PoolWrapPeriod);
+      pool_settings();
+      set_readout(RuleArgmaxCode, 0);
+      commit();
+      for (int l = 0; l < num_ports; l++) totals[l] = 0;
+      // Counts differ from step to step and lane to lane, so the lanes pass their pool ends at
+      // different steps
+      while (least < 3 * PoolDepth || pool_plan.size() % length != 0) begin
+        int g = pool_plan.size();
+        pool_plan.push_back(g % 12 == 11 ? PoolDense : PoolCounts);
+        least = 1 << 30;
+        for (int l = 0; l < num_ports; l++) begin
+          pool_count[l].push_back(lane_size() / 8 + int'($urandom_range(lane_size() * 3 / 8)));
+          totals[l] += pool_plan[g] == PoolDense ? lane_size() : pool_count[l][g];
+          if (totals[l] < least) least = totals[l];
+        end
+      end
+      pool_windows();
+      expect_nonzero = '{"BINNED", "TRIGGERS"};
+    endtask
+
+    // Steps of each kind that started in the cycle the step before them ended
+    function void check_back_to_back(int least);
+      int joined[int];
+      int planned[int];
+      foreach (pool_plan[g]) planned[int'(pool_plan[g])] = 1;
+      foreach (planned[kind]) joined[kind] = 0;
+      for (int i = 1; i < hooks.step_gsn.size(); i++) begin
+        int gsn = hooks.step_gsn[i];
+        if (hooks.step_gsn[i-1] != gsn - 1 || gsn >= pool_plan.size()) continue;
+        if (hooks.step_start[i] == hooks.step_start[i-1] + hooks.step_cycles[i-1])
+          joined[int'(pool_plan[gsn])]++;
+      end
+      foreach (joined[kind]) begin
+        pool_step_e named = pool_step_e'(kind);
+        $display("POOL %0d steps of kind %s back to back", joined[kind], named.name());
+        check(kind == int'(PoolDense) || joined[kind] >= least, $sformatf(
+              "%0d steps of kind %s ran back to back, fewer than %0d", joined[kind], named.name(),
+              least));
+      end
+      check(obs_cnt["SHED_STEPS"] == 0 && obs_cnt["POOL_STALL"] == 0, $sformatf(
+            "SHED_STEPS %0d POOL_STALL %0d", obs_cnt["SHED_STEPS"], obs_cnt["POOL_STALL"]));
+    endfunction
+
+    // Events through each lane, and the steps that would cross the pool end of a ring filled
+    // from entry 0 after reset. The crossings are printed only, because the specification does
+    // not place a step's events in the pool.
+    function void check_pool_wrap(ref string obs_lines[string]);
+      for (int l = 0; l < num_ports; l++) begin
+        int total = 0;
+        int crossings = 0;
+        int joined = 0;
+        foreach (pool_lane_events[l][g]) begin
+          int earlier = total;
+          total += pool_lane_events[l][g];
+          if (earlier / PoolDepth != (total - 1) / PoolDepth && pool_lane_events[l][g] > 1) begin
+            int i = step_index(g);
+            crossings++;
+            if (i > 0 && hooks.step_start[i] == hooks.step_start[i-1] + hooks.step_cycles[i-1])
+              joined++;
+          end
+        end
+        $display("POOL lane %0d: %0d events, %0d steps across a pool end counted from entry 0, %0d of them back to back",
+                 l, total, crossings, joined);
+        check(total >= 3 * PoolDepth, $sformatf(
+              "lane %0d took %0d events, fewer than three pools", l, total));
+      end
+      check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
+    endfunction

@@ -714,6 +714,8 @@ package cb_tb_tests_pkg;
         test_lane_hold(HoldShortPeriod, HoldLongestLatency, HoldLongestDelay, 0);
         "port_skew_quiet": test_port_skew_quiet();
         "port_skew_random": test_port_skew_random();
+        "pool_read_back_to_back": test_pool_read_back_to_back();
+        "pool_read_wrap": test_pool_read_wrap();
         "gsn_wrap": test_gsn_wrap();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
@@ -2779,6 +2781,8 @@ package cb_tb_tests_pkg;
           check(obs_rec.size() == win_t0.size(), $sformatf(
                 "%0d records for %0d windows", obs_rec.size(), win_t0.size()));
         end
+        "pool_read_back_to_back": check_back_to_back(3);
+        "pool_read_wrap": check_pool_wrap(obs_lines);
         default: ;
       endcase
     endtask
