@@ -233,7 +233,10 @@
       apb.set(RegL2Thr, 500 + int'($urandom_range(1000)));
       set_readout(rule, spike_mode, spike_mode ? 1 + int'($urandom_range(3)) :
                   'h0800 + int'($urandom_range('h1000)));
-      set_trig_latency($urandom_range(1) ? 0 : 16 + int'($urandom_range(400)));
+      // A trigger can only be on time with a latency beyond the release of its step
+      trig_latency = release_delay + 96;
+      if (trig_latency < 1023) trig_latency += int'($urandom_range(1023 - trig_latency));
+      set_trig_latency($urandom_range(1) || trig_latency > 1023 ? 0 : trig_latency);
       commit();
 
       shower.noise_permille = 10 + int'($urandom_range(30));
@@ -253,8 +256,9 @@
           skew_late_percent[p] = 20;
         end
       end
-      $display("SKEW length %0d period %0d hit_latency %0d release_delay %0d rule %0d%s", length,
-               period, hit_latency, release_delay, rule, spike_mode ? " spike mode" : "");
+      $display("SKEW length %0d period %0d hit_latency %0d release_delay %0d trig_latency %0d rule %0d%s",
+               length, period, hit_latency, release_delay, trig_latency, rule,
+               spike_mode ? " spike mode" : "");
       for (int w = 0; w < windows; w++) begin
         gsn = skew_window(gsn, $urandom_range(3) == 0 ? int'($urandom_range(length - 1)) : -1);
       end
