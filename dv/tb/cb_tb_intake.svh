@@ -394,6 +394,7 @@
         end
       end
       pool_windows();
+      check_ready_bound = 1;
       expect_nonzero = '{"BINNED", "TRIGGERS"};
     endtask
 
@@ -429,6 +430,7 @@
         end
       end
       pool_windows();
+      check_ready_bound = 1;
       expect_nonzero = '{"BINNED", "TRIGGERS"};
     endtask
 
