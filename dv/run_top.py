@@ -110,8 +110,9 @@ TESTS = [
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
-    "lane_hold_late_port": "a pooling lane holds a port's samples of step g until every port has "
-                           "sealed g - 2, so hit_ready of port 0 stays low for T_wait, beyond T_ready",
+    "lane_hold_late_port": "a pooling lane holds a port's samples of step g until every port "
+                           "has sealed g - 2, so hit_ready of port 0 stays low for T_wait, "
+                           "beyond T_ready",
     "lane_hold_longest_latency": "a pooling lane holds a port's samples of step g until every port "
                                  "has sealed g - 2, so hit_ready of port 0 stays low for T_wait, "
                                  "beyond T_ready",

@@ -109,8 +109,8 @@
         end
       end
       for (int p = 0; p < num_ports; p++) begin
-        $display("READY port %0d: %0d runs of hit_ready low, longest %0d cycles (T_ready %0d), %0d passing hits",
-                 p, runs[p], longest[p], longest_bound[p], hit_gsn[p].size());
+        $display("READY port %0d: %0d runs of hit_ready low, longest %0d cycles (T_ready %0d)", p,
+                 runs[p], longest[p], longest_bound[p]);
       end
       $display("READY %0d runs above T_ready", over);
     endfunction
@@ -256,8 +256,9 @@
           skew_late_percent[p] = 20;
         end
       end
-      $display("SKEW length %0d period %0d hit_latency %0d release_delay %0d trig_latency %0d rule %0d%s",
-               length, period, hit_latency, release_delay, trig_latency, rule,
+      $display("SKEW length %0d period %0d hit_latency %0d release_delay %0d", length, period,
+               hit_latency, release_delay);
+      $display("SKEW trig_latency %0d rule %0d%s", trig_latency, rule,
                spike_mode ? " spike mode" : "");
       for (int w = 0; w < windows; w++) begin
         gsn = skew_window(gsn, $urandom_range(3) == 0 ? int'($urandom_range(length - 1)) : -1);
@@ -319,11 +320,15 @@
         end
         PoolFew: begin
           for (int l = 0; l < num_ports; l++) begin
-            if ($urandom_range(2) != 0) lane_events(hits, step, l, 1 + int'($urandom_range(5)), 10, 210);
+            if ($urandom_range(2) != 0) begin
+              lane_events(hits, step, l, 1 + int'($urandom_range(5)), 10, 210);
+            end
           end
         end
         PoolCounts: begin
-          for (int l = 0; l < num_ports; l++) lane_events(hits, step, l, pool_count[l][gsn], 10, 90);
+          for (int l = 0; l < num_ports; l++) begin
+            lane_events(hits, step, l, pool_count[l][gsn], 10, 90);
+          end
         end
         default: ;
       endcase
@@ -475,8 +480,8 @@
               joined++;
           end
         end
-        $display("POOL lane %0d: %0d events, %0d steps across a pool end counted from entry 0, %0d of them back to back",
-                 l, total, crossings, joined);
+        $display("POOL lane %0d: %0d events, %0d steps across a pool end, %0d back to back", l,
+                 total, crossings, joined);
         check(total >= 3 * PoolDepth, $sformatf(
               "lane %0d took %0d events, fewer than three pools", l, total));
       end
