@@ -115,6 +115,16 @@ step time, the trigger latency or any other cycle at the ports, except where not
 - Pool read address. The address leaves the merge through a single multiplexer, which selects
   the head base of the descriptor queue in every idle cycle and the next address register
   otherwise. The descriptor valid drives only the read enable.
+- Readout and output. The readout takes the fields of the step's parameter set into registers
+  before the decision cycle and holds them through the cycle after it. This is safe because the
+  sequencer holds the set index from the step's start, at least 17 cycles ahead, and an entry
+  in use never changes. The decision cycle now holds only the pairwise and threshold compares
+  of the class values, and spike counts are compared from registers ahead of the row. The
+  winner, the rule and the record follow one cycle later from the registered compare bits.
+  The trigger queue compares the decision as it arrives instead of copying it into a stage of
+  its own, and it takes the arrival cycle from the timer one cycle early. The decision output
+  leaves the readout one cycle later than before, and the trigger arrival and the record push
+  stay at ``E + 3``.
 
 At the sequencer's pool read ports, logic on both sides of the unit boundary shares one cycle:
 

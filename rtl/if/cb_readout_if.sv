@@ -9,7 +9,7 @@ interface cb_readout_if #(
   logic [CoreLanes-1:0][MemW-1:0] ro_v;  // v = sat16(m + acc) before reset
   logic [CoreLanes-1:0]           ro_spike;
 
-  // SEQUENCER, the step's context, valid with ro_valid
+  // SEQUENCER, the step's context, valid with ro_valid. pq_idx holds from the step's start.
   logic [    WseqW-1:0]           win_seq;
   logic [    StepW-1:0]           step;
   logic                           last;

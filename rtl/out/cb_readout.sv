@@ -41,29 +41,51 @@ module cb_readout
   logic                              error_pending_q;  // error since the last decision cycle
 
   // ==========================================================================
+  // PARAMETER SET
+  // ==========================================================================
+  logic                              spike_mode_q;
+  rule_e                             rule_q;
+  logic  [     MemW-1:0]             class_thr_q;
+  logic  [CoreLanes-1:0]             class_mask_q;
+  logic  [     MemW-1:0]             logit_thr_q;
+  logic  [ TrigLatW-1:0]             latency_q;
+
+  // The sequencer holds the step's parameter-set index from the step's start, at least 17 cycles
+  // ahead of the decision cycle, and an entry in use never changes. The fields are therefore
+  // taken before the decision cycle and held through it and the cycle after, which keeps the
+  // entry select off the decision path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spike_mode_q <= 1'b0;
+      rule_q       <= RuleArgmax;
+      class_thr_q  <= '0;
+      class_mask_q <= '0;
+      logit_thr_q  <= '0;
+      latency_q    <= '0;
+    end else if (!ro.ro_valid) begin
+      spike_mode_q <= cfg.pq[ro.pq_idx].ro_spike_mode;
+      rule_q       <= cfg.pq[ro.pq_idx].rule;
+      class_thr_q  <= cfg.pq[ro.pq_idx].class_thr;
+      class_mask_q <= cfg.pq[ro.pq_idx].trig_class_mask[CoreLanes-1:0];
+      logit_thr_q  <= cfg.pq[ro.pq_idx].trig_logit_thr;
+      latency_q    <= cfg.pq[ro.pq_idx].trig_latency;
+    end
+  end
+
+  // ==========================================================================
   // CLASS VALUES
   // ==========================================================================
-  logic                              spike_mode;
-  rule_e                             rule;
-  logic  [     MemW-1:0]             class_thr;
-  logic  [CoreLanes-1:0]             class_mask;
-  logic  [     MemW-1:0]             logit_thr;
-  logic  [ TrigLatW-1:0]             latency;
-  logic  [CoreLanes-1:0][CountW-1:0] count_next;
-  logic  [CoreLanes-1:0][  MemW-1:0] values;
+  logic [CoreLanes-1:0][CountW-1:0] count_plus_q;  // count_q plus one, saturated
+  logic [CoreLanes-1:0][CountW-1:0] count_next;
+  logic [CoreLanes-1:0][CountW-1:0] count_after;
+  logic [CoreLanes-1:0][  MemW-1:0] values;
 
-  assign spike_mode = cfg.pq[ro.pq_idx].ro_spike_mode;
-  assign rule       = cfg.pq[ro.pq_idx].rule;
-  assign class_thr  = cfg.pq[ro.pq_idx].class_thr;
-  assign class_mask = cfg.pq[ro.pq_idx].trig_class_mask[CoreLanes-1:0];
-  assign logit_thr  = cfg.pq[ro.pq_idx].trig_logit_thr;
-  assign latency    = cfg.pq[ro.pq_idx].trig_latency;
-
+  // Both counts a spike can leave are held in registers, so a spike input only selects
   always_comb begin
     for (int i = 0; i < CoreLanes; i++) begin
-      count_next[i] = count_q[i];
-      if (ro.ro_spike[i] && count_q[i] != CountMax) count_next[i] = count_q[i] + 1'b1;
-      values[i] = spike_mode ? MemW'(count_next[i]) : ro.ro_v[i];
+      count_next[i]  = ro.ro_spike[i] ? count_plus_q[i] : count_q[i];
+      count_after[i] = (count_next[i] == CountMax) ? CountMax : count_next[i] + 1'b1;
+      values[i]      = spike_mode_q ? MemW'(count_next[i]) : ro.ro_v[i];
     end
   end
 
@@ -71,55 +93,146 @@ module cb_readout
   assign mon_ro_values = values;
 
   // ==========================================================================
-  // ARGMAX, THRESHOLD AND LOGIT
+  // ROW COMPARES, IN THE DECISION CYCLE
   // ==========================================================================
+  logic                 any_over;
   logic [CoreLanes-1:0] winner;
   logic [   ClassW-1:0] winner_index;
-  logic                 any_over;
-  logic [     MemW-1:0] logit;
 
+  // The compare bits are registered inside, so the winner follows the row by one cycle
   cb_argmax #(
       .NumValues(CoreLanes),
       .Width    (MemW)
   ) u_argmax (
+      .clk   (clk),
+      .load  (ro.ro_valid),
       .values(values),
       .winner(winner),
       .index (winner_index)
   );
 
   // The maximum reaches CLASS_THR exactly when any class does, so first-to-threshold and
-  // threshold-then-argmax both take the plain argmax.
+  // threshold-then-argmax both take the plain argmax. Counts are compared from their registers
+  // ahead of the row, and the membranes as they arrive.
+  logic [CoreLanes-1:0] count_over;
+  logic [CoreLanes-1:0] count_plus_over;
+  logic [CoreLanes-1:0] membrane_over;
+
   always_comb begin
-    any_over = 1'b0;
     for (int i = 0; i < CoreLanes; i++) begin
-      any_over = any_over | ($signed(values[i]) >= $signed(class_thr));
+      count_over[i]      = $signed(MemW'(count_q[i])) >= $signed(class_thr_q);
+      count_plus_over[i] = $signed(MemW'(count_plus_q[i])) >= $signed(class_thr_q);
+      membrane_over[i]   = $signed(ro.ro_v[i]) >= $signed(class_thr_q);
     end
   end
 
-  assign logit = sat16((AccW + 2)'($signed(values[1])) - (AccW + 2)'($signed(values[0])));
+  always_comb begin
+    any_over = 1'b0;
+    for (int i = 0; i < CoreLanes; i++) begin
+      if (!spike_mode_q) any_over = any_over | membrane_over[i];
+      else if (ro.ro_spike[i]) any_over = any_over | count_plus_over[i];
+      else any_over = any_over | count_over[i];
+    end
+  end
 
   // ==========================================================================
-  // RULES
+  // ROW REGISTERS
+  // ==========================================================================
+  logic             row_valid_q;
+  logic             row_over_q;
+  logic [ MemW-1:0] row_value0_q;
+  logic [ MemW-1:0] row_value1_q;
+  logic             row_poisoned_q;
+  logic [WseqW-1:0] row_win_seq_q;
+  logic [StepW-1:0] row_step_q;
+  logic             row_last_q;
+  logic             row_eos_q;
+  logic [  PqW-1:0] row_pq_idx_q;
+  logic [TimeW-1:0] row_t_end_q;
+  logic             row_shed_mode_q;
+  logic [HitsW-1:0] row_shed_hits_q;
+  logic [HitsW-1:0] row_masked_hits_q;
+  logic             step_error;
+
+  assign step_error = |err.ded || |err.parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_q       <= 1'b0;
+      row_over_q        <= 1'b0;
+      row_value0_q      <= '0;
+      row_value1_q      <= '0;
+      row_poisoned_q    <= 1'b0;
+      row_win_seq_q     <= '0;
+      row_step_q        <= '0;
+      row_last_q        <= 1'b0;
+      row_eos_q         <= 1'b0;
+      row_pq_idx_q      <= '0;
+      row_t_end_q       <= '0;
+      row_shed_mode_q   <= 1'b0;
+      row_shed_hits_q   <= '0;
+      row_masked_hits_q <= '0;
+    end else begin
+      row_valid_q <= ro.ro_valid;
+      if (ro.ro_valid) begin
+        row_over_q        <= any_over;
+        row_value0_q      <= values[0];
+        row_value1_q      <= values[1];
+        row_poisoned_q    <= error_pending_q || step_error;
+        row_win_seq_q     <= ro.win_seq;
+        row_step_q        <= ro.step;
+        row_last_q        <= ro.last;
+        row_eos_q         <= ro.eos;
+        row_pq_idx_q      <= ro.pq_idx;
+        row_t_end_q       <= ro.t_end;
+        row_shed_mode_q   <= ro.shed_mode;
+        row_shed_hits_q   <= ro.shed_hits;
+        row_masked_hits_q <= ro.masked_hits;
+      end
+    end
+  end
+
+  // Counts and pending errors stay with the decision cycle, so an error in that cycle belongs
+  // to its own step.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q         <= '0;
+      count_plus_q    <= {CoreLanes{CountW'(1)}};
+      error_pending_q <= 1'b0;
+    end else if (ro.ro_valid) begin
+      error_pending_q <= 1'b0;
+      count_q         <= ro.last ? '0 : count_next;
+      count_plus_q    <= ro.last ? {CoreLanes{CountW'(1)}} : count_after;
+    end else begin
+      error_pending_q <= error_pending_q || step_error;
+    end
+  end
+
+  // ==========================================================================
+  // RULES, IN THE CYCLE AFTER THE DECISION CYCLE
   // ==========================================================================
   logic            decide;
   logic            trigger;
   logic [MemW-1:0] result;
   logic            is_logit;
+  logic [MemW-1:0] logit;
+
+  assign logit = sat16((AccW + 2)'($signed(row_value1_q)) - (AccW + 2)'($signed(row_value0_q)));
 
   always_comb begin
     decide   = 1'b0;
     result   = MemW'(winner_index);
     is_logit = 1'b0;
-    trigger  = |(winner & class_mask);
-    unique case (rule)
-      RuleArgmax: decide = ro.last;
-      RuleFirst: decide = !decided_q && any_over;
-      RuleThrArgmax: decide = ro.last && any_over;
+    trigger  = |(winner & class_mask_q);
+    unique case (rule_q)
+      RuleArgmax: decide = row_last_q;
+      RuleFirst: decide = !decided_q && row_over_q;
+      RuleThrArgmax: decide = row_last_q && row_over_q;
       RuleLogit: begin
-        decide   = ro.last;
+        decide   = row_last_q;
         result   = logit;
         is_logit = 1'b1;
-        trigger  = $signed(logit) >= $signed(logit_thr);
+        trigger  = $signed(logit) >= $signed(logit_thr_q);
       end
       default: decide = 1'b0;
     endcase
@@ -128,34 +241,29 @@ module cb_readout
   // ==========================================================================
   // RECORD FIELDS
   // ==========================================================================
-  logic                 step_error;
-  logic                 step_poisoned;
   logic    [  SumW-1:0] shed_sum;
   logic    [  SumW-1:0] masked_sum;
   logic    [FieldW-1:0] shed_hits;
   logic    [FieldW-1:0] masked_hits;
   record_t              record;
 
-  assign step_error = |err.ded || |err.parity;
-  assign step_poisoned = error_pending_q || step_error;
-
-  assign shed_sum = SumW'(shed_hits_q) + SumW'(ro.shed_hits);
-  assign masked_sum = SumW'(masked_hits_q) + SumW'(ro.masked_hits);
+  assign shed_sum = SumW'(shed_hits_q) + SumW'(row_shed_hits_q);
+  assign masked_sum = SumW'(masked_hits_q) + SumW'(row_masked_hits_q);
   assign shed_hits = (shed_sum > SumW'(FieldMax)) ? FieldMax : shed_sum[FieldW-1:0];
   assign masked_hits = (masked_sum > SumW'(FieldMax)) ? FieldMax : masked_sum[FieldW-1:0];
 
   always_comb begin
     record             = '0;
     record.is_logit    = is_logit;
-    record.eos         = ro.eos;
-    record.poisoned    = poisoned_q || step_poisoned;
-    record.degraded    = degraded_q || ro.shed_mode;
+    record.eos         = row_eos_q;
+    record.poisoned    = poisoned_q || row_poisoned_q;
+    record.degraded    = degraded_q || row_shed_mode_q;
     record.decided     = decided_q || decide;
     record.early       = decided_q;
-    record.win_seq     = ro.win_seq;
+    record.win_seq     = row_win_seq_q;
     record.masked_hits = masked_hits;
     record.shed_hits   = shed_hits;
-    record.step        = decided_q ? decision_step_q : ro.step;
+    record.step        = decided_q ? decision_step_q : row_step_q;
     if (decided_q) record.result = result_q;
     else if (decide) record.result = result;
   end
@@ -165,7 +273,6 @@ module cb_readout
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q         <= '0;
       decided_q       <= 1'b0;
       result_q        <= '0;
       decision_step_q <= '0;
@@ -173,36 +280,32 @@ module cb_readout
       masked_hits_q   <= '0;
       degraded_q      <= 1'b0;
       poisoned_q      <= 1'b0;
-      error_pending_q <= 1'b0;
-    end else if (ro.ro_valid) begin
-      error_pending_q <= 1'b0;
-      if (ro.last) begin
-        count_q       <= '0;
+    end else if (row_valid_q) begin
+      if (row_last_q) begin
         decided_q     <= 1'b0;
         shed_hits_q   <= '0;
         masked_hits_q <= '0;
         degraded_q    <= 1'b0;
         poisoned_q    <= 1'b0;
       end else begin
-        count_q       <= count_next;
         shed_hits_q   <= shed_hits;
         masked_hits_q <= masked_hits;
-        degraded_q    <= degraded_q || ro.shed_mode;
-        poisoned_q    <= poisoned_q || step_poisoned;
+        degraded_q    <= degraded_q || row_shed_mode_q;
+        poisoned_q    <= poisoned_q || row_poisoned_q;
         if (decide) begin
           decided_q       <= 1'b1;
           result_q        <= result;
-          decision_step_q <= ro.step;
+          decision_step_q <= row_step_q;
         end
       end
-    end else begin
-      error_pending_q <= error_pending_q || step_error;
     end
   end
 
   // ==========================================================================
-  // OUTPUTS, ONE CYCLE AFTER THE DECISION CYCLE
+  // OUTPUTS, TWO CYCLES AFTER THE DECISION CYCLE
   // ==========================================================================
+  // The decision fields load with every row, because the trigger unit reads them only with
+  // dec_valid. This keeps the decision off the enable of their registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dec.dec_valid   <= 1'b0;
@@ -214,17 +317,17 @@ module cb_readout
       dec.rec         <= '0;
       dec.rec_pq_idx  <= '0;
     end else begin
-      dec.dec_valid <= ro.ro_valid && decide;
-      dec.rec_valid <= ro.ro_valid && ro.last;
-      if (ro.ro_valid && decide) begin
+      dec.dec_valid <= row_valid_q && decide;
+      dec.rec_valid <= row_valid_q && row_last_q;
+      if (row_valid_q) begin
         dec.dec_trigger <= trigger;
-        dec.dec_t_end   <= ro.t_end;
-        dec.dec_latency <= latency;
-        dec.dec_win_seq <= ro.win_seq;
+        dec.dec_t_end   <= row_t_end_q;
+        dec.dec_latency <= latency_q;
+        dec.dec_win_seq <= row_win_seq_q;
       end
-      if (ro.ro_valid && ro.last) begin
+      if (row_valid_q && row_last_q) begin
         dec.rec        <= record;
-        dec.rec_pq_idx <= ro.pq_idx;
+        dec.rec_pq_idx <= row_pq_idx_q;
       end
     end
   end

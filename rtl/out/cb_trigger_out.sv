@@ -41,8 +41,8 @@ module cb_trigger_out
   // RECORD ASSEMBLY
   // ==========================================================================
   // Records are at least one step apart, so one holding register and a delay line carry a
-  // record from the readout to its push three cycles later.
-  localparam int PushDelay = TrigPath;
+  // record from the readout to its push two cycles later, in the trigger arrival cycle.
+  localparam int PushDelay = TrigPath - 1;
 
   record_t                 held_record_q;
   logic    [      PqW-1:0] held_pq_idx_q;

@@ -35,30 +35,6 @@ module cb_trigger_queue
   endfunction
 
   // ==========================================================================
-  // STAGE 1, DUE AND ARRIVAL CYCLES
-  // ==========================================================================
-  logic                s1_valid;
-  logic                s1_trigger;
-  logic [   TimeW-1:0] s1_t_end;
-  logic [TrigLatW-1:0] s1_latency;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid   <= 1'b0;
-      s1_trigger <= 1'b0;
-      s1_t_end   <= '0;
-      s1_latency <= '0;
-    end else begin
-      s1_valid <= dec_valid;
-      if (dec_valid) begin
-        s1_trigger <= dec_trigger;
-        s1_t_end   <= dec_t_end;
-        s1_latency <= dec_latency;
-      end
-    end
-  end
-
-  // ==========================================================================
   // CANDIDATE COMPARES
   // ==========================================================================
   logic [FillW-1:0] pending_q;  // accepted and not yet on the pin
@@ -66,20 +42,30 @@ module cb_trigger_queue
   logic             pin_q;
   logic             pin_late_q;
 
-  // The candidates are compared in stage 1 so that stage 2 only selects. The next free cycle
-  // cannot change in between because decisions are at least a step apart.
+  // The candidates are compared in the cycle of the decision output so that stage 2 only
+  // selects. The next free cycle cannot change in between because decisions are at least a
+  // step apart.
   logic [TimeW-1:0] due;
   logic [TimeW-1:0] arrival;
   logic [TimeW-1:0] due_minus_arrival;
   logic [TimeW-1:0] free_minus_arrival;
   logic [TimeW-1:0] free_minus_due;
 
-  // Arrival is three cycles after the decision output, two after stage 1.
-  assign due = s1_t_end + TimeW'(s1_latency);
-  assign arrival = now + TimeW'(TrigPath - 1);
-  assign due_minus_arrival = s1_t_end + TimeW'(s1_latency) - now - TimeW'(TrigPath - 1);
-  assign free_minus_arrival = next_free_q - now - TimeW'(TrigPath - 1);
-  assign free_minus_due = next_free_q - s1_t_end - TimeW'(s1_latency);
+  logic [TimeW-1:0] arrival_q;
+
+  // Arrival is two cycles after the decision output. It is taken from the timer one cycle
+  // early, which keeps the timer input off the compares, and holds from the second cycle after
+  // reset on, before any decision output.
+  always_ff @(posedge clk) begin
+    if (!rst_n) arrival_q <= '0;
+    else arrival_q <= now + TimeW'(TrigPath);
+  end
+
+  assign due = dec_t_end + TimeW'(dec_latency);
+  assign arrival = arrival_q;
+  assign due_minus_arrival = dec_t_end + TimeW'(dec_latency) - arrival_q;
+  assign free_minus_arrival = next_free_q - arrival_q;
+  assign free_minus_due = next_free_q - dec_t_end - TimeW'(dec_latency);
 
   logic             s2_valid;
   logic             s2_trigger;
@@ -107,14 +93,14 @@ module cb_trigger_queue
       s2_free_after_arrival <= 1'b0;
       s2_free_after_due     <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
-      if (s1_valid) begin
-        s2_trigger            <= s1_trigger;
-        s2_no_latency         <= s1_latency == '0;
+      s2_valid <= dec_valid;
+      if (dec_valid) begin
+        s2_trigger            <= dec_trigger;
+        s2_no_latency         <= dec_latency == '0;
         s2_due                <= due;
         s2_arrival            <= arrival;
-        s2_due_next           <= s1_t_end + TimeW'(s1_latency) + 1'b1;
-        s2_arrival_next       <= now + TimeW'(TrigPath);
+        s2_due_next           <= dec_t_end + TimeW'(dec_latency) + 1'b1;
+        s2_arrival_next       <= arrival_q + 1'b1;
         s2_due_after_arrival  <= positive(due_minus_arrival);
         s2_arrival_after_due  <= due_minus_arrival[TimeW-1];
         s2_free_after_arrival <= positive(free_minus_arrival);

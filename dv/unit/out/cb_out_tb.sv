@@ -30,6 +30,7 @@ module cb_out_tb
   endclass
 
   class step_c;
+    int     start;  // start cycle S
     int     dc;  // decision cycle
     int     win_seq;
     int     step;
@@ -40,8 +41,8 @@ module cb_out_tb
     bit     shed;
     int     shed_hits;
     int     masked_hits;
-    int     v                     [CoreLanes];
-    bit     spike                 [CoreLanes];
+    int     v                       [CoreLanes];
+    bit     spike                   [CoreLanes];
   endclass
 
   class dec_c;
@@ -267,7 +268,7 @@ module cb_out_tb
   // One readout row in its decision cycle; returns the class values the rule uses.
   function automatic void model_step(step_c s, bit err_now, output int values[CoreLanes]);
     params_c p = pq[s.pq_idx];
-    int      counts           [CoreLanes];
+    int      counts                  [CoreLanes];
     int      best;
     bit      over;
     int      logit;
@@ -279,6 +280,7 @@ module cb_out_tb
     int      shed;
     int      masked;
     int      e = s.dc + 1;
+    int      output_cycle = s.dc + 2;
 
     for (int i = 0; i < CoreLanes; i++) begin
       counts[i] = m_count[i] + int'(s.spike[i]);
@@ -316,7 +318,7 @@ module cb_out_tb
       d.t_end = s.t_end;
       d.latency = p.latency;
       d.win_seq = s.win_seq;
-      exp_dec[e] = d;
+      exp_dec[output_cycle] = d;
       if (trig) model_trigger(s.win_seq, longint'(e), s.t_end, p.latency);
     end
 
@@ -349,7 +351,7 @@ module cb_out_tb
           is_logit
       );
       r.pq_idx = s.pq_idx;
-      exp_rec[e] = r;
+      exp_rec[output_cycle] = r;
       full.bits = r.bits;
       full.bits[58] = m_win_issued;
       full.bits[59] = m_win_late;
@@ -390,6 +392,7 @@ module cb_out_tb
       t_end = last_t_end + longint'(MinPeriod);
       next_start = int'(t_end) + backlog;
     end
+    s.start = next_start;
     s.dc = next_start + d - 1;
     s.win_seq = win_seq;
     s.step = step;
@@ -584,13 +587,15 @@ module cb_out_tb
     end else begin
       if (steps.size() > 0 && steps[0].dc < cyc) fail("step schedule overlaps");
       if (err_now != 2'b00) m_err_pending = 1;
-      // inputs other than ro_valid carry noise between rows
-      ro.ro_valid    = 1'b0;
-      ro.win_seq     = 8'($urandom);
-      ro.step        = 8'($urandom);
-      ro.last        = 1'($urandom);
-      ro.eos         = 1'($urandom);
-      ro.pq_idx      = PqW'($urandom);
+      // Inputs other than ro_valid carry noise between rows. The sequencer holds the
+      // parameter-set index from the step's start on, and so does the testbench.
+      ro.ro_valid = 1'b0;
+      ro.win_seq  = 8'($urandom);
+      ro.step     = 8'($urandom);
+      ro.last     = 1'($urandom);
+      ro.eos      = 1'($urandom);
+      if (steps.size() > 0 && steps[0].start <= cyc) ro.pq_idx = PqW'(steps[0].pq_idx);
+      else ro.pq_idx = PqW'($urandom);
       ro.t_end       = $urandom;
       ro.shed_mode   = 1'($urandom);
       ro.shed_hits   = 16'($urandom);
@@ -1026,6 +1031,90 @@ module cb_out_tb
     end_test("trigger_latency");
   endtask
 
+  // A step that starts as the one before ends, in real time a shortest period after it.
+  function automatic step_c back_to_back_step(int pq_idx, int step, bit last);
+    step_c s = new_step(pq_idx, step, last, 18, next_start - int'(last_t_end) - MinPeriod, 0);
+    foreach (s.v[i]) s.v[i] = 0;
+    steps.push_back(s);
+    return s;
+  endfunction
+
+  // Every window uses another parameter set than the one before, and the values of each first
+  // step give another outcome under the previous set.
+  task automatic test_param_change();
+    int    first;
+    step_c s;
+    step_c w1_last;
+    int    earliest_end;
+    begin_test();
+    set_pq(0, make_params(1, 0, 400, 16'h0008, 0, 30));
+    set_pq(1, make_params(2, 1, 2, 16'h0002, 0, 700));
+    set_pq(2, make_params(3, 0, 0, 16'h0000, 100, 5));
+    set_pq(3, make_params(0, 0, 32767, 16'h0000, 0, 1023));
+    first = win_seq;
+    // a backlog of seven steps, worked off by 54 cycles a step
+    earliest_end = next_start - MinPeriod - 378;
+    if (last_t_end < longint'(earliest_end)) last_t_end = longint'(earliest_end);
+    next_start = int'(last_t_end) + MinPeriod + 378;
+
+    // first-to-threshold, early in step 0
+    s = back_to_back_step(0, 0, 0);
+    s.v[3] = 450;
+    s = back_to_back_step(0, 1, 1);
+    s.v[2] = 1000;
+    end_window();
+
+    // spike counts against threshold 2, membranes that would decide under set 0
+    s = back_to_back_step(1, 0, 0);
+    s.v[3] = 450;
+    s.spike[1] = 1;
+    w1_last = back_to_back_step(1, 1, 1);
+    w1_last.v[3] = 450;
+    w1_last.spike[1] = 1;
+    w1_last.spike[2] = 1;
+    end_window();
+
+    // binary logit of 200 against 100
+    s = back_to_back_step(2, 0, 1);
+    s.v[1] = 300;
+    s.v[0] = 100;
+    s.spike[0] = 1;
+    s.spike[1] = 1;
+    end_window();
+
+    // argmax without a trigger class
+    s = back_to_back_step(3, 0, 1);
+    s.v[2] = 50;
+    s.v[1] = 40;
+    end_window();
+
+    // just below the threshold of set 0
+    s = back_to_back_step(0, 0, 1);
+    s.v[3] = 399;
+    end_window();
+
+    // one spike per class stays below the threshold of set 1
+    s = back_to_back_step(1, 0, 1);
+    s.v[3] = 450;
+    s.spike[0] = 1;
+    s.spike[3] = 1;
+    end_window();
+    run_until_idle();
+
+    expect_record(first, 3, 0, 1, 1);
+    expect_record(first + 1, 1, 1, 1, 0);
+    expect_record(first + 2, 200, 0, 1, 0);
+    expect_record(first + 3, 2, 0, 1, 0);
+    expect_record(first + 4, 0, 0, 0, 0);
+    expect_record(first + 5, 0, 0, 0, 0);
+    expect_pin(first + 1, w1_last.t_end + 700);
+    expect_flags(first, 1, 1, 0, 0, 0);
+    expect_flags(first + 1, 1, 0, 0, 0, 0);
+    expect_flags(first + 2, 1, 1, 0, 0, 0);
+    expect_flags(first + 3, 0, 0, 0, 0, 0);
+    end_test("param_change");
+  endtask
+
   // The drop path is reached only by decisions closer together than the specification allows,
   // so these tests turn off the bound that the checker holds the queue to.
   task automatic limits_off();
@@ -1287,6 +1376,7 @@ module cb_out_tb
     test_binary_logit();
     test_window_flags();
     test_trigger_latency();
+    test_param_change();
     test_trigger_queue_full();
     test_trigger_queue_boundary();
     test_trigger_queue_worst_case();
