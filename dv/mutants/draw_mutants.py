@@ -297,6 +297,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mut"))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
+    parser.add_argument("--min-per-unit", type=int, default=0,
+                        help="rows go first to units with fewer live rows than this")
     args = parser.parse_args()
 
     # The first draw is kept; later draws may only add rows
@@ -328,11 +330,19 @@ def main():
     control = sum(1 for row in existing if row["class"] == "control")
     quota = {"control": max(0, (total + 1) // 2 - control),
              "data": max(0, total // 2 - (len(existing) - control))}
+    # Units short of their minimum are served first, in the same shuffled order. Rows proved
+    # equivalent do not count, because no test has to catch them.
+    live = {unit: sum(1 for row in existing
+                      if row["unit"] == unit and not row["test"].startswith("eqy:"))
+            for unit in UNITS}
+    short = {unit for unit, count in live.items() if count < args.min_per_unit}
     rows = []
-    for key in order:
+    first_pass = [(key, True) for key in order if key.split("/")[1] in short]
+    for key, for_short in first_pass + [(key, False) for key in order]:
         path, number, source_text, text, parsed = keyed[key]
+        unit = path.split("/")[1]
         kind = classify(parsed, text)
-        if quota[kind] == 0 or (path, source_text) in taken:
+        if quota[kind] == 0 or (path, source_text) in taken or (for_short and unit not in short):
             continue
         # Operators take turns; a stuck net is used only where no other operator applies
         ordinal = first + len(rows)
@@ -344,14 +354,17 @@ def main():
                 break
         quota[kind] -= 1
         taken.add((path, source_text))
+        live[unit] += 1
+        if live[unit] >= args.min_per_unit:
+            short.discard(unit)
         rows.append({
             "id": f"m{ordinal + 1:02d}",
-            "unit": path.split("/")[1],
+            "unit": unit,
             "file": path,
             "line": number,
             "class": kind,
             "operator": name,
-            "test": UNITS[path.split("/")[1]],
+            "test": UNITS[unit],
             "old": source_text,
             "new": new,
         })
