@@ -8,6 +8,7 @@ RTL_SRC := $(shell cat $(RTL_F))
 SVA_SRC := $(shell cat $(SVA_F))
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 JOBS ?= $(shell nproc)
+COV := $(BUILD)/cov
 
 .PHONY: all lint elab test test-unit test-model test-top coverage formal mutants synth sta pnr \
   pnr-report area gls quant clean
@@ -29,27 +30,27 @@ elab:
 	yosys -q -l $(BUILD)/elab/small.log -c syn/elab_small.tcl
 
 # TESTS
+# Every test runs once, with coverage and the bound checkers, and leaves its data for make coverage
 test: test-model test-unit test-top
 
 test-model:
-	python3 -m pytest -q dv/model
+	python3 -m pytest -q -p no:cacheprovider dv/model
 
 test-unit:
-	python3 dv/run_unit.py --build $(BUILD)/unit -j 2
+	python3 dv/run_unit.py --build $(COV)/unit_logs --coverage $(COV)/unit -j $(JOBS)
 
 test-top:
-	python3 dv/run_top.py --build $(BUILD)/tb
-	python3 dv/run_top.py --build $(BUILD)/tb --small
+	python3 dv/run_top.py --both --coverage --build $(COV)/top -j $(JOBS)
 
 quant:
 	python3 dv/model/cb_quant_check.py
 
 # COVERAGE AND MUTANTS
 coverage:
-	python3 dv/run_coverage.py --build $(BUILD)/cov
+	python3 dv/run_coverage.py --build $(COV)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mut
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mut --jobs $(JOBS)
 
 # FORMAL
 formal:

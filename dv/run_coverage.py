@@ -1,19 +1,18 @@
 #!/usr/bin/env python3
-"""Run the top-level tests and the unit testbenches with coverage, merge the results and check
-the tests and the RTL against the targets."""
+"""Merge the coverage data that make test left in the build folder and check it against the
+targets. No test is run here."""
 
 import argparse
-import glob
+import hashlib
+import json
 import os
-import re
-import shutil
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EXCLUSIONS = "dv/coverage/exclusions"
-FILELIST = "dv/coverage/cb_snn_cov.f"
+RECORD = "record.json"
 COVER_FILE = "dv/tb/cb_tb_cover.sv"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -21,19 +20,79 @@ BRANCH_TARGET = 90.0
 # Comments of the points that stand for one arm of an if, case or conditional operator
 ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 
-# Unit testbenches of dv/run_unit.py, each run at full and small size
-UNITS = ("hit_port", "binner", "seq", "core", "out", "regs")
+# Everything the tests are built and checked from. Data recorded from other sources is refused.
+SOURCES = ("rtl", "dv/tb", "dv/unit", "dv/model", "dv/tests", "dv/coverage/cb_snn_cov.f",
+           "dv/run_top.py", "dv/run_unit.py")
 
-SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
+# Data folders under the build folder, each with the record of its runner
+RUNS = (("top-level tests, full size", "top/full"),
+        ("top-level tests, small size", "top/small"),
+        ("unit testbenches at both sizes", "unit"))
 
 
-def summary_of(lines):
-    """Last summary line of a runner and whether it reports passing tests and no failure."""
-    for line in reversed(lines):
-        match = SUMMARY.match(line)
-        if match:
-            return line, int(match.group(1)) > 0 and match.group(2) == "0"
-    return "no summary line", False
+# RECORDS OF MAKE TEST
+def file_digest(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def source_digest():
+    paths = []
+    for top in SOURCES:
+        if os.path.isfile(os.path.join(ROOT, top)):
+            paths.append(top)
+        for folder, dirs, files in os.walk(os.path.join(ROOT, top)):
+            dirs[:] = [d for d in dirs if d != "__pycache__"]
+            paths += [os.path.relpath(os.path.join(folder, f), ROOT) for f in files
+                      if not f.endswith(".pyc")]
+    digest = hashlib.sha256()
+    for path in sorted(paths):
+        digest.update(f"{path}\0{file_digest(os.path.join(ROOT, path))}\0".encode())
+    return digest.hexdigest()
+
+
+def write_record(folder, digest, complete, summary, clean, data):
+    """Written by a runner after its last test. data maps each expected coverage file to its
+    digest, or to None where the file was not written."""
+    record = {"sources": digest, "complete": complete, "summary": summary, "clean": clean,
+              "data": {os.path.relpath(path, folder): path and os.path.exists(path) and
+                       file_digest(path) or None for path in data}}
+    with open(os.path.join(folder, RECORD), "w") as handle:
+        json.dump(record, handle, indent=1, sort_keys=True)
+
+
+def clear_record(folder):
+    path = os.path.join(folder, RECORD)
+    if os.path.exists(path):
+        os.remove(path)
+
+
+def check_record(build, folder, digest):
+    """Coverage files of one runner, or the reason why its data cannot be used."""
+    path = os.path.join(ROOT, build, folder, RECORD)
+    if not os.path.exists(path):
+        return None, f"{build}/{folder} holds no record of a finished make test"
+    with open(path) as handle:
+        record = json.load(handle)
+    if record.get("sources") != digest:
+        return None, (f"{build}/{folder} was recorded from other sources than the current RTL "
+                      f"and testbench")
+    if not record.get("complete"):
+        return None, f"{build}/{folder} holds a run of selected tests only"
+    files = []
+    for name, expected in sorted(record["data"].items()):
+        data = os.path.join(ROOT, build, folder, name)
+        if expected is None:
+            return None, f"{build}/{folder}/{name} was not written by its test"
+        if not os.path.exists(data) or file_digest(data) != expected:
+            return None, f"{build}/{folder}/{name} has changed since make test wrote it"
+        files.append(data)
+    if not files:
+        return None, f"{build}/{folder} lists no coverage data"
+    return (files, record["summary"], record["clean"]), None
 
 
 def parse_key(key):
@@ -119,98 +178,51 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def run_top(build, small, jobs):
-    name = "small" if small else "full"
-    command = [sys.executable, "dv/run_top.py", "--coverage", "--filelist", FILELIST, "--build",
-               os.path.join(build, "top"), "-j", str(jobs)] + (["--small"] if small else [])
-    log_path = os.path.join(ROOT, build, f"top_{name}.log")
-    with open(log_path, "w") as log:
-        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    with open(log_path) as log:
-        lines = log.read().splitlines()
-    summary, clean = summary_of(lines)
-    failures = [l for l in lines if l.startswith(("FAIL ", "KNOWN ISSUE ", "build failed"))]
-    return name, summary, clean, failures
-
-
-def run_units(build, jobs):
-    command = [sys.executable, "dv/run_unit.py", "--build", os.path.join(build, "unit_logs"),
-               "--coverage", os.path.join(build, "unit"), "-j", str(jobs)]
-    log_path = os.path.join(ROOT, build, "unit.log")
-    with open(log_path, "w") as log:
-        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    with open(log_path) as log:
-        lines = log.read().splitlines()
-    summary, clean = summary_of(lines)
-    failures = [l for l in lines if l.startswith("FAIL ")]
-    return summary, clean, failures
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/cov", help="build folder, relative to the root")
-    parser.add_argument("-j", "--jobs", type=int, default=2)
-    parser.add_argument("--reuse", action="store_true",
-                        help="merge the coverage files of the last run without running the tests")
     args = parser.parse_args()
     started = time.time()
     build = args.build
-    os.makedirs(os.path.join(ROOT, build), exist_ok=True)
     problems = []
     test_checks = []
 
-    # TOP-LEVEL RUNS
-    # The tests themselves are checked here as well, so CI runs each of them once
-    if not args.reuse:
-        for folder in glob.glob(os.path.join(ROOT, build, "top", "*", "*_s*")):
-            shutil.rmtree(folder)
-        for small in (False, True):
-            phase = time.time()
-            name, summary, clean, failures = run_top(build, small, args.jobs)
-            print(f"top-level tests, {name} configuration: {summary} "
-                  f"({time.time() - phase:.0f} s)")
-            for line in failures:
-                print(f"  {line}")
-            test_checks.append((f"top-level tests, {name} configuration: {summary}", clean))
+    # RECORDS OF MAKE TEST
+    digest = source_digest()
+    data = []
+    for name, folder in RUNS:
+        found, problem = check_record(build, folder, digest)
+        if problem:
+            problems.append(problem)
+            test_checks.append((f"{name}: no usable record", False))
+            continue
+        files, summary, clean = found
+        data += files
+        test_checks.append((f"{name}: {summary}, as recorded by make test", clean))
+    print(f"coverage files: {len(data)}")
 
-        # UNIT TESTBENCHES
-        for stale in glob.glob(os.path.join(ROOT, build, "unit", "*", "*.dat")):
-            os.remove(stale)
-        phase = time.time()
-        summary, clean, failures = run_units(build, args.jobs)
-        print(f"unit testbenches: {summary} ({time.time() - phase:.0f} s)")
-        for line in failures:
-            print(f"  {line}")
-        test_checks.append((f"unit testbenches at both sizes: {summary}", clean))
+    # Coverage is never reported from data that make test did not leave for these sources
+    if problems:
+        for problem in problems:
+            print(f"ERROR {problem}")
+        print("ERROR run make test on the current sources before make coverage")
+        for text, ok in test_checks:
+            print(f"{'PASS' if ok else 'FAIL'} {text}")
+        print("FAIL coverage not measured")
+        return 1
 
     # MERGE
-    data = sorted(glob.glob(os.path.join(ROOT, build, "top", "*", "*", "coverage.dat")))
-    unit_data = sorted(glob.glob(os.path.join(ROOT, build, "unit", "*", "*.dat")))
-    print(f"coverage files: {len(data)} from top-level tests, {len(unit_data)} from unit runs")
-    data += unit_data
-    tests = sorted(glob.glob(os.path.join(ROOT, build, "top", "*", "*_s*", "pass1.log")))
-    missing = [os.path.relpath(os.path.dirname(t), ROOT) for t in tests
-               if not os.path.exists(os.path.join(os.path.dirname(t), "coverage.dat"))]
-    for unit in UNITS:
-        for size in ("full", "small"):
-            path = os.path.join(ROOT, build, "unit", unit, f"{size}.dat")
-            if not os.path.exists(path):
-                missing.append(os.path.relpath(path, ROOT))
-    for folder in missing:
-        print(f"no coverage data from {folder}")
     merged = os.path.join(build, "merged.dat")
-    if data:
-        result = subprocess.run(["verilator_coverage", "--write", merged] +
-                                [os.path.relpath(d, ROOT) for d in data], cwd=ROOT,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        if result.returncode != 0:
-            problems.append("verilator_coverage could not merge: " + result.stdout.strip())
-        else:
-            subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
-                            merged], cwd=ROOT, stdout=subprocess.DEVNULL,
-                           stderr=subprocess.DEVNULL)
+    if os.path.exists(os.path.join(ROOT, merged)):
+        os.remove(os.path.join(ROOT, merged))
+    result = subprocess.run(["verilator_coverage", "--write", merged] +
+                            [os.path.relpath(d, ROOT) for d in data], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        problems.append("verilator_coverage could not merge: " + result.stdout.strip())
     else:
-        problems.append("no coverage data was written")
+        subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
+                        merged], cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     points = read_points(os.path.join(ROOT, merged)) if not problems else {}
 
     exclusions, exclusion_problems = read_exclusions(os.path.join(ROOT, EXCLUSIONS))
@@ -286,16 +298,13 @@ def main():
         (f"branch coverage {percent(arm_hit, arm_total):.1f}% >= {BRANCH_TARGET:.0f}%",
          runnable and arm_total > 0 and percent(arm_hit, arm_total) >= BRANCH_TARGET),
         (f"every cover point hit ({len(missed)} missed)",
-         runnable and covers and not missed),
+         runnable and bool(covers) and not missed),
     ]
     print()
     for problem in problems:
         print(f"ERROR {problem}")
-    if missing:
-        print(f"ERROR {len(missing)} tests wrote no coverage data")
     passed = 0
     for text, ok in checks:
-        ok = ok and not missing
         print(f"{'PASS' if ok else 'FAIL'} {text}")
         passed += ok
     print(f"run time {time.time() - started:.0f} s")

@@ -6,6 +6,9 @@ import concurrent.futures
 import os
 import subprocess
 import sys
+import time
+
+from run_coverage import clear_record, source_digest, write_record
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB_FILES = [
@@ -18,6 +21,7 @@ TB_FILES = [
 ]
 MODEL = "dv/model/cb_model.py"
 COVER_FILE = "dv/tb/cb_tb_cover.sv"
+COVERAGE_FILELIST = "dv/coverage/cb_snn_cov.f"
 
 # name, seed, watchdog cycles. The longest test comes first, so the others run beside it.
 TESTS = [
@@ -207,92 +211,145 @@ def outputs(path):
     return lines
 
 
+def select(args, small):
+    if args.test:
+        return [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
+    if small:
+        return [t for t in TESTS if t[0] in SMALL_TESTS]
+    return [t for t in TESTS if t[0] not in SMALL_ONLY]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-t", "--test", action="append", help="test name (repeatable)")
     parser.add_argument("--small", action="store_true", help="two ports of eight channels")
+    parser.add_argument("--both", action="store_true",
+                        help="full and small size, built side by side and run in one pool")
     parser.add_argument("--load", help="extra load file of W lines applied after the tables")
-    parser.add_argument("--filelist", default="rtl/cb_snn.f", help="RTL file list")
+    parser.add_argument("--filelist", help="RTL file list (default rtl/cb_snn.f, or "
+                        f"{COVERAGE_FILELIST} with --coverage)")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--coverage", action="store_true",
                         help="line and user coverage, one coverage.dat per test")
     parser.add_argument("--build", default="build/tb", help="build folder, relative to the root")
     args = parser.parse_args()
+    started = time.time()
+    filelist = args.filelist or (COVERAGE_FILELIST if args.coverage else "rtl/cb_snn.f")
+    sizes = [False, True] if args.both else [args.small]
 
-    if args.small:
-        tests = [t for t in TESTS if t[0] in SMALL_TESTS]
-    else:
-        tests = [t for t in TESTS if t[0] not in SMALL_ONLY]
     if args.test:
-        tests = [t for t in TESTS if t[0] in args.test]
         unknown = set(args.test) - {t[0] for t in TESTS}
         if unknown:
             print("unknown test:", " ".join(sorted(unknown)))
             return 2
-        small_only = sorted(set(args.test) & set(SMALL_ONLY)) if not args.small else []
+        small_only = sorted(set(args.test) & set(SMALL_ONLY)) if sizes == [False] else []
         if small_only:
             print("runs at the small size only, add --small:", " ".join(small_only))
             return 2
     if args.list:
-        for name, seed, _ in tests:
-            print(name, seed)
+        for small in sizes:
+            for name, seed, _ in select(args, small):
+                print(name, seed, "small" if small else "full")
         return 0
 
-    cfg_dir = os.path.join(ROOT, args.build, "small" if args.small else "full")
+    # The data of a run counts for make coverage only when it covers the whole selection
+    complete = not args.test and not args.load and filelist == COVERAGE_FILELIST
+    digest = source_digest() if args.coverage else None
+    folders = {small: os.path.join(ROOT, args.build, "small" if small else "full")
+               for small in sizes}
+    for small, folder in folders.items():
+        os.makedirs(folder, exist_ok=True)
+        clear_record(folder)
+        for name, seed, _ in select(args, small):
+            stale = os.path.join(folder, f"{name}_s{seed}", "coverage.dat")
+            if os.path.exists(stale):
+                os.remove(stale)
     extra = [f"+load={os.path.abspath(args.load)}"] if args.load else []
-    built, binary = build(cfg_dir, args.small, args.jobs, args.filelist, args.coverage)
+
+    # BUILDS
+    threads = max(1, args.jobs // len(sizes))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(sizes)) as pool:
+        builds = dict(zip(sizes, pool.map(
+            lambda small: build(folders[small], small, threads, filelist, args.coverage),
+            sizes)))
+    print(f"build {time.time() - started:.0f} s", flush=True)
+
+    # TESTS
+    # Tests start in the order of their watchdogs, so the longest ones do not end the run alone
+    runs = [(small, test) for small in sizes for test in select(args, small)]
+    runs.sort(key=lambda run: -run[1][2])
     results = {}
-    if not built:
-        print(f"build failed, see {os.path.relpath(cfg_dir, ROOT)}/build.log")
-        for name, seed, _ in tests:
-            results[(name, seed)] = (False, "build failed")
-    else:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {
-                pool.submit(run_test, binary, cfg_dir, name, seed, watchdog, extra, args.small,
-                            args.coverage):
-                (name, seed)
-                for name, seed, watchdog in tests
-            }
-            for future in concurrent.futures.as_completed(futures):
-                results[futures[future]] = future.result()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for small, (name, seed, watchdog) in runs:
+            built, binary = builds[small]
+            if not built:
+                results[(small, name, seed)] = (False, "build failed")
+                continue
+            futures[pool.submit(run_test, binary, folders[small], name, seed, watchdog, extra,
+                                small, args.coverage)] = (small, name, seed)
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]] = future.result()
+    for small in sizes:
+        if not builds[small][0]:
+            print(f"build failed, see {os.path.relpath(folders[small], ROOT)}/build.log")
 
     # Twins must deliver the same steps, membranes, records and triggers, model or not
-    for first, second in TWINS:
-        pair = [(n, s) for n, s, _ in tests if n in (first, second)]
-        if len(pair) != 2:
-            continue
-        a = outputs(os.path.join(cfg_dir, f"{pair[0][0]}_s{pair[0][1]}", "observed1.log"))
-        b = outputs(os.path.join(cfg_dir, f"{pair[1][0]}_s{pair[1][1]}", "observed1.log"))
-        if not a or a != b:
-            ok, reason = results[pair[1]]
-            note = f"results differ from {first}"
-            results[pair[1]] = (False, f"{reason}; {note}" if not ok else note)
+    for small in sizes:
+        tests = select(args, small)
+        for first, second in TWINS:
+            pair = [(n, s) for n, s, _ in tests if n in (first, second)]
+            if len(pair) != 2:
+                continue
+            a = outputs(os.path.join(folders[small], f"{pair[0][0]}_s{pair[0][1]}",
+                                     "observed1.log"))
+            b = outputs(os.path.join(folders[small], f"{pair[1][0]}_s{pair[1][1]}",
+                                     "observed1.log"))
+            if not a or a != b:
+                ok, reason = results[(small,) + pair[1]]
+                note = f"results differ from {first}"
+                results[(small,) + pair[1]] = (False, f"{reason}; {note}" if not ok else note)
 
-    passed = 0
-    failed = 0
-    known = []
-    for name, seed, _ in tests:
-        ok, reason = results[(name, seed)]
-        print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}" + ("" if ok else f": {reason}"))
-        if not ok and name in KNOWN_ISSUES:
-            known.append(name)
-            continue
-        passed += ok
-        failed += not ok
-    for name, seed, _ in tests:
-        log_path = os.path.join(cfg_dir, f"{name}_s{seed}", "pass2.log")
-        if os.path.exists(log_path):
-            with open(log_path) as log:
-                for line in log:
-                    if line.startswith("TARGET "):
-                        print(f"{name}: {line[7:].strip()}")
-    for name in known:
-        print(f"KNOWN ISSUE {name}: {KNOWN_ISSUES[name]}")
-    print(f"{len(known)} known issues")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    # SUMMARY
+    total_passed = total_failed = 0
+    for small in sizes:
+        tests = select(args, small)
+        label = " (small)" if small and args.both else ""
+        passed = 0
+        failed = 0
+        known = []
+        for name, seed, _ in tests:
+            ok, reason = results[(small, name, seed)]
+            print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}{label}" +
+                  ("" if ok else f": {reason}"))
+            if not ok and name in KNOWN_ISSUES:
+                known.append(name)
+                continue
+            passed += ok
+            failed += not ok
+        for name, seed, _ in tests:
+            log_path = os.path.join(folders[small], f"{name}_s{seed}", "pass2.log")
+            if os.path.exists(log_path):
+                with open(log_path) as log:
+                    for line in log:
+                        if line.startswith("TARGET "):
+                            print(f"{name}{label}: {line[7:].strip()}")
+        for name in known:
+            print(f"KNOWN ISSUE {name}{label}: {KNOWN_ISSUES[name]}")
+        print(f"{len(known)} known issues")
+        summary = f"{passed} passed, {failed} failed"
+        print(summary if len(sizes) == 1 else f"{summary}, {'small' if small else 'full'} size")
+        total_passed += passed
+        total_failed += failed
+        if args.coverage:
+            data = [os.path.join(folders[small], f"{name}_s{seed}", "coverage.dat")
+                    for name, seed, _ in tests]
+            write_record(folders[small], digest, complete, summary, failed == 0, data)
+    if len(sizes) > 1:
+        print(f"run time {time.time() - started:.0f} s")
+        print(f"{total_passed} passed, {total_failed} failed")
+    return 0 if total_failed == 0 else 1
 
 
 if __name__ == "__main__":

@@ -7,6 +7,9 @@ import os
 import re
 import subprocess
 import sys
+import time
+
+from run_coverage import clear_record, source_digest, write_record
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -51,6 +54,18 @@ def main():
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
     coverage = os.path.join(ROOT, args.coverage) if args.coverage else None
+    started = time.time()
+
+    # Data files of an earlier run must not stand in for a unit that writes none
+    if coverage:
+        digest = source_digest()
+        data = [os.path.join(coverage, unit, size + ".dat") for unit in args.units
+                for size in ("full", "small")]
+        os.makedirs(coverage, exist_ok=True)
+        clear_record(coverage)
+        for path in data:
+            if os.path.exists(path):
+                os.remove(path)
 
     total_passed = total_failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -61,7 +76,12 @@ def main():
                                                           os.path.relpath(log, ROOT)))
             total_passed += passed
             total_failed += failed
-    print("%d passed, %d failed" % (total_passed, total_failed))
+    summary = "%d passed, %d failed" % (total_passed, total_failed)
+    if coverage:
+        write_record(coverage, digest, sorted(args.units) == sorted(UNITS), summary,
+                     total_failed == 0, data)
+    print("run time %.0f s" % (time.time() - started))
+    print(summary)
     return 1 if total_failed else 0
 
 
