@@ -474,34 +474,28 @@ def main():
     start = time.time()
 
     # Unmutated baselines must pass, or no verdict of their rows means anything. A shared model
-    # that passes without the plusarg is the baseline of the rows it holds, so the unmodified
-    # RTL is built only for tests with rows built on their own.
+    # that passes without the plusarg is the baseline of its test, also for the rows of that
+    # test built on their own, so the unmodified RTL is built only for the other tests.
     tests = sorted({row["test"] for row in rows})
     shared = {} if args.separate else {
         test: [row for row in rows if row["test"] == test] for test in tests if unit_test(test)}
-    alone = {row["test"] for row in rows if row["test"] not in shared or not switched(row)}
     bases = {}
     held = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        base_jobs = [pool.submit(baseline, test, build, args.threads, args.limit)
-                     for test in sorted(alone)]
-        shared_jobs = [pool.submit(build_shared, test, group, build, args.threads, args.limit)
-                       for test, group in shared.items()]
-        for job in shared_jobs:
-            test, group, seconds = job.result()
+        for test, group, seconds in pool.map(
+                lambda item: build_shared(item[0], item[1], build, args.threads, args.limit),
+                shared.items()):
             held.update((row["id"], row) for row in group)
             if group:
                 bases[test] = "pass"
             print(f"shared {test:16s} {len(group)} of {len(shared[test])} rows {seconds:.0f} s",
                   flush=True)
-        bases.update(job.result() for job in base_jobs)
-
-    # Rows that left their shared model need the baseline after all
-    late = sorted({row["test"] for row in rows if row["id"] not in held} - alone)
+    unbased = [test for test in tests if test not in bases]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        bases.update(pool.map(lambda test: baseline(test, build, args.threads, args.limit), late))
+        bases.update(pool.map(lambda test: baseline(test, build, args.threads, args.limit),
+                              unbased))
     for test in tests:
-        source = "shared model" if test in shared and test not in alone | set(late) else "RTL"
+        source = "RTL" if test in unbased else "shared model"
         print(f"baseline {test:16s} {bases[test]} ({source})", flush=True)
 
     runnable = [row for row in rows if bases[row["test"]] == "pass"]
