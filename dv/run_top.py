@@ -267,32 +267,32 @@ def main():
                 os.remove(stale)
     extra = [f"+load={os.path.abspath(args.load)}"] if args.load else []
 
-    # BUILDS
+    # BUILDS AND TESTS
+    # The tests of a size join the pool as soon as its model is built, longest watchdog first,
+    # so the long small-size tests run while the full model still compiles.
     threads = max(1, args.jobs // len(sizes))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(sizes)) as pool:
-        builds = dict(zip(sizes, pool.map(
-            lambda small: build(folders[small], small, threads, filelist, args.coverage),
-            sizes)))
-    print(f"build {time.time() - started:.0f} s", flush=True)
-
-    # TESTS
-    # Tests start in the order of their watchdogs, so the longest ones do not end the run alone
-    runs = [(small, test) for small in sizes for test in select(args, small)]
-    runs.sort(key=lambda run: -run[1][2])
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for small, (name, seed, watchdog) in runs:
-            built, binary = builds[small]
+    futures = {}
+
+    def build_and_queue(small):
+        built, binary = build(folders[small], small, threads, filelist, args.coverage)
+        print(f"build, {'small' if small else 'full'} size: "
+              f"{'done' if built else 'failed'} after {time.time() - started:.0f} s", flush=True)
+        for name, seed, watchdog in sorted(select(args, small), key=lambda test: -test[2]):
             if not built:
                 results[(small, name, seed)] = (False, "build failed")
                 continue
             futures[pool.submit(run_test, binary, folders[small], name, seed, watchdog, extra,
                                 small, args.coverage)] = (small, name, seed)
-        for future in concurrent.futures.as_completed(futures):
+        return built
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        builds = dict(zip(sizes, [pool.submit(build_and_queue, small) for small in sizes]))
+        builds = {small: job.result() for small, job in builds.items()}
+        for future in concurrent.futures.as_completed(list(futures)):
             results[futures[future]] = future.result()
     for small in sizes:
-        if not builds[small][0]:
+        if not builds[small]:
             print(f"build failed, see {os.path.relpath(folders[small], ROOT)}/build.log")
 
     # Twins must deliver the same steps, membranes, records and triggers, model or not

@@ -495,7 +495,8 @@ def main():
         bases.update(pool.map(lambda test: baseline(test, build, args.threads, args.limit),
                               unbased))
     for test in tests:
-        source = "RTL" if test in unbased else "shared model"
+        source = "shared model" if test not in unbased else "no build" if test.startswith(
+            "eqy:") else "RTL"
         print(f"baseline {test:16s} {bases[test]} ({source})", flush=True)
 
     runnable = [row for row in rows if bases[row["test"]] == "pass"]
