@@ -268,11 +268,11 @@ Top-level tests
 
 The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares against the model.
 
-``make test`` runs them at full size and then runs a small set with ``--small`` (two ports of
-eight channels, two cores of four lanes). The small set is reg_reset_values, reg_access,
-reg_pslverr, load_paused_vs_running, reset_mid_traffic, stuck_clear_queue_limit, the random tests
-and gsn_wrap, which runs at the small size only. The small set takes about 3.5 minutes with
-``-j 2``, build included.
+``make test`` runs them at full size and a small set at the small size (two ports of eight
+channels, two cores of four lanes), with coverage on as described under coverage below. The
+small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
+reset_mid_traffic, stuck_clear_queue_limit, the lane_hold tests, the random tests and gsn_wrap,
+which runs at the small size only. ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
    :header-rows: 1
@@ -708,33 +708,41 @@ the neuron core selects the compare fields a cycle ahead.
 Coverage and planted faults
 ---------------------------
 
-``make coverage`` builds the top-level testbench and every unit testbench with Verilator line and
-user coverage (``--coverage-line --coverage-user``) and runs them at both sizes:
+Every test runs once in CI. ``make test`` builds the top-level testbench and every unit
+testbench with Verilator line and user coverage (``--coverage-line --coverage-user``), and
+``make coverage`` merges and checks the data that this run left in the build folder, without
+running any test:
 
-- The top-level tests run as in ``make test``, with the file list ``dv/coverage/cb_snn_cov.f``,
-  which adds every bound checker of ``rtl/cb_snn_sva.f``. The concurrent assertions therefore run
-  in every top-level test of the coverage run, and a failing one fails its test.
+- The top-level tests run through ``dv/run_top.py --both --coverage``. It builds the full and the
+  small model side by side from ``dv/coverage/cb_snn_cov.f``, which adds every bound checker of
+  ``rtl/cb_snn_sva.f``. The tests of a size join one pool of ``JOBS`` as soon as its model is
+  built, the longest watchdogs first. The concurrent assertions therefore run in every top-level test, and a failing one fails
+  its test. Pass 1 of a test writes its coverage to ``/dev/null``, so every test counts once.
 - The unit testbenches run through ``dv/run_unit.py --coverage DIR``. It sets ``COV_DIR`` for each
   unit, whose Makefile or ``run.sh`` then builds a coverage variant in a folder of its own and
-  writes one data file per size.
+  writes one data file per size. The unit coverage builds are compiled without optimization,
+  because the C++ compile of the instrumented models takes longer than their simulations.
 
-``verilator_coverage`` merges all data files. Lines and branches are counted over ``rtl/``
-without ``rtl/sva/``, summed over instances, sizes and testbenches, and a branch is one arm of an
-``if``, ``case`` or conditional operator. Every exclusion in ``dv/coverage/exclusions`` carries
-its reason, and an exclusion that matches no point is reported. The run fails when a top-level
-test or a unit testbench fails, below 90% of lines or of branches, when a test-plan cover point
-of ``dv/tb/cb_tb_cover.sv`` is missed, or when a test or unit run writes no data.
+Each runner deletes the data files of its tests before it starts. After its last test it writes
+``record.json`` next to them, with a SHA-256 digest of the sources, its summary line and the
+digest of every data file that it expected. The source digest covers ``rtl/``, ``dv/tb/``,
+``dv/unit/``, ``dv/model/``, ``dv/tests/``, the coverage file list and both runners.
+``make coverage`` recomputes it and stops before merging when a record is missing, was written
+from other sources or by a run of selected tests, or names a data file that was not written or
+has changed since. Stale data is therefore never reported, and ``make test`` must be run again
+after any change to those sources. ``make coverage`` also fails when the recorded run had a
+failing test outside the known issues.
 
-The coverage run contains every unit and top-level test of ``make test`` at both sizes, with the
-bound checkers added and the same seeds, and fails when one of them fails. CI still runs
-``make test`` first, because it is the project's test command. Verilator draws the random initial
-value of each variable from its scope and name, so the added checkers and counters leave the
-initial state of the design as it is in ``make test``.
+``verilator_coverage`` merges the recorded data files. Lines and branches are counted over
+``rtl/`` without ``rtl/sva/``, summed over instances, sizes and testbenches, and a branch is one
+arm of an ``if``, ``case`` or conditional operator. Every exclusion in ``dv/coverage/exclusions``
+carries its reason, and an exclusion that matches no point is reported. The run fails below 90%
+of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed.
 
-The figures below come from one run of ``make coverage`` on the current RTL, with every checker
-of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as they
-stand. It passed 73 top-level tests at full size,
-15 at the small size and 9,059 unit checks, and hit all 54 cover points.
+The figures below come from ``make coverage`` on the data of one ``make test`` of the current
+RTL, with every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the
+exclusions as they stand. The run passed 77 top-level tests at full size, 19 at the small size
+and 9,087 unit checks, and hit all 54 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -777,12 +785,14 @@ The three missed branches are the saturated arm of the mask age in the noise con
 arm of ``cb_apb_sub.sv`` that holds the access phase, and the read of a counter index past the
 last counter in ``cb_regs.sv``.
 
-The run took 28 minutes on the shared machine with ``-j 2`` (load average 15 to 23 on 8 cores):
-9 minutes for the top-level tests at full size, 6 at the small size and 13 for the unit
-testbenches. The unit coverage builds are compiled without optimization, because the C++
-compile of the instrumented models takes longer than their simulations.
+On a clean build folder, ``make test`` with ``JOBS=2`` took 1134 s on the shared 8-core machine
+(load average 10 to 13 from two layouts and other builds). The model tests took 3 s, the unit
+testbenches 492 s and the top-level tests 637 s. The small model was built after 132 s and the
+full model after 335 s, and the tests of both sizes took 850 s of run time together, 320 s of it
+in gsn_wrap. ``make coverage`` then took 5 s. With the unit models already built, ``make test``
+took 770 s, of which 35 s were the unit testbenches, so their time is nearly all C++ compile.
 
-``make mutants`` applies the 30 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 32 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
 the results.
 
