@@ -789,8 +789,9 @@ On a clean build folder, ``make test`` with ``JOBS=2`` took 1134 s on the shared
 (load average 10 to 13 from two layouts and other builds). The model tests took 3 s, the unit
 testbenches 492 s and the top-level tests 637 s. The small model was built after 132 s and the
 full model after 335 s, and the tests of both sizes took 850 s of run time together, 320 s of it
-in gsn_wrap. ``make coverage`` then took 5 s. With the unit models already built, ``make test``
-took 770 s, of which 35 s were the unit testbenches, so their time is nearly all C++ compile.
+in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``make test``
+took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
+is nearly all C++ compile.
 
 ``make mutants`` applies the 32 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
