@@ -113,18 +113,7 @@ TESTS = [
 
 # Tests that fail on the current design for a listed reason. They still run and print their
 # result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {
-    "lane_hold_late_port": "a pooling lane holds a port's samples of step g until every port "
-                           "has sealed g - 2, so hit_ready of port 0 stays low for T_wait, "
-                           "beyond T_ready",
-    "lane_hold_longest_latency": "a pooling lane holds a port's samples of step g until every port "
-                                 "has sealed g - 2, so hit_ready of port 0 stays low for T_wait, "
-                                 "beyond T_ready",
-    "port_skew_quiet": "a pooling lane holds the busy ports' samples until the quiet port's timer "
-                       "seal two steps back, so their hit_ready stays low beyond T_ready",
-    "port_skew_random": "a pooling lane holds the prompt ports' samples until the late port has "
-                        "sealed two steps back, so their hit_ready stays low beyond T_ready",
-}
+KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only.
