@@ -131,6 +131,8 @@ STALL_DEPENDENT = ("BINNED", "SHED", "RELEASE_MISS", "SHED_STEPS", "SPIKES_DROPP
 # Record fields of a stalled window: class, decision step, shed hits, decided, early, trigger
 # issued, trigger late, degraded
 STALL_RECORD_BITS = 0xFFFFFFFFF | 0x1F << 56
+# Counters whose reads also depend on step timing while releases can be late
+RELEASE_DEPENDENT = STALL_DEPENDENT + ("STEPS", "RECORDS", "RECORDS_DROPPED")
 
 
 def descriptor_latency(geometry):
@@ -140,6 +142,18 @@ def descriptor_latency(geometry):
 
 def min_release_delay(geometry, hit_latency):
     return hit_latency + descriptor_latency(geometry)
+
+
+def effective_latency(window, earlier):
+    """HL_eff of a window: its own HIT_LATENCY, or that of an earlier window less three cycles
+    per GSN in between, whichever is larger."""
+    latency = window.hit_latency
+    for previous in earlier:
+        if not previous.steps:
+            continue
+        distance = window.base_gsn - previous.steps[-1].gsn
+        latency = max(latency, previous.hit_latency - 3 * distance)
+    return latency
 
 
 def read_only(addr):
@@ -283,6 +297,8 @@ class Window:
         self.degraded = False
         self.poisoned = False
         self.decision = None
+        self.minimum = None  # RELEASE_DELAY minimum from HL_eff
+        self.inexact = False
 
     def t_end(self, step):
         return self.t0 + (step + 1) * self.period
@@ -303,6 +319,7 @@ class Step:
         self.samples = [None] * ports
         self.masked = [0] * ports
         self.release = None
+        self.scheduled = None
         self.events = None
         self.run_start = None
         self.end = None
@@ -396,6 +413,8 @@ class Engine:
         self.trigger_gsn = []
         self.drain_reads = []
         self.region = None
+        self.inexact_from = None  # first GSN of a window below its RELEASE_DELAY minimum
+        self.late_steps = range(0)  # steps whose release the model does not know
         self.trig_last = -1
         self.trig_pending = []
         self.state = None
@@ -415,7 +434,8 @@ class Engine:
 
     def release_bound(self, gsn):
         step = self.steps[gsn] if gsn >= 0 else None
-        return lambda: UNBOUNDED if step is None or step.release is None else step.release
+        return lambda: (UNBOUNDED if step is None or step.release is None
+                        or step.gsn in self.late_steps else step.release)
 
     def end_bound(self, step):
         return lambda: UNBOUNDED if step.end is None else step.end + TRIG_PATH
@@ -519,10 +539,15 @@ class Engine:
         if window.release_delay > DESC_SPAN * window.period:
             self.warnings.append("window %d: RELEASE_DELAY %d exceeds %d step periods" % (
                 window.seq, window.release_delay, DESC_SPAN))
-        minimum = min_release_delay(self.geo, window.hit_latency)
-        if window.release_delay < minimum:
-            self.warnings.append("window %d: RELEASE_DELAY %d is below its minimum %d" % (
-                window.seq, window.release_delay, minimum))
+        latency = effective_latency(window, self.windows[:-1])
+        window.minimum = min_release_delay(self.geo, latency)
+        if window.release_delay < window.minimum:
+            window.inexact = True
+            if self.inexact_from is None:
+                self.inexact_from = window.base_gsn
+            self.warnings.append("window %d: RELEASE_DELAY %d is below its minimum %d "
+                                 "(HL_eff %d)" % (window.seq, window.release_delay,
+                                                  window.minimum, latency))
         self.new_step(window, 0)
 
     def end_of_sequence(self, cycle):
@@ -708,6 +733,10 @@ class Engine:
         if previous is None:
             return None
         scheduled = max(step.t_end + step.window.release_delay, previous)
+        step.scheduled = scheduled
+
+        # At or above the minimum the step is always ready by then. Below it, the model keeps a
+        # schedule of its own only to run the steps, and release_region marks what it cannot know.
         ready = max(step.seal_cycle) + descriptor_latency(self.geo)
         step.release = scheduled
         if ready > scheduled:
@@ -807,6 +836,79 @@ class Engine:
                 min(after))
         return {"onset": onset, "first": first, "last": last, "windows": windows,
                 "drained": drained, "trig_until": bound}
+
+    # ======================================================================
+    # RELEASE BELOW THE MINIMUM
+    # ======================================================================
+    def release_region(self):
+        """Steps and windows whose release the model cannot know, because a window runs below
+        its RELEASE_DELAY minimum, or an error text. None when every window meets its minimum."""
+        first = self.inexact_from
+        if first is None:
+            return None
+
+        # Every earlier step was released exactly, so the first late step is the nominal
+        # release of the window's first step
+        step = self.steps[first]
+        onset = step.scheduled
+        if onset is None:
+            onset = step.t_end + step.window.release_delay
+
+        # The first window after a drained STEPS read and after the last window below its
+        # minimum starts on an idle engine, as after a pool stall
+        last_inexact = max(window.seq for window in self.windows if window.inexact)
+        resync = None
+        for window in self.windows:
+            if window.seq <= last_inexact or window.t0 <= onset:
+                continue
+            if any(onset < cycle < window.t0 and count == window.base_gsn
+                   for cycle, count in self.drain_reads):
+                resync = window
+                break
+        if resync is None:
+            last = len(self.steps)
+            drained = trig_until = SKIP_ALL
+        else:
+            last = resync.base_gsn
+            drained = max(cycle for cycle, count in self.drain_reads
+                          if onset < cycle < resync.t0 and count == last)
+            late = [gsn for gsn in range(last)
+                    if self.steps[gsn].end is None or self.steps[gsn].end > drained]
+            if late:
+                return "step %d ends after the drained read in cycle %d" % (late[0], drained)
+            trig_until = drained + TRIG_PATH
+        if any(onset <= cycle <= (drained if resync else self.stim.end) and level == 0
+               for cycle, level in self.stim.tready):
+            return "TREADY low while steps can be released late"
+
+        windows = [window for window in self.windows
+                   if window.base_gsn + len(window.steps) > first and window.base_gsn < last]
+        if resync is not None:
+            for window in windows:
+                latency = window.entry.values[ADDR_TRIG_LATENCY]
+                trig_until = max(trig_until, window.t_end(window.last_step_seen()) + latency)
+            trig_until += len(windows)
+            after = [issue for issue, gsn in self.trigger_gsn if gsn >= last]
+            if after and min(after) <= trig_until:
+                return "trigger at %d of the resynchronised window can follow a late one" % (
+                    min(after))
+
+        # A step released no later than its last seal cannot be complete. Were every step
+        # before it on time, it would be released at its nominal cycle, so some step misses.
+        nominal = self.last_release
+        if first > 0 and self.steps[first - 1].release is not None:
+            nominal = self.steps[first - 1].release
+        certain = 0
+        for step in self.steps[first:last]:
+            if any(cycle is None for cycle in step.seal_cycle):
+                break
+            nominal = max(step.t_end + step.window.release_delay, nominal)
+            if nominal <= max(step.seal_cycle):
+                certain = 1
+                break
+        return {"onset": onset, "first": first, "last": last, "windows": windows,
+                "drained": drained, "trig_until": trig_until, "release": True,
+                "misses": (certain, last - first)}
 
     # ======================================================================
     # SEQUENCER
@@ -1377,6 +1479,9 @@ class Engine:
                             name in STALL_DEPENDENT
                             or self.stim.flips and name in ("SEC_CORRECTED", "DED")):
                         continue
+                    if region is not None and region.get("release") and stalled and (
+                            name in RELEASE_DEPENDENT):
+                        continue
                     low, high = self.counter_range(name, cycle)
                     lines.append("RDCNT %d %x %d %d" % (read["cycle"], addr, low, high))
                     continue
@@ -1471,6 +1576,8 @@ class Engine:
             value = sum(amount for name in ("BINNED", "SHED")
                         for cycle, amount, _ in self.counters[name] if cycle <= end)
             lines.append("CNT BINNED+SHED %d" % value)
+            if region.get("release"):
+                lines.append("CNTRANGE RELEASE_MISS %d %d" % region["misses"])
         for name in COUNTERS:
             if self.scrub_seen and name in SCRUB_DEPENDENT:
                 continue
@@ -1561,12 +1668,34 @@ def segment_lines(geometry, text, final):
         if overflow:
             cut = min(cut, min(cycle for _, _, cycle in overflow) - 1)
             messages.append("a pool can fill before the reset, compared up to cycle %d" % cut)
+        late = engine.release_region()
+        if isinstance(late, dict) and late["onset"] <= cut:
+            cut = late["onset"] - 1
+            messages.append("a step can be released late before the reset, compared up to "
+                            "cycle %d" % cut)
         lines = engine.cut_lines(cut)
     else:
         # A pool that can fill stalls its lane. The model predicts no stall, so it checks only
         # what the stall cannot change until a window starts on a drained engine.
         region = engine.stall_region()
-        if isinstance(region, str):
+        late = engine.release_region()
+        if isinstance(late, str):
+            messages.append("error: a window runs below its RELEASE_DELAY minimum and the run "
+                            "cannot be checked: " + late)
+            return engine.expect_lines(), 4, messages + ["warning: " + text
+                                                          for text in engine.warnings]
+        if late is not None and region is not None:
+            messages.append("error: a pool stall and a window below its RELEASE_DELAY minimum "
+                            "in one run are not modelled")
+            return engine.expect_lines(), 4, messages
+        if late is not None:
+            region = late
+            engine.late_steps = range(late["first"], late["last"])
+            messages.append("release below the minimum from cycle %d, GSN %d to %d and %d "
+                            "windows checked in part, RELEASE_MISS %d to %d" % (
+                                late["onset"], late["first"], late["last"] - 1,
+                                len(late["windows"]), late["misses"][0], late["misses"][1]))
+        elif isinstance(region, str):
             lines = engine.expect_lines()
             messages.append("error: a pool can fill and the run cannot be resynchronised: "
                             + region)
@@ -1575,7 +1704,7 @@ def segment_lines(geometry, text, final):
                                 "%d-entry pool" % (lane, events, cycle, POOL_DEPTH))
             return lines, 4, messages
         engine.region = region
-        if region is not None:
+        if region is not None and not region.get("release"):
             messages.append("pool stall possible from cycle %d, GSN %d to %d and %d windows "
                             "checked in part, drained at %d" % (
                                 region["onset"], region["first"], region["last"] - 1,

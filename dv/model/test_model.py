@@ -1,3 +1,5 @@
+from types import SimpleNamespace
+
 import numpy as np
 import pytest
 
@@ -7,8 +9,8 @@ from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, 
                       ADDR_RELEASE_DELAY, ADDR_RO_CFG, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1,
                       ADDR_SHED_SPIKES2, ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD,
                       ADDR_STUCK_STATUS, ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY,
-                      ADDR_WIN_LENGTH, SHADOWS, Engine, Stimulus, main, min_release_delay,
-                      run_engine)
+                      ADDR_WIN_LENGTH, SHADOWS, Engine, Stimulus, effective_latency, main,
+                      min_release_delay, run_engine)
 from cb_stim import StimWriter, hit_word
 
 START = 130  # first cycle after the init window, with margin
@@ -474,20 +476,105 @@ def test_release_delay_default():
 
 @pytest.mark.parametrize("small,latency", [(True, 10), (False, 96)])
 @pytest.mark.parametrize("margin", [-1, 0])
-def test_release_delay_minimum(small, latency, margin):
+def test_release_delay_minimum(tmp_path, small, latency, margin):
     geometry = arith.SMALL if small else arith.FULL
     minimum = latency + 4 * geometry.ch_per_port + 32
     assert min_release_delay(geometry, latency) == minimum
     stim = StimWriter()
     t0 = configure(stim, frame=(2, PERIOD, latency, minimum + margin))
     stim.window_start(t0, 0)
-    engine, result = run(stim, t0 + 3000, small=small)
+    stim.save(tmp_path / "stim.log", t0 + 3000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]
+                + (["--small"] if small else [])) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    steps = [line.split() for line in lines if line.startswith("STEP ")]
 
-    # Below the minimum a step is released when its descriptor can be queued, and misses
-    assert [step[3] for step in result["steps"]] == [t0 + PERIOD * (k + 1) + minimum
-                                                     for k in range(2)]
-    assert result["counters"]["RELEASE_MISS"] == (2 if margin < 0 else 0)
-    assert any("below its minimum" in text for text in engine.warnings) == (margin < 0)
+    # Below the minimum neither release is known, one cycle above the last seal may be in time
+    if margin < 0:
+        assert steps == [] and "SKIP 0 1" in lines
+        assert "CNTRANGE RELEASE_MISS 0 2" in lines
+        assert not any(line.startswith("CNT RELEASE_MISS") for line in lines)
+    else:
+        assert [int(step[4]) for step in steps] == [t0 + PERIOD * (k + 1) + minimum
+                                                    for k in range(2)]
+        assert "CNT RELEASE_MISS 0" in lines and "CNT BINNED+SHED" not in " ".join(lines)
+
+
+def test_release_before_timer_seal_misses(tmp_path):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(3, PERIOD, 100, 50))
+    stim.window_start(t0, 0)
+    stim.save(tmp_path / "stim.log", t0 + 3000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    assert "CNTRANGE RELEASE_MISS 1 3" in (tmp_path / "expect.log").read_text().splitlines()
+
+
+def test_effective_latency():
+    def window(latency, first, last=None):
+        steps = [] if last is None else [SimpleNamespace(gsn=last)]
+        return SimpleNamespace(hit_latency=latency, base_gsn=first, steps=steps)
+
+    longest = window(1023, 0, 9)
+    assert effective_latency(window(96, 10), [longest]) == 1020
+    assert min_release_delay(arith.FULL, effective_latency(window(96, 10), [longest])) == 1308
+    assert effective_latency(window(96, 9 + 308), [longest]) == 99
+    assert effective_latency(window(96, 9 + 309), [longest]) == 96
+    assert effective_latency(window(951, 10), [longest]) == 1020
+    middle = window(400, 10, 20)
+    assert effective_latency(window(96, 21), [longest, middle]) == 1023 - 3 * 12
+
+
+def skew_stimulus(delay_b, resync=False):
+    """Window A at HIT_LATENCY 1023 with port 0 hit early in every step, then window B at
+    HIT_LATENCY 96, both at the small size."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(4, PERIOD, 1023, 1023 + 64))
+    stim.window_start(t0, 0)
+    stim.writes(t0 + 10, [(ADDR_HIT_LATENCY, 96), (ADDR_RELEASE_DELAY, delay_b),
+                          (ADDR_COMMIT, 1)])
+    start_b = t0 + 4 * PERIOD
+    stim.window_start(start_b, 1)
+    for gsn in range(8):
+        tag, step = (0, gsn) if gsn < 4 else (1, gsn - 4)
+        for channel in range(8):
+            stim.hit(t0 + gsn * PERIOD + 2 + channel, 0, hit_word(tag, channel, step, 60 + gsn))
+    end = start_b + 4 * PERIOD + 3000
+    if resync:
+        stim.read(end, 0x130, 8)
+        stim.writes(end + 10, [(ADDR_RELEASE_DELAY, 1084), (ADDR_COMMIT, 1)])
+        stim.window_start(end + 100, 2)
+        stim.hit(end + 105, 0, hit_word(2, 3, 0, 90))
+        end += 100 + 4 * PERIOD + 3000
+    return stim, end
+
+
+@pytest.mark.parametrize("delay_b,late", [(1084, False), (1083, True), (160, True)])
+def test_skew_latency_drop(tmp_path, delay_b, late):
+    stim, end = skew_stimulus(delay_b)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert len(records) == 2
+    if late:
+        assert steps == [0, 1, 2, 3] and "SKIP 4 7" in lines
+        assert "CNTRANGE RELEASE_MISS 0 4" in lines and "CNT BINNED+SHED 64" in lines
+        assert len(records[0]) == 3 and len(records[1]) == 4
+    else:
+        assert steps == list(range(8)) and "CNT RELEASE_MISS 0" in lines
+        assert all(len(record) == 3 for record in records)
+
+
+def test_skew_latency_drop_resynchronised(tmp_path):
+    stim, end = skew_stimulus(160, resync=True)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == [0, 1, 2, 3] + list(range(8, 12)) and "SKIP 4 7" in lines
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert [len(record) for record in records] == [3, 4, 3]
 
 
 @pytest.mark.parametrize("initial,offset,written,overrun", [
