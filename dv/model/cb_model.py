@@ -843,16 +843,19 @@ class Engine:
     def release_region(self):
         """Steps and windows whose release the model cannot know, because a window runs below
         its RELEASE_DELAY minimum, or an error text. None when every window meets its minimum."""
-        first = self.inexact_from
-        if first is None:
+        below = self.inexact_from
+        if below is None:
             return None
 
-        # Every earlier step was released exactly, so the first late step is the nominal
-        # release of the window's first step
-        step = self.steps[first]
+        # Every earlier step was released exactly, so no step can be late before the nominal
+        # release of the window's first step. A step that starts from then on can find a late
+        # step among the descriptors that decide its shed mode.
+        step = self.steps[below]
         onset = step.scheduled
         if onset is None:
             onset = step.t_end + step.window.release_delay
+        first = next((step.gsn for step in self.steps[:below]
+                      if step.end is None or step.run_start >= onset), below)
 
         # The first window after a drained STEPS read and after the last window below its
         # minimum starts on an idle engine, as after a pool stall
@@ -908,7 +911,7 @@ class Engine:
                 break
         return {"onset": onset, "first": first, "last": last, "windows": windows,
                 "drained": drained, "trig_until": trig_until, "release": True,
-                "misses": (certain, last - first)}
+                "misses": (certain, last - below)}
 
     # ======================================================================
     # SEQUENCER

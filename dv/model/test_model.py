@@ -548,8 +548,10 @@ def skew_stimulus(delay_b, resync=False):
     return stim, end
 
 
-@pytest.mark.parametrize("delay_b,late", [(1084, False), (1083, True), (160, True)])
-def test_skew_latency_drop(tmp_path, delay_b, late):
+# Below the minimum the region starts at B's first step, or at A's last step when that step
+# starts no earlier than the nominal release of B's first step and can count it for shed mode
+@pytest.mark.parametrize("delay_b,first", [(1084, None), (1083, 4), (160, 3)])
+def test_skew_latency_drop(tmp_path, delay_b, first):
     stim, end = skew_stimulus(delay_b)
     stim.save(tmp_path / "stim.log", end)
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
@@ -557,10 +559,10 @@ def test_skew_latency_drop(tmp_path, delay_b, late):
     steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
     records = [line.split() for line in lines if line.startswith("REC ")]
     assert len(records) == 2
-    if late:
-        assert steps == [0, 1, 2, 3] and "SKIP 4 7" in lines
+    if first is not None:
+        assert steps == list(range(first)) and "SKIP %d 7" % first in lines
         assert "CNTRANGE RELEASE_MISS 0 4" in lines and "CNT BINNED+SHED 64" in lines
-        assert len(records[0]) == 3 and len(records[1]) == 4
+        assert [len(record) for record in records] == [3 if first == 4 else 4, 4]
     else:
         assert steps == list(range(8)) and "CNT RELEASE_MISS 0" in lines
         assert all(len(record) == 3 for record in records)
@@ -572,9 +574,9 @@ def test_skew_latency_drop_resynchronised(tmp_path):
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
     lines = (tmp_path / "expect.log").read_text().splitlines()
     steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
-    assert steps == [0, 1, 2, 3] + list(range(8, 12)) and "SKIP 4 7" in lines
+    assert steps == [0, 1, 2] + list(range(8, 12)) and "SKIP 3 7" in lines
     records = [line.split() for line in lines if line.startswith("REC ")]
-    assert [len(record) for record in records] == [3, 4, 3]
+    assert [len(record) for record in records] == [4, 4, 3]
 
 
 @pytest.mark.parametrize("initial,offset,written,overrun", [
