@@ -795,6 +795,8 @@ package cb_tb_pkg;
     string exp_rec[$];
     int exp_trig[$];
     longint unsigned exp_cnt[string];
+    longint unsigned exp_cnt_low[string];  // counters known only as a range
+    longint unsigned exp_cnt_high[string];
     int errors;
     int compared;
     string label = "";  // segment name in messages
@@ -925,6 +927,9 @@ package cb_tb_pkg;
           exp_trig.push_back(tokens[1].atoi());
         end else if (tokens[0] == "CNT" && tokens.size() == 3) begin
           exp_cnt[tokens[1]] = tokens[2].atoi();
+        end else if (tokens[0] == "CNTRANGE" && tokens.size() == 4) begin
+          exp_cnt_low[tokens[1]]  = tokens[2].atoi();
+          exp_cnt_high[tokens[1]] = tokens[3].atoi();
         end else if (tokens[0] == "CUT" && tokens.size() == 2) begin
           cut = tokens[1].atoi();
         end else if (tokens[0] == "LIMIT" && tokens.size() == 5) begin
@@ -1052,6 +1057,18 @@ package cb_tb_pkg;
           fail($sformatf("CNT %s expected %0d, not read", name, exp_cnt[name]));
         else if (obs_cnt[name] != exp_cnt[name])
           fail($sformatf("CNT %s expected %0d, read %0d", name, exp_cnt[name], obs_cnt[name]));
+      end
+      foreach (exp_cnt_low[name]) begin
+        bit ok = obs_cnt.exists(name) && obs_cnt[name] >= exp_cnt_low[name] &&
+            obs_cnt[name] <= exp_cnt_high[name];
+        compared++;
+        count("CNT", ok);
+        if (!obs_cnt.exists(name))
+          fail($sformatf("CNT %s expected %0d to %0d, not read", name, exp_cnt_low[name],
+                         exp_cnt_high[name]));
+        else if (!ok)
+          fail($sformatf("CNT %s expected %0d to %0d, read %0d", name, exp_cnt_low[name],
+                         exp_cnt_high[name], obs_cnt[name]));
       end
       if (exp_cnt.size() == 0) fail("expect file holds no counters");
     endfunction

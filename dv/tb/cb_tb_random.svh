@@ -8,6 +8,7 @@
     int random_stalls;  // TREADY hold stretches
     int random_refused;  // starts met by PAUSE
     bit sink_held;  // TREADY held until the reset
+    int random_latency_max;  // longest HIT_LATENCY since the reset
 
     // Front end, caps, masks and decision settings drawn from the seed
     task random_settings();
@@ -20,7 +21,8 @@
       caps = 18 + shed_inputs + shed_spikes1 + shed_spikes2;
       period = (caps < 72 ? 72 : caps + 1) + int'($urandom_range(48));
       hit_latency = 24 + int'($urandom_range(136));
-      release_delay = hit_latency + 4 * ch_per_port + 32 + int'($urandom_range(96));
+      random_latency_max = hit_latency;
+      release_delay = random_release_delay();
       jitter = int'($urandom_range(hit_latency + 24));
       set_front_end(2 + int'($urandom_range(14)), period, hit_latency, release_delay);
       apb.set(RegShedInputs, shed_inputs);
@@ -41,6 +43,14 @@
                length, period, hit_latency, release_delay, jitter,
                $sformatf(" rule %0d%s", rule, spike_mode ? " spike mode" : ""));
     endtask
+
+    // The HL_eff minimum, taken as if the longest earlier HIT_LATENCY had ended one step before
+    function int random_release_delay();
+      int latency = hit_latency;
+      if (random_latency_max - 3 > latency) latency = random_latency_max - 3;
+      if (hit_latency > random_latency_max) random_latency_max = hit_latency;
+      return latency + 4 * ch_per_port + 32 + int'($urandom_range(96));
+    endfunction
 
     // Noise of the digitizers, redrawn after every reset
     function void random_noise();
@@ -175,7 +185,7 @@
       wait_window_started();
       if ($urandom_range(1)) begin
         hit_latency = 24 + int'($urandom_range(136));
-        release_delay = hit_latency + 4 * ch_per_port + 32 + int'($urandom_range(96));
+        release_delay = random_release_delay();
       end
       set_front_end(1 + int'($urandom_range(15)), period, hit_latency, release_delay);
       apb.set(RegL1Thr, 500 + int'($urandom_range(1000)));
