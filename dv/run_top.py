@@ -99,6 +99,11 @@ TESTS = [
     ("random_traffic_reset", 324, 300000),
     ("random_traffic_reset", 328, 300000),
     ("read_edges", 137, 200000),
+    ("skew_latency_drop", 151, 200000),
+    ("skew_latency_drop_below", 151, 200000),
+    ("batch_seal_dense_steps", 152, 200000),
+    ("pool_stall_queue_full", 153, 300000),
+    ("reset_queue_one_cycle", 154, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -110,7 +115,9 @@ KNOWN_ISSUES = {}
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
-               "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency"]
+               "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
+               "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
+               "reset_queue_one_cycle"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

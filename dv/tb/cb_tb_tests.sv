@@ -703,6 +703,11 @@ package cb_tb_tests_pkg;
         "lane_hold_longest_latency":
         test_lane_hold(HoldShortPeriod, HoldLongestLatency, HoldLongestDelay, 0);
         "gsn_wrap": test_gsn_wrap();
+        "skew_latency_drop": test_skew_latency_drop(0);
+        "skew_latency_drop_below": test_skew_latency_drop(1);
+        "batch_seal_dense_steps": test_batch_seal();
+        "pool_stall_queue_full": test_pool_stall_queue_full();
+        "reset_queue_one_cycle": test_reset_queue_one_cycle();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         default: tb_error($sformatf("unknown test %s", test_name));
@@ -2512,6 +2517,266 @@ package cb_tb_tests_pkg;
     endfunction
 
     // ========================================================================
+    // SAMPLE QUEUES
+    // ========================================================================
+    localparam int QueuePeriod = 72;
+    localparam int QueueLongestLatency = 1023;
+    localparam int QueueLowLatency = 96;
+    localparam int SkewLengthA = 16;
+    localparam int SkewLengthB = 40;
+    localparam int BatchLengthA = 4;
+    localparam int BatchLengthB = 8;
+    localparam int BatchLatencyB = QueueLongestLatency - 3 * QueuePeriod;  // seals B2 with A3
+    localparam int QueueStallPeriod = 187;
+    localparam int QueueStallDelay = 4095;
+    localparam int QueueStallWindows = 4;  // dense P = 187, dense P = 72, two quiet
+    localparam int QueueResetLength = 24;
+    localparam int QueueResetStep = 20;
+
+    int queue_delay[$];  // RELEASE_DELAY of each window
+
+    function int release_minimum(int latency);
+      return latency + 4 * ch_per_port + 32;
+    endfunction
+
+    // T_ready of the Overload section, k counting the steps since the port's last hit
+    function int ready_bound(int k);
+      return ch_per_port + 8 + 3 * (k > 2 ? k - 2 : 0);
+    endfunction
+
+    // Three quarters of a port keep the pool of the lane below its depth at RELEASE_DELAY 1308
+    function int skew_channels();
+      return ch_per_port * 3 / 4;
+    endfunction
+
+    // Layer 1 stays silent, so a step of 48 input events takes 66 cycles, below the period, and
+    // the backlog does not grow
+    task silent_layer1();
+      apb.set(RegL1Cfg, layer_cfg('h00));
+      apb.set(RegL1Thr, 32767);
+    endtask
+
+    task short_period_caps();
+      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
+      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
+      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
+    endtask
+
+    function int queue_window(int delay, output int t0);
+      queue_delay.push_back(delay);
+      return open_window(t0);
+    endfunction
+
+    // Port 0 hits its first channels from the second cycle of every step, one per cycle, so it
+    // seals each step as the next one starts
+    function void early_port_hits(int tag, int t0, int steps, int first_gsn);
+      for (int s = 0; s < steps; s++) begin
+        for (int ch = 0; ch < skew_channels(); ch++) begin
+          dig[0].push(t0 + s * period + 1 + ch, hit_word(tag, ch, s, hold_amp(ch, first_gsn + s)));
+        end
+      end
+    endfunction
+
+    // Window A at HIT_LATENCY 1023 leaves about 14 steps of port 0 in its sample queue, because
+    // the quiet ports are sealed by the timer only. Window B follows at HIT_LATENCY 96, with
+    // RELEASE_DELAY at its HL_eff minimum or at the minimum of its own HIT_LATENCY.
+    task test_skew_latency_drop(bit below);
+      int t0;
+      int tag;
+      hit_latency   = QueueLongestLatency;
+      release_delay = release_minimum(QueueLongestLatency);
+      wait_init();
+      short_period_caps();
+      silent_layer1();
+      apb.set(RegMaskCfg, 0);
+      bring_up(SkewLengthA, QueuePeriod);
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, SkewLengthA, 0);
+
+      wait_window_started();
+      set_front_end(SkewLengthB, QueuePeriod, QueueLowLatency,
+                    release_minimum(below ? QueueLowLatency : QueueLongestLatency - 3));
+      commit();
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, SkewLengthB, SkewLengthA);
+      measure_ready = 1;
+      ready_limit = ready_bound(1);
+      if (!below) expect_nonzero = '{"BINNED"};
+    endtask
+
+    // Window A ends at T with HIT_LATENCY 1023. Window B runs at HIT_LATENCY 807, so the timer
+    // seals A3 and B0 to B2 in T + 1023. Each of the four steps gets a late hit on every channel
+    // of one port, and the pooling map sends channel i of every port to input i in lane 0.
+    task test_batch_seal();
+      int t0;
+      int tag_a;
+      int tag_b;
+      int seal;
+      int burst[4];
+      for (int p = 0; p < num_ports; p++) begin
+        for (int i = 0; i < ch_per_port; i++) chan_input[p*ch_per_port+i] = i;
+      end
+      hit_latency   = QueueLongestLatency;
+      release_delay = release_minimum(QueueLongestLatency);
+      wait_init();
+      short_period_caps();
+      bring_up(BatchLengthA, QueuePeriod);
+      tag_a = queue_window(release_delay, t0);
+      seal = t0 + BatchLengthA * period + QueueLongestLatency;
+
+      wait_window_started();
+      set_front_end(BatchLengthB, QueuePeriod, BatchLatencyB,
+                    release_minimum(QueueLongestLatency - 3));
+      commit();
+      tag_b = queue_window(release_delay, t0);
+      check(t0 + 3 * period + BatchLatencyB == seal, "B2 is not sealed with A3");
+
+      // GSN 3 to 6 on ports 1, 2, 3 and 0. A port with two bursts (small size) sends them in
+      // GSN order, and every burst ends four cycles before the seal.
+      for (int k = 0; k < 4; k++) burst[k] = (k + 1) % num_ports;
+      for (int k = 0; k < 4; k++) begin
+        int later = 0;
+        int start;
+        for (int j = k + 1; j < 4; j++) if (burst[j] == burst[k]) later++;
+        start = seal - 4 - (later + 1) * ch_per_port;
+        for (int ch = 0; ch < ch_per_port; ch++) begin
+          int channel = burst[k] * ch_per_port + ch;
+          dig[burst[k]].push(start + ch, k == 0 ?
+                             hit_word(tag_a, channel, BatchLengthA - 1, hold_amp(channel, k)) :
+                             hit_word(tag_b, channel, k - 1, hold_amp(channel, k)));
+        end
+      end
+      measure_ready = 1;
+      ready_limit = ready_bound(BatchLengthA + 3);
+      expect_nonzero = '{"BINNED"};
+    endtask
+
+    // A dense window at P = 187 and RELEASE_DELAY 4095 fills the pools. The dense window of
+    // P = 72 behind it then holds its steps in the lanes long enough to fill the sample queues,
+    // which is the parameter change of the T_hold bound. Two quiet windows let the engine drain,
+    // and two windows are checked in full after a STEPS read.
+    task test_pool_stall_queue_full();
+      bit [31:0] steps;
+      int t_hold;
+      hit_latency   = QueueLowLatency;
+      release_delay = QueueStallDelay;
+      wait_init();
+      short_period_caps();
+      apb.set(RegMaskCfg, 0);
+      bring_up(16, QueueStallPeriod);
+      shower.kind = ShowerDense;
+      shower.peak = 200;
+      shower.noise_permille = 0;
+      void'(window());
+
+      wait_window_started();
+      set_front_end(16, QueuePeriod, QueueLowLatency, release_minimum(QueueLowLatency));
+      commit();
+      void'(window());
+      pattern = PatQuiet;
+      void'(window());
+      void'(window());
+
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == QueueStallWindows * length, $sformatf(
+            "STEPS %0d after the stall, expected %0d", steps, QueueStallWindows * length));
+
+      pattern = PatShower;
+      shower.kind = ShowerNarrow;
+      shower.peak = 220;
+      shower.noise_permille = 20;
+      set_front_end(16, 96, QueueLowLatency, release_minimum(QueueLowLatency));
+      commit();
+      showers(2);
+
+      // T_hold with the held step's 16 step periods at P = 72
+      t_hold = QueueStallDelay - 16 * QueuePeriod + 18 + 256 + 128 + 64 + 4 * ch_per_port + 26;
+      measure_ready = 1;
+      ready_limit = t_hold;
+      expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
+    endtask
+
+    // The engine is reset for one cycle while port 0's sample queue holds about 14 steps and
+    // drains as the timer seals them. Ports 0 and 1 then hit every step of a window at the
+    // default front end.
+    task test_reset_queue_one_cycle();
+      int t0;
+      int tag;
+      hit_latency   = QueueLongestLatency;
+      release_delay = release_minimum(QueueLongestLatency);
+      wait_init();
+      short_period_caps();
+      silent_layer1();
+      apb.set(RegMaskCfg, 0);
+      bring_up(QueueResetLength, QueuePeriod);
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, QueueResetLength, 0);
+      wait_until(t0 + QueueResetStep * period + period / 2);
+      do_reset(1);
+      stim_end = 0;
+      queue_delay.delete();
+
+      hit_latency   = QueueLowLatency;
+      release_delay = release_minimum(QueueLowLatency);
+      bring_up(8, 96);
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, length, 0);
+      for (int s = 0; s < length; s++) begin
+        for (int ch = 0; ch < ch_per_port / 4; ch++) begin
+          int channel = ch_per_port + 2 * ch;
+          dig[1].push(t0 + s * period + 3 + 2 * ch, hit_word(tag, channel, s,
+                                                           hold_amp(channel, s)));
+        end
+      end
+      measure_ready = 1;
+      ready_limit = ready_bound(1);
+      expect_nonzero = '{"BINNED"};
+    endtask
+
+    // A step that starts after the end of the one before and after T_end + RELEASE_DELAY was
+    // released late, so it must have counted a RELEASE_MISS
+    function int late_starts();
+      int late = 0;
+      int base = 0;
+      int first_gsn[$];
+      foreach (win_last[w]) begin
+        first_gsn.push_back(base);
+        base += win_last[w] + 1;
+      end
+      foreach (hooks.step_gsn[i]) begin
+        int gsn = hooks.step_gsn[i];
+        int previous_end = 0;
+        for (int w = 0; w < first_gsn.size(); w++) begin
+          if (gsn >= first_gsn[w] && gsn <= first_gsn[w] + win_last[w] && w < queue_delay.size())
+          begin
+            int t_end = win_t0[w] + (gsn - first_gsn[w] + 1) * win_period[w];
+            if (i > 0) previous_end = hooks.step_start[i-1] + hooks.step_cycles[i-1];
+            if (hooks.step_start[i] > previous_end && hooks.step_start[i] > t_end + queue_delay[w])
+              late++;
+          end
+        end
+      end
+      return late;
+    endfunction
+
+    function void queue_end_checks();
+      int late = late_starts();
+      $display("QUEUE %0d steps started after their release cycle, RELEASE_MISS %0d", late,
+               obs_cnt["RELEASE_MISS"]);
+      check(obs_cnt["RELEASE_MISS"] >= late, $sformatf(
+            "RELEASE_MISS %0d, but %0d steps started after their release cycle",
+            obs_cnt["RELEASE_MISS"], late));
+      check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
+      check(obs_rec.size() == win_t0.size(), $sformatf(
+            "%0d records, expected %0d", obs_rec.size(), win_t0.size()));
+      for (int p = 0; p < num_ports; p++) begin
+        $display("QUEUE port %0d longest hit_ready low run %0d cycles, bound %0d", p,
+                 ready_low_max[p], ready_limit);
+      end
+    endfunction
+
+    // ========================================================================
     // GSN WRAP
     // ========================================================================
     localparam int GsnRange = 65536;
@@ -2777,6 +3042,24 @@ package cb_tb_tests_pkg;
                   "hit_ready[0] low for at most %0d cycles, the partial table wait was not reached",
                   ready_low_max[0]));
           end
+        end
+        "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
+            "reset_queue_one_cycle":
+        queue_end_checks();
+        "pool_stall_queue_full": begin
+          int longest = 0;
+          for (int p = 0; p < num_ports; p++) begin
+            if (ready_low_max[p] > longest) longest = ready_low_max[p];
+          end
+          $display("QUEUE longest hit_ready low run %0d cycles, T_hold %0d, T_ready %0d", longest,
+                   ready_limit, ch_per_port + 8);
+          check(longest > ch_per_port + 8, $sformatf(
+                "hit_ready low for at most %0d cycles, no sample queue filled", longest));
+          check(obs_rec.size() == QueueStallWindows + 2, $sformatf(
+                "%0d records, expected %0d", obs_rec.size(), QueueStallWindows + 2));
+          check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
+                "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
+                obs_cnt["RECORDS_DROPPED"]));
         end
         default: ;
       endcase
