@@ -2530,6 +2530,7 @@ package cb_tb_tests_pkg;
     localparam int QueueStallPeriod = 187;
     localparam int QueueStallDelay = 4095;
     localparam int QueueStallWindows = 4;  // dense P = 187, dense P = 72, two quiet
+    localparam int QueueStallSteps = 16 + 32 + 16 + 16;
     localparam int QueueResetLength = 24;
     localparam int QueueResetStep = 20;
 
@@ -2651,9 +2652,9 @@ package cb_tb_tests_pkg;
       expect_nonzero = '{"BINNED"};
     endtask
 
-    // A dense window at P = 187 and RELEASE_DELAY 4095 fills the pools. The dense window of
-    // P = 72 behind it then holds its steps in the lanes long enough to fill the sample queues,
-    // which is the parameter change of the T_hold bound. Two quiet windows let the engine drain,
+    // A dense window at P = 187 and RELEASE_DELAY 4095 fills the pools. The 32 dense steps of
+    // P = 72 behind it are then held in the sample queues, which fill after about 16 steps. This
+    // is the parameter change of the T_hold bound. Two quiet windows let the engine drain,
     // and two windows are checked in full after a STEPS read.
     task test_pool_stall_queue_full();
       bit [31:0] steps;
@@ -2670,17 +2671,20 @@ package cb_tb_tests_pkg;
       void'(window());
 
       wait_window_started();
-      set_front_end(16, QueuePeriod, QueueLowLatency, release_minimum(QueueLowLatency));
+      set_front_end(32, QueuePeriod, QueueLowLatency, release_minimum(QueueLowLatency));
       commit();
       void'(window());
+      wait_window_started();
+      set_front_end(16, QueuePeriod, QueueLowLatency, release_minimum(QueueLowLatency));
+      commit();
       pattern = PatQuiet;
       void'(window());
       void'(window());
 
       drain();
       apb.get(counter_addr("STEPS"), steps);
-      check(steps == QueueStallWindows * length, $sformatf(
-            "STEPS %0d after the stall, expected %0d", steps, QueueStallWindows * length));
+      check(steps == QueueStallSteps, $sformatf(
+            "STEPS %0d after the stall, expected %0d", steps, QueueStallSteps));
 
       pattern = PatShower;
       shower.kind = ShowerNarrow;
