@@ -705,6 +705,7 @@ package cb_tb_tests_pkg;
         "gsn_wrap": test_gsn_wrap();
         "skew_latency_drop": test_skew_latency_drop(0);
         "skew_latency_drop_below": test_skew_latency_drop(1);
+        "skew_quiet_port_longest_latency": test_skew_quiet_port();
         "batch_seal_dense_steps": test_batch_seal();
         "pool_stall_queue_full": test_pool_stall_queue_full();
         "reset_queue_one_cycle": test_reset_queue_one_cycle();
@@ -2524,6 +2525,7 @@ package cb_tb_tests_pkg;
     localparam int QueueLowLatency = 96;
     localparam int SkewLengthA = 16;
     localparam int SkewLengthB = 40;
+    localparam int SkewQuietLength = 20;
     localparam int BatchLengthA = 4;
     localparam int BatchLengthB = 8;
     localparam int BatchLatencyB = QueueLongestLatency - 3 * QueuePeriod;  // seals B2 with A3
@@ -2570,9 +2572,10 @@ package cb_tb_tests_pkg;
 
     // Port 0 hits its first channels from the second cycle of every step, one per cycle, so it
     // seals each step as the next one starts
-    function void early_port_hits(int tag, int t0, int steps, int first_gsn);
+    function void early_port_hits(int tag, int t0, int steps, int first_gsn, int channels = -1);
+      if (channels < 0) channels = skew_channels();
       for (int s = 0; s < steps; s++) begin
-        for (int ch = 0; ch < skew_channels(); ch++) begin
+        for (int ch = 0; ch < channels; ch++) begin
           dig[0].push(t0 + s * period + 1 + ch, hit_word(tag, ch, s, hold_amp(ch, first_gsn + s)));
         end
       end
@@ -2603,6 +2606,25 @@ package cb_tb_tests_pkg;
       measure_ready = 1;
       ready_limit = ready_bound(1);
       if (!below) expect_nonzero = '{"BINNED"};
+    endtask
+
+    // Port 0 hits every channel of 20 steps at HIT_LATENCY 1023 while the other ports stay
+    // quiet, so its sample queue holds the samples of about 14 steps
+    task test_skew_quiet_port();
+      int t0;
+      int tag;
+      hit_latency   = QueueLongestLatency;
+      release_delay = release_minimum(QueueLongestLatency);
+      wait_init();
+      short_period_caps();
+      silent_layer1();
+      apb.set(RegMaskCfg, 0);
+      bring_up(SkewQuietLength, QueuePeriod);
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, SkewQuietLength, 0, ch_per_port);
+      measure_ready = 1;
+      ready_limit = ready_bound(1);
+      expect_nonzero = '{"BINNED"};
     endtask
 
     // Window A ends at T with HIT_LATENCY 1023. Window B runs at HIT_LATENCY 807, so the timer
@@ -3047,8 +3069,8 @@ package cb_tb_tests_pkg;
                   ready_low_max[0]));
           end
         end
-        "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
-            "reset_queue_one_cycle":
+        "skew_latency_drop", "skew_latency_drop_below", "skew_quiet_port_longest_latency",
+            "batch_seal_dense_steps", "reset_queue_one_cycle":
         queue_end_checks();
         "pool_stall_queue_full": begin
           int longest = 0;
