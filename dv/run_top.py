@@ -103,6 +103,7 @@ TESTS = [
     ("skew_latency_drop_below", 151, 200000),
     ("skew_quiet_port_longest_latency", 155, 200000),
     ("batch_seal_dense_steps", 152, 200000),
+    ("batch_seal_latency_zero", 156, 200000),
     ("pool_stall_queue_full", 153, 300000),
     ("reset_queue_one_cycle", 154, 300000),
 ]
@@ -118,7 +119,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "random_traffic_reset", "stuck_clear_queue_limit",
                "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
                "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
-               "reset_queue_one_cycle", "skew_quiet_port_longest_latency"]
+               "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
+               "batch_seal_latency_zero"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

@@ -707,6 +707,7 @@ package cb_tb_tests_pkg;
         "skew_latency_drop_below": test_skew_latency_drop(1);
         "skew_quiet_port_longest_latency": test_skew_quiet_port();
         "batch_seal_dense_steps": test_batch_seal();
+        "batch_seal_latency_zero": test_batch_seal_latency_zero();
         "pool_stall_queue_full": test_pool_stall_queue_full();
         "reset_queue_one_cycle": test_reset_queue_one_cycle();
         "random_traffic": test_random_traffic(0);
@@ -2674,6 +2675,36 @@ package cb_tb_tests_pkg;
       expect_nonzero = '{"BINNED"};
     endtask
 
+    // Window B at HIT_LATENCY 0 follows window A at 1023, so the timer seals A3 and 14 steps of
+    // B in T + 1023. Port 0 hits every channel of every step of B early, port 1 every channel
+    // of A3 late, and B runs at its HL_eff minimum.
+    task test_batch_seal_latency_zero();
+      int t0;
+      int tag;
+      hit_latency   = QueueLongestLatency;
+      release_delay = release_minimum(QueueLongestLatency);
+      wait_init();
+      short_period_caps();
+      silent_layer1();
+      apb.set(RegMaskCfg, 0);
+      bring_up(BatchLengthA, QueuePeriod);
+      tag = queue_window(release_delay, t0);
+      for (int ch = 0; ch < ch_per_port; ch++) begin
+        int channel = ch_per_port + ch;
+        dig[1].push(t0 + BatchLengthA * period + QueueLongestLatency - ch_per_port - 4 + ch,
+                    hit_word(tag, channel, BatchLengthA - 1, hold_amp(channel, 0)));
+      end
+
+      wait_window_started();
+      set_front_end(SkewLengthA, QueuePeriod, 0, release_minimum(QueueLongestLatency - 3));
+      commit();
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, SkewLengthA, BatchLengthA, ch_per_port);
+      measure_ready = 1;
+      ready_limit = ready_bound(BatchLengthA + 1);
+      expect_nonzero = '{"BINNED"};
+    endtask
+
     // A dense window at P = 187 and RELEASE_DELAY 4095 fills the pools. The 32 dense steps of
     // P = 72 behind it are then held in the sample queues, which fill after about 16 steps. This
     // is the parameter change of the T_hold bound. Two quiet windows let the engine drain,
@@ -3070,7 +3101,7 @@ package cb_tb_tests_pkg;
           end
         end
         "skew_latency_drop", "skew_latency_drop_below", "skew_quiet_port_longest_latency",
-            "batch_seal_dense_steps", "reset_queue_one_cycle":
+            "batch_seal_dense_steps", "batch_seal_latency_zero", "reset_queue_one_cycle":
         queue_end_checks();
         "pool_stall_queue_full": begin
           int longest = 0;
