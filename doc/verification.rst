@@ -567,7 +567,7 @@ ones.
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs at two ports of eight channels and two cores of four
+``make formal`` runs seven SymbiYosys proofs at two ports of eight channels and two cores of four
 lanes, two at a time. Each harness drives its unit from free inputs that keep the interface rules
 and states its properties as immediate assertions. The same properties are concurrent assertions
 in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner to the
@@ -575,8 +575,7 @@ popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal
 ``cb_seal_masked_chk.sv``).
 Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under load, except ``queue_conservation``, which was run alone after it at its
-present depth.
+machine under load, which took about five minutes and passed all seven proofs.
 
 .. list-table::
    :header-rows: 1
@@ -592,41 +591,41 @@ present depth.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 19 s
+     - 16 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 255 s
+     - 175 s
    * - bin_conservation
-     - every hit count taken by the binner in a sample is written exactly once into the
-       descriptor queue, as total or masked hits
+     - every hit count taken by the binner in a sample passes its sample queue and is written
+       exactly once into the descriptor queue, as total or masked hits
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 72 s
+     - 167 s
    * - bin_release
      - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
        or masked hits
      - smtbmc bitwuzla
      - 21
-     - 152 s
+     - 107 s
    * - queue_conservation
      - at a queue depth of 4, every hit count written into the descriptor queue leaves exactly
        once in a popped descriptor, and the queue never pops while empty
      - smtbmc bitwuzla
      - 6
-     - 19 s
+     - 13 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
      - unbounded
-     - 45 s
+     - 44 s
    * - scrub_exclusion
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - 7 s
+     - 5 s
 
 Step bound
 ~~~~~~~~~~
@@ -650,13 +649,13 @@ sample stream between the conditioner and the binner:
   per step in order, a data sample has hits and an existing input, and a seal token carries the
   masked hits of its own step. Table writes come only while the port is idle and no hit is
   offered, as the paused condition guarantees.
-- ``bin_conservation`` and ``bin_release`` share one harness. It takes the whole binner
-  (crossbar, both pooling lanes with their partial tables, flush and both radix passes, the done
-  queues and the descriptor queue) with free sample streams that keep that protocol and a free
-  descriptor sink. In ``bin_conservation`` the hit and masked counts of the descriptors written
-  into the descriptor queue never exceed the counts taken, and they are equal once the crossbar
-  and the lanes are empty. ``bin_release`` proves the same for the popped descriptors, equal once
-  the descriptor queue is empty as well.
+- ``bin_conservation`` and ``bin_release`` share one harness. It takes the whole binner (both
+  sample queues, the crossbar, both pooling lanes with their partial tables, flush and both radix
+  passes, the done queues and the descriptor queue) with free sample streams that keep that
+  protocol and a free descriptor sink. In ``bin_conservation`` the hit and masked counts of the
+  descriptors written into the descriptor queue never exceed the counts taken, and they are equal
+  once the sample queues and the lanes are empty. ``bin_release`` proves the same for the popped
+  descriptors, equal once the descriptor queue is empty as well.
 
 Together with the ingest and conditioner counters, the descriptors' total and masked hits plus the
 rejected hits equal the accepted hits.
@@ -673,7 +672,7 @@ and every other sample a count of zero.
 state, so it holds for steps of any length and density and for every step after the first:
 
 - The hits taken equal the hits queued plus the hits held. Every place a hit can wait is counted
-  once: the crossbar buffers, the read and write stages of the partial tables, the table entries,
+  once: the sample queues, the read and write stages of the partial tables, the table entries,
   the seal counts, the flush, the list and sorted slots, the high pass and the done queues. A
   table entry counts from its first write, and in the flush of its buffer only until it is read.
   Masked hits count in lane 0 only, because only lane 0's copy goes into the descriptor.
@@ -683,15 +682,39 @@ state, so it holds for steps of any length and density and for every step after 
 - The flush owns a sealed buffer, reads each entry once and finds its list slot free.
 - The low pass owns a full list slot and an empty sorted slot, the high pass a full sorted slot and
   a free place in the done queue, and a done queue holds at most four entries.
-- The fill count and the pointers of each crossbar buffer agree.
+- In each sample queue the row count matches the distance from the read to the write pointer
+  and is at most 128, the full flag is set exactly at 128 rows, the head count matches its
+  pointers, and the head entries plus a read in flight are at most four.
+- The harness follows the counted hit through its sample queue, into a macro row, the row read
+  in flight or a head entry. That row lies between the read and the write pointer and holds one
+  hit, that head entry is valid and holds one hit, and every other row between the pointers,
+  every other valid head entry and a read in flight that is not the counted hit hold none. Rows
+  outside the pointers and head entries outside the valid ones are free.
 
-Each of three planted faults in a copy of the pooling lane makes the induction fail: pile-up that
+At the formal size each queue is 128 rows of the behavioral two-port model behind the four head
+entries, and the row invariant reads all 128 rows of both queues. A first version that summed
+the hits of all rows between the pointers did not finish within ten minutes. With the counted
+hit followed instead, the induction took 524 s with the memories in the solver's array theory
+and 209 s once ``memory_map`` turns them into flip-flops, each in a single run next to one other
+proof, so the script maps them.
+
+The invariants say nothing about the order of the queue entries or the GSN that the head
+rebuilds, and the proof needs neither.
+
+Each of three planted faults in a copy of the pooling lane made the induction fail: pile-up that
 drops the earlier hits of an entry, a write that ignores the forwarding path, and a flush that
-takes the masked hits of one port only.
+takes the masked hits of one port only. These faults were run with the earlier harness, which
+counted the crossbar's two-entry buffers, and have not been repeated with the sample queues. Two
+planted faults in a copy of the sample queue each make the induction fail at ``h_queues`` within
+20 s: a bypass into the head while a macro read is in flight, and a macro read that does not count
+the read already in flight against the free head entries.
 
 ``bin_release`` adds the descriptor queue and its release schedule and is bounded. Depth 21 takes
-a step of up to two events per lane from its first sample to its popped descriptor (a cover run
-pops a descriptor with data and masked hits in cycle 18). The release groups keep their size at
+a step of up to two events per lane from its first sample to its popped descriptor. A cover run
+with the earlier crossbar buffers popped a descriptor with data and masked hits in cycle 18. An
+idle sample queue writes a sample into its head in the cycle that the crossbar buffer took it,
+so the lanes see it in the same cycle, but the cover has not been repeated with the sample
+queues. The release groups keep their size at
 the group's first entry, so an invariant of the queue has to follow the chain of groups from the
 first pending entry to the tail. We stated that chain over the 32 entries, with the group starts
 mirrored in the harness. A k-induction of that chain with bitwuzla did not finish within five

@@ -224,15 +224,17 @@ module cb_time_binner_fv
   // ==========================================================================
   // EMPTY BINNER
   // ==========================================================================
-  // Nothing is held in the crossbar buffers, partial tables, flush, slots or done queues, and
-  // for the whole binner also nothing in the descriptor queue.
-  logic [NumPorts-1:0] xbar_empty;
+  // Nothing is held in the sample queues, partial tables, flush, slots or done queues, and for
+  // the whole binner also nothing in the descriptor queue.
+  logic [NumPorts-1:0] queue_empty;
   logic [NumLanes-1:0] lane_empty;
   logic                lanes_empty;
   logic                binner_empty;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_xbar
-    assign xbar_empty[p] = u_binner.u_xbar.g_port[p].count_q == '0;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
+    assign queue_empty[p] = u_binner.g_queue[p].u_queue.rows_q == '0 &&
+        !u_binner.g_queue[p].u_queue.read_pending_q &&
+        u_binner.g_queue[p].u_queue.head_count_q == '0;
   end
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
@@ -243,7 +245,7 @@ module cb_time_binner_fv
         u_binner.g_lane[k].u_lane.done_wr_q == u_binner.g_lane[k].u_lane.done_rd_q;
   end
 
-  assign lanes_empty  = xbar_empty == '1 && lane_empty == '1;
+  assign lanes_empty  = queue_empty == '1 && lane_empty == '1;
   assign binner_empty = lanes_empty && u_binner.u_desc_queue.wr_q == u_binner.u_desc_queue.rd_q;
 
   // ==========================================================================
@@ -258,30 +260,122 @@ module cb_time_binner_fv
   localparam int DoneAw = $clog2(DoneDepth);
   localparam int PartHitsW = cb_bin_pkg::PartHitsW;
 
-  logic [NumPorts-1:0][HeldW-1:0] held_xbar;
+  localparam int Rows = cb_bin_pkg::queue_rows(ChPerPort);
+  localparam int RowAw = $clog2(Rows);
+  localparam int HeadDepth = cb_bin_pkg::HeadDepth;
+  localparam int HeadAw = $clog2(HeadDepth);
+  localparam int QueueHitsW = cb_bin_pkg::QueueHitsW;
+
+  logic [NumPorts-1:0][HeldW-1:0] held_queue;
   logic [NumLanes-1:0][HeldW-1:0] held_lane;
   logic [NumLanes-1:0][HeldW-1:0] held_slot;
   logic [   HeldW-1:0]            held;
-  logic [NumPorts-1:0]            xbar_ok;
+  logic [NumPorts-1:0]            queue_ok;  // pointers, counts and hits of each queue
   logic [NumLanes-1:0]            port_ok;  // partial tables and flush
   logic [NumLanes-1:0]            slot_ok;  // slots, passes and done queue
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_xbar_held
-    logic    [1:0] count;
-    logic          rd_sel;
-    sample_t [1:0] entry;
+  // SAMPLE QUEUES
+  // The harness follows the counted hit through its queue: a macro row, the row read in
+  // flight or a head entry. Every other valid head entry, every other row from the read to the
+  // write pointer and a read in flight that is not the counted hit hold no hits.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue_held
+    logic                     [    RowAw-1:0] wr_ptr;
+    logic                     [    RowAw-1:0] rd_ptr;
+    logic                     [      RowAw:0] rows;
+    logic                                     full;
+    logic                                     pending;
+    logic                     [     HeadAw:0] head_count;
+    logic                     [   HeadAw-1:0] head_wr;
+    logic                     [   HeadAw-1:0] head_rd;
+    logic                                     push;
+    logic                                     bypass;
+    logic                                     row_read;
+    logic                                     pop;
+    cb_bin_pkg::queue_entry_t                 row_data;
+    cb_bin_pkg::queue_entry_t [HeadDepth-1:0] head;
+    cb_bin_pkg::queue_entry_t [     Rows-1:0] row;
 
-    assign count = u_binner.u_xbar.g_port[p].count_q;
-    assign rd_sel = u_binner.u_xbar.g_port[p].rd_sel_q;
-    assign entry[0] = u_binner.u_xbar.g_port[p].entry_q[0];
-    assign entry[1] = u_binner.u_xbar.g_port[p].entry_q[1];
-    assign xbar_ok[p] = count <= 2'd2 &&
-        (u_binner.u_xbar.g_port[p].wr_sel_q == rd_sel) == (count != 2'd1);
+    assign wr_ptr = u_binner.g_queue[p].u_queue.wr_ptr_q;
+    assign rd_ptr = u_binner.g_queue[p].u_queue.rd_ptr_q;
+    assign rows = u_binner.g_queue[p].u_queue.rows_q;
+    assign full = u_binner.g_queue[p].u_queue.full_q;
+    assign pending = u_binner.g_queue[p].u_queue.read_pending_q;
+    assign head_count = u_binner.g_queue[p].u_queue.head_count_q;
+    assign head_wr = u_binner.g_queue[p].u_queue.head_wr_q;
+    assign head_rd = u_binner.g_queue[p].u_queue.head_rd_q;
+    assign push = u_binner.g_queue[p].u_queue.push;
+    assign bypass = u_binner.g_queue[p].u_queue.bypass;
+    assign row_read = u_binner.g_queue[p].u_queue.row_read;
+    assign pop = u_binner.g_queue[p].u_queue.pop;
+    assign row_data = u_binner.g_queue[p].u_queue.row_data;
+
+    for (genvar j = 0; j < HeadDepth; j++) begin : g_head
+      assign head[j] = u_binner.g_queue[p].u_queue.head_q[j];
+    end
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      assign row[r] = u_binner.g_queue[p].u_queue.u_rows.g_behav.mem[r];
+    end
+
+    // COUNTED HIT
+    logic              in_row_q;
+    logic [ RowAw-1:0] row_q;
+    logic              in_read_q;
+    logic              in_head_q;
+    logic [HeadAw-1:0] slot_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_row_q  <= 1'b0;
+        row_q     <= '0;
+        in_read_q <= 1'b0;
+        in_head_q <= 1'b0;
+        slot_q    <= '0;
+      end else begin
+        if (push && smp_data[p].hits != '0) begin
+          if (bypass) begin
+            in_head_q <= 1'b1;
+            slot_q    <= head_wr;
+          end else begin
+            in_row_q <= 1'b1;
+            row_q    <= wr_ptr;
+          end
+        end
+        if (in_row_q && row_read && rd_ptr == row_q) begin
+          in_row_q  <= 1'b0;
+          in_read_q <= 1'b1;
+        end
+        if (in_read_q) begin
+          in_read_q <= 1'b0;
+          in_head_q <= 1'b1;
+          slot_q    <= head_wr;
+        end
+        if (in_head_q && pop && head_rd == slot_q) in_head_q <= 1'b0;
+      end
+    end
+
+    assign held_queue[p] = HeldW'(in_row_q) + HeldW'(in_read_q) + HeldW'(in_head_q);
 
     always_comb begin
-      held_xbar[p] = '0;
-      if (count != '0) held_xbar[p] += HeldW'(entry[rd_sel].hits);
-      if (count == 2'd2) held_xbar[p] += HeldW'(entry[!rd_sel].hits);
+      queue_ok[p] = rows <= (RowAw + 1)'(Rows) && RowAw'(wr_ptr - rd_ptr) == RowAw'(rows) &&
+          full == (rows == (RowAw + 1)'(Rows)) &&
+          (HeadAw + 2)'(head_count) + (HeadAw + 2)'(pending) <= (HeadAw + 2)'(HeadDepth) &&
+          HeadAw'(head_wr - head_rd) == HeadAw'(head_count);
+
+      if (in_row_q) queue_ok[p] &= {1'b0, row_q - rd_ptr} < rows;
+      if (in_read_q) queue_ok[p] &= pending;
+      if (in_head_q) queue_ok[p] &= {1'b0, slot_q - head_rd} < head_count;
+
+      if (pending) queue_ok[p] &= row_data.hits == QueueHitsW'(in_read_q);
+      for (int j = 0; j < HeadDepth; j++) begin
+        if ({1'b0, HeadAw'(j) - head_rd} < head_count) begin
+          queue_ok[p] &= head[j].hits == QueueHitsW'(in_head_q && slot_q == HeadAw'(j));
+        end
+      end
+      for (int r = 0; r < Rows; r++) begin
+        if ({1'b0, RowAw'(r) - rd_ptr} < rows) begin
+          queue_ok[p] &= row[r].hits == QueueHitsW'(in_row_q && row_q == RowAw'(r));
+        end
+      end
     end
   end
 
@@ -507,7 +601,7 @@ module cb_time_binner_fv
 
   always_comb begin
     held = '0;
-    for (int p = 0; p < NumPorts; p++) held += held_xbar[p];
+    for (int p = 0; p < NumPorts; p++) held += held_queue[p];
     for (int k = 0; k < NumLanes; k++) held += held_lane[k] + held_slot[k];
   end
 
@@ -525,7 +619,7 @@ module cb_time_binner_fv
 
       h_one_counted : assert (hits_in == HitsW'(counted_taken));
       h_held : assert (HeldW'(hits_in) == HeldW'(hits_queued) + held);
-      h_crossbar : assert (xbar_ok == '1);
+      h_queues : assert (queue_ok == '1);
       h_tables : assert (port_ok == '1);
       h_slots : assert (slot_ok == '1);
     end
