@@ -707,7 +707,10 @@ takes the masked hits of one port only. These faults were run with the earlier h
 counted the crossbar's two-entry buffers, and have not been repeated with the sample queues. Two
 planted faults in a copy of the sample queue each make the induction fail at ``h_queues`` within
 20 s: a bypass into the head while a macro read is in flight, and a macro read that does not count
-the read already in flight against the free head entries.
+the read already in flight against the free head entries. ``bin_release`` passes at depth 21
+with either fault, because a sample reaches the macro only behind a full head and a lost hit
+shows there only once the binner is empty again, so the bounded run does not reach the queue's
+macro path.
 
 ``bin_release`` adds the descriptor queue and its release schedule and is bounded. Depth 21 takes
 a step of up to two events per lane from its first sample to its popped descriptor. A cover run
