@@ -165,10 +165,11 @@ faults that its tests found, each with the fix and the test that covers it.
        partial table of two steps back for another port's timer seal. The specification said
        that only a full pool drops ``hit_ready``.
      - medium
-     - No RTL change. The specification gives the wait (``T_wait``) and ``hit_ready`` low
-       outside a stall (``T_ready``), and the binner and hit port checkers assert both.
+     - Each port now has a sample queue ahead of the crossbar (see "Sample queue proposal"
+       below), so no port waits for another port's seal outside a stage 3 hold.
      - ``lane_hold_late_port``, ``lane_hold_short_period``, ``lane_hold_longest_latency``,
-       binner unit testbench (``table_wait``), hit port unit testbench (``ready_low_bound``)
+       ``port_skew_quiet``, ``port_skew_random``, binner unit testbench (``table_wait``,
+       ``queue_quiet_port_full_depth``), hit port unit testbench (``ready_low_bound``)
    * - The compare's parameter-set select fanned out from one sequencer flip-flop into every
        lane and missed the clock by 6.4 ns after synthesis.
      - medium
@@ -185,8 +186,7 @@ holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entrie
 13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits and the restated ``T_hold`` figures of 1864 and 3691 also check out. The cases
-below failed for the proposal as first written. The fix column gives the change made, and a
-test marked as one to add does not exist yet.
+below failed for the proposal as first written. The fix column gives the change made.
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +217,9 @@ test marked as one to add does not exist yet.
        next row. The specification states what the engine does below the minimum (every hit
        ends once, each late step counts RELEASE_MISS), and the statement that a change needs no
        drain is gone.
-     - ``skew_latency_drop`` (to add) with the case above at full and small size, once with
+     - ``skew_latency_drop`` with the case above at full and small size, once with
        RELEASE_DELAY 1308 and no miss and once with 384 and the misses counted.
-       ``skew_quiet_port_longest_latency`` (to add) runs 20 dense steps behind quiet ports at
+       ``skew_quiet_port_longest_latency`` runs 20 dense steps behind quiet ports at
        HIT_LATENCY 1023 and ``P = 72``. Binner unit testbench (``queue_quiet_port_full_depth``)
        runs the same skew on the queue.
    * - Two dense steps sealed by one timer event miss their release at the RELEASE_DELAY
@@ -240,7 +240,7 @@ test marked as one to add does not exist yet.
        cycles and the port's samples for each earlier step of one timer seal instead of 12
        cycles, and the design notes derive ``Δ`` per step of such a group. The queue depth still
        holds, because step ``k`` of a group ends at least ``72 * k`` cycles after its first step.
-     - ``batch_seal_dense_steps`` (to add) with the case above, and ``skew_latency_drop``.
+     - ``batch_seal_dense_steps`` with the case above, and ``skew_latency_drop``.
    * - The end of a stage 3 hold is not defined for the queue. With the parameter change of the
        ``T_hold`` bound (RELEASE_DELAY 4095 at ``P = 187``, then steps of ``P = 72``), a hold
        lasts about 3400 cycles, the queue fills after about 1140 and ``hit_ready`` falls. When
@@ -258,7 +258,7 @@ test marked as one to add does not exist yet.
        checker use that hold instead of POOL_STALL, and the specification states that
        ``hit_ready`` falls behind a hold only once the queue is full, which one hold at
        ``P = 186`` cannot do.
-     - ``pool_stall_queue_full`` (to add) with RELEASE_DELAY 4095 at ``P = 187`` followed by
+     - ``pool_stall_queue_full`` with RELEASE_DELAY 4095 at ``P = 187`` followed by
        dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
        ``T_hold``. ``pool_stall_overload`` then checks that ``hit_ready`` stays high. Binner unit
        testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
@@ -277,6 +277,6 @@ test marked as one to add does not exist yet.
      - The reset clears the read in flight and the head, and the macro read enable is gated
        with ``rst_n``. The queue checker asserts that no macro read returns into the head in the
        first cycle after reset and checks every entry against a mirror queue.
-     - ``reset_queue_one_cycle`` (to add), a one-cycle reset while a port's queue holds macro
+     - ``reset_queue_one_cycle``, a one-cycle reset while a port's queue holds macro
        rows. Binner unit testbench (``queue_reset_read_in_flight``). ``random_traffic_reset``
        draws resets of 1 to 10 cycles and meets the case only by chance.

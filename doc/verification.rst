@@ -38,9 +38,13 @@ A few points of the model need care when reading its results:
   stored membrane to be read by every step, so the first step that starts after the flip counts
   PARITY_ERRORS and poisons its window. The flipped value itself is not modelled, and the test
   places the flip where it cannot change a result.
-- Release is exact only with RELEASE_DELAY at or above its minimum. Below it the model releases a
-  step ``4 * ChPerPort + 32`` cycles after its last seal, counts a release miss and warns on
-  standard error.
+- Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
+  over the windows since reset. From the first window below its minimum, the model checks the
+  run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks
+  the timing-dependent record fields and triggers, compares BINNED plus SHED instead of each,
+  and expects RELEASE_MISS within a range (``CNTRANGE`` line). The lower end is 1 only where the
+  specification forces a miss. Exact checks resume at the first window after a drained STEPS
+  read and after the last window below its minimum.
 - The model does not predict a pool stall. It holds a step's n events in its lane's pool from 2n
   cycles after the step's last port seal (the earliest write the lane's flush and first sort pass
   allow) until the step ends at the sequencer. When a lane could then hold more than 1024 events,
@@ -361,25 +365,62 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
        The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
-       ``T_hold`` (1862 cycles) at a time, hit conservation, one record per window in order, and
+       ``T_hold`` (1864 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. The hold stays well
        inside the 4092-cycle release delay, so no release miss is expected.
    * - lane_hold_late_port, lane_hold_longest_latency, lane_hold_short_period
-     - the partial table wait of a port that seals its steps early behind a port sealed by the
-       timer. Port 0 hits every channel from the first cycle of each of 8 steps, one hit per
-       cycle, and ports 2 and 3 stay idle. At the small size port 0 hits every channel four
-       times per step, so a step holds more hits than the 16-entry FIFO. The shed caps are
-       lowered so that a COMMIT at ``P = 72`` is accepted. lane_hold_late_port runs HIT_LATENCY
-       300, RELEASE_DELAY 600 and ``P = 96`` with port 1 hitting every channel in step 0 only,
-       and lane_hold_longest_latency does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311
-       and ``P = 72``. lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at
+     - a port that seals its steps early behind a port sealed by the timer. Port 0 hits every
+       channel from the first cycle of each of 8 steps, one hit per cycle, and ports 2 and 3
+       stay idle. At the small size port 0 hits every channel four times per step, so a step
+       holds more hits than the 16-entry FIFO. The shed caps are lowered so that a COMMIT at
+       ``P = 72`` is accepted. lane_hold_late_port runs HIT_LATENCY 300, RELEASE_DELAY 600 and
+       ``P = 96`` with port 1 hitting every channel in step 0 only, and
+       lane_hold_longest_latency does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311 and
+       ``P = 72``. lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at
        ``P = 72``, and port 1 hits every channel of every step in the last ``ChPerPort + 4``
        cycles before its timer seal. Records, triggers and counters are compared with the
-       model, and POOL_STALL must stay 0. The longest run of ``hit_ready`` low on every port
-       must stay within the longer of ``T_ready`` and ``T_wait``, which is 203, 998 and 72
-       cycles for the three tests at full size and 35, 830 and 16 at small size. Where
-       ``T_wait`` exceeds ``T_ready`` the run on port 0 must also outlast ``T_ready``, so the
-       wait is reached. Full and small size
+       model, POOL_STALL must stay 0, and every run of ``hit_ready`` low must stay within
+       ``T_ready``. Full and small size
+   * - port_skew_quiet, port_skew_random
+     - ports of different real latencies. port_skew_quiet runs HIT_LATENCY 1023, ``P = 72`` and
+       RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to
+       53 while the others carry showers and noise. port_skew_random (seeds 146, 147, 161) draws
+       HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with
+       its own delay, from prompt to 100 to 164 cycles before the timer seal. Both check every
+       result against the model, POOL_STALL and WIN_REFUSED at 0, and every run of ``hit_ready``
+       low within ``T_ready``. The testbench takes ``k`` as the largest GSN gap among the port's
+       last 24 passing hits, an upper bound, because the FIFO head is not visible at the pins.
+       Full and small size
+   * - pool_read_back_to_back, pool_read_wrap
+     - the registered pool read. Windows alternate between the minimum RELEASE_DELAY and six
+       periods more, so the first six steps of each short window start in the cycle the step
+       before ends. pool_read_back_to_back runs steps with one event per lane, one event in one
+       lane, no event, equal values in every lane and a few events per lane, at least three of
+       each back to back. pool_read_wrap sends over 3072 events through every lane with a dense
+       step every 12, so every pool read wraps past its last entry. Step starts and ends,
+       membranes, records and trigger cycles are compared with the model. Full and small size
+   * - skew_latency_drop, skew_latency_drop_below
+     - a window at HIT_LATENCY 1023 with port 0 early in every step, then a window at
+       HIT_LATENCY 96. With RELEASE_DELAY at the ``HL_eff`` minimum (1308) every result is
+       compared exactly and RELEASE_MISS must be 0. Below it (384) the test checks conservation
+       and RELEASE_MISS within the model's range. Full and small size
+   * - skew_quiet_port_longest_latency
+     - port 0 hits all its channels in each of 20 steps at HIT_LATENCY 1023 while the other
+       ports are quiet, so its sample queue holds about 14 steps. Full and small size
+   * - batch_seal_dense_steps, batch_seal_latency_zero
+     - one timer seal covering several steps across a window boundary. HIT_LATENCY 1023 then
+       807 seals four steps at once, each with late hits on every channel of one port mapped
+       into lane 0. HIT_LATENCY 1023 then 0 seals 15 steps at once. Both windows run at their
+       ``HL_eff`` minimum and are compared exactly. Full and small size
+   * - pool_stall_queue_full
+     - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
+       so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
+       ``T_ready`` and stay within ``T_hold`` (3691). Two shower windows after a drain are
+       checked in full. Full size only, because the small pools never fill
+   * - reset_queue_one_cycle
+     - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
+       about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
+       size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four

@@ -2415,7 +2415,7 @@ package cb_tb_tests_pkg;
     localparam int StallReleaseDelay = 22 * StallPeriod;
     localparam int StallStepMax = 18 + 256 + 128 + 64;
     localparam int StallReadyBound = StallReleaseDelay - 16 * StallPeriod + StallStepMax +
-        4 * ChPerPortFull + 24;
+        4 * ChPerPortFull + 26;
     localparam int StallDenseWindows = 3;
     localparam int StallQuietWindows = 2;
 
