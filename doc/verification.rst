@@ -890,7 +890,20 @@ is nearly all C++ compile.
 
 ``make mutants`` applies the 32 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results.
+the results. The last run, on the RTL after the rework of the neuron core, the sequencer merge,
+the binner with its sample queues, and the readout and output, took 264 s with two jobs.
+
+====== ====== ========== ======== ====== ==========================================
+Rows   Killed Equivalent Survived Waived Control and data rows
+====== ====== ========== ======== ====== ==========================================
+32     31     1          0        0      16 and 16
+====== ====== ========== ======== ====== ==========================================
+
+No row was retired in the rework, because every line kept its text. Six lines moved and their
+line hints were updated. Two control rows were drawn with ``--add`` to restore the half and half
+balance, which the retirement of two crossbar rows had broken. One of them is in the output unit,
+which had the fewest live rows, and one in the pooling lane. Both are killed. The whole table was
+not run with ``--separate`` after the rework, only the two new rows.
 
 Gate-level simulation
 ---------------------
