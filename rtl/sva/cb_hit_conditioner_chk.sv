@@ -76,9 +76,12 @@ module cb_hit_conditioner_chk
     $error("table acknowledge longer than one cycle");
   end
 
-  // Every flush ends with its seal token
+  // Every flush ends with its seal token. A reset also ends a flush, and the cycle after a
+  // one-cycle reset is no longer disabled, so it is left out.
   a_flush_ends_with_seal :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       flush_active
   ) |-> pick_valid && pick_seal)
   else begin
