@@ -40,9 +40,33 @@ proc negative_slack_sum {scene delay} {
 }
 
 puts [format "worst setup slack (slow): %.3f ns" [worst_slack slow max]]
-puts [format "worst hold slack (fast): %.3f ns" [worst_slack fast min]]
 puts [format "setup TNS (slow): %.3f ns" [negative_slack_sum slow max]]
-puts [format "hold TNS (fast): %.3f ns" [negative_slack_sum fast min]]
+
+# HOLD
+# The SRAM macros want about 0.47 ns of hold at their inputs, which only the clock tree and the
+# hold repair of a layout can provide. Hold at macro inputs is therefore reported on its own and
+# left to the layouts, while every flop and output must meet hold here.
+set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]
+set macro_inputs {}
+if {[llength $macros] > 0} {
+  set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
+}
+set logic_ends [concat [all_registers -data_pins] [all_outputs]]
+
+proc worst_hold_to {pins} {
+  set paths [find_timing_paths -to $pins -path_delay min -scenes fast -group_path_count 1]
+  if {[llength $paths] == 0} {
+    error "no hold path to the given endpoints at the fast corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
+puts [format "worst hold slack (fast), flops and outputs: %.3f ns" [worst_hold_to $logic_ends]]
+if {[llength $macro_inputs] > 0} {
+  puts [format "worst hold slack (fast), macro inputs, left to layout: %.3f ns" \
+    [worst_hold_to $macro_inputs]]
+}
+puts [format "hold TNS (fast), all endpoints: %.3f ns" [negative_slack_sum fast min]]
 
 # UNITS
 # An endpoint belongs to the unit whose instance contains it. Flat netlists keep the
@@ -85,11 +109,7 @@ proc endpoint_unit {name} {
 foreach unit $unit_keys {
   set endpoints($unit) {}
 }
-set candidates [all_registers -data_pins]
-set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]
-if {[llength $macros] > 0} {
-  set candidates [concat $candidates [get_pins -of_objects $macros -filter "direction == input"]]
-}
+set candidates [concat [all_registers -data_pins] $macro_inputs]
 foreach pin $candidates {
   lappend endpoints([endpoint_unit [get_full_name $pin]]) $pin
 }
