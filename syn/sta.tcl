@@ -51,20 +51,28 @@ set macro_inputs {}
 if {[llength $macros] > 0} {
   set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
 }
-set logic_ends [concat [all_registers -data_pins] [all_outputs]]
-
-proc worst_hold_to {pins} {
-  set paths [find_timing_paths -to $pins -path_delay min -scenes fast -group_path_count 1]
-  if {[llength $paths] == 0} {
-    error "no hold path to the given endpoints at the fast corner"
+# The macros count as registers too, so the worst hold path that ends at a flop or an output is
+# the first one, in slack order, whose endpoint is not a macro pin.
+proc macro_pin {pin} {
+  if {[catch {get_cells -of_objects $pin} cell] || [llength $cell] == 0} {
+    return 0
   }
-  return [get_property [lindex $paths 0] slack]
+  return [string match RM_IHPSG13_* [get_property $cell ref_name]]
 }
 
-puts [format "worst hold slack (fast), flops and outputs: %.3f ns" [worst_hold_to $logic_ends]]
+proc worst_hold {want_macro} {
+  foreach path [find_timing_paths -path_delay min -scenes fast -group_path_count 1000000 \
+    -endpoint_path_count 1 -sort_by_slack] {
+    if {[macro_pin [get_property $path endpoint]] == $want_macro} {
+      return [get_property $path slack]
+    }
+  }
+  error "no hold path at the fast corner"
+}
+
+puts [format "worst hold slack (fast), flops and outputs: %.3f ns" [worst_hold 0]]
 if {[llength $macro_inputs] > 0} {
-  puts [format "worst hold slack (fast), macro inputs, left to layout: %.3f ns" \
-    [worst_hold_to $macro_inputs]]
+  puts [format "worst hold slack (fast), macro inputs, left to layout: %.3f ns" [worst_hold 1]]
 }
 puts [format "hold TNS (fast), all endpoints: %.3f ns" [negative_slack_sum fast min]]
 
