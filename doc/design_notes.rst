@@ -125,7 +125,12 @@ step time, the trigger latency or any other cycle at the ports, except where not
   whole step, so each core selects the threshold, decay and reset fields of its next compare
   one cycle ahead into its own registers. The set select no longer fans out from one sequencer
   flip-flop into every lane's compare. The decay unit shifts the pass operands down instead of
-  selecting them, so the multipliers start from flip-flops.
+  selecting them, so the multipliers start from flip-flops. Each lane registers its threshold
+  and decay at the compare, so the reset subtraction and the decay unit start from flip-flops.
+  The membrane and parameter stores are split into groups of four lanes, and every group has
+  its own copies of the slot, recurrence, per-neuron and reset-mode selects. The copies sit in
+  separate ``always_ff`` blocks marked ``keep``, because Yosys merges equivalent flip-flops
+  otherwise. The multipliers are built at their operand widths (8 by 9 and 16 by 9 bits).
 - Registers. The setup cycle registers the decoded select, and a read spends one wait state in
   the read multiplexer. Writes keep zero wait states.
 - Init level. ``init_busy`` reaches every unit, so it is driven from a flip-flop. Each neuron
