@@ -10,6 +10,8 @@ SystemVerilog for one 96 MHz clock on IHP SG13G2.
 ```
  hit port 0..3 --> ingest --> noise conditioner --+   (one per port, 64 channels each)
                                                   v
+                      sample queue per port (1024 entries)
+                                                  v
                       4x4 crossbar, by input index / 64
                                                   v
                pooling lane (4 partial tables, radix sort) --> event pool (x4)
@@ -38,6 +40,9 @@ SystemVerilog for one 96 MHz clock on IHP SG13G2.
   detection.
 - Any channel to any input (at most four per input) through a 4x4 crossbar and pooling lanes with
   one partial table per port. Events are sorted by value with a two-pass stable radix sort.
+- A sample queue per port ahead of the crossbar, so a port whose hits seal steps early is never
+  held because another port is quiet or late. `hit_ready` falls only for the conditioner's own
+  bound outside overload.
 - Release schedule at `T_end + RELEASE_DELAY`, an eight-step backlog, and a deterministic shed
   mode that caps input, layer 1 and layer 2 events and marks the window degraded.
 - Eight neuron cores of 16 lanes: 8x8 multipliers for layer 1, adders for spike layers,
@@ -69,23 +74,26 @@ SystemVerilog for one 96 MHz clock on IHP SG13G2.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `make elab`,
-`make test`, `make formal`, `make coverage` and `make mutants`.
+`make test`, `make coverage`, `make formal` and `make mutants`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang at full and small size, Verible lint |
+| `make lint` | Verilator `-Wall` and slang at full and small size, Verible lint, and the layout wrappers in `syn/` |
 | `make elab` | Yosys reads the whole design at both sizes and checks for latches, loops and drivers |
-| `make test` | model unit tests, unit testbenches, top-level tests against the model at full and small size |
+| `make test` | model unit tests, then every unit testbench and every top-level test against the model at full and small size, each run once with coverage and the bound checkers on, leaving the coverage data and a record of its sources in `build/cov` |
+| `make coverage` | merges the coverage data of the last `make test` and checks line, branch and cover-point coverage. It runs no test and fails when that data is missing, incomplete or from other sources |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | line, branch and cover-point coverage of the unit and top-level tests |
-| `make mutants` | planted faults against the tests that should catch them |
+| `make mutants` | planted faults against the tests that should catch them, `JOBS` rows side by side |
 | `make quant` | fixed-point against float64 agreement on held-out showers |
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros, hierarchy kept |
 | `make sta` | post-synthesis timing at the slow and fast corners |
 | `make area` | standard cells, flip-flops and macros per unit from the synthesis statistic |
-| `make pnr` | layout of core slice 0, one hit port, one pooling lane, the sequencer, readout and output, and the registers, each on its own (`make pnr-core`, `pnr-hit`, `pnr-lane`, `pnr-seq`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
-| `make pnr-report` | layout figures read from the flow's reports |
+| `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
+| `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or a report it cannot read |
 | `make gls` | gate-level runs of a synthesized netlist |
+
+`.ci/run` took 30 minutes on a clean checkout on an 8-core machine that ran two layouts and a
+full synthesis beside it.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -104,161 +112,161 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 100.0% (unit and top-level tests) | `make coverage` |
-| RTL branch coverage | 90% | 99.6% | `make coverage` |
-| Test-plan cover points | all | 54 of 54 | `make coverage` |
-| Planted faults killed | 30 rows, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at full size (`reset_mid_traffic`, 138 items compared) and at the small size (`reset_mid_traffic`, `random_traffic_reset`) | `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic`, `make gls` |
-| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 (step bound, window reset, scrubber exclusion and hit conservation from the samples into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21; through the queue alone at a queue depth of 4, depth 6) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2 | no negative slack at either corner | not met: -2.51 ns setup and -0.35 ns hold after synthesis, -0.25 ns setup in core slice 0 at global route, no routed layout | `make sta`, `make pnr-core` |
+| RTL line coverage | 90% | 100.0% (998 of 998, unit and top-level tests) | `make test`, `make coverage` |
+| RTL branch coverage | 90% | 99.7% (890 of 893) | `make test`, `make coverage` |
+| Test-plan cover points | all | 54 of 54 | `make test`, `make coverage` |
+| Planted faults killed | 30 rows, at most 2 waived | 31 killed, 1 proved equivalent, 0 waived (32 rows) | `make mutants` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at the small size on this revision (`reset_mid_traffic`, `random_traffic_reset`, reset from X in Icarus). The full-size run (`reset_mid_traffic`) passed on the previous revision and was not repeated | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 (step bound, window reset, scrubber exclusion and hit conservation from the samples through the sample queues into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21; through the descriptor queue alone at 4 entries, depth 6) | `make formal` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +0.97 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: no partition finished with final figures. The registers finished detailed routing with no violation and were in antenna repair at landing, readout and output was in detailed routing, core slice 0 reached the clock tree with +0.57 ns setup and +0.20 ns hold | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
-`dv/mutants/README.rst`. Memory choices and the timing rework are in `doc/design_notes.rst`.
+`dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
+`doc/design_notes.rst`.
 
 ### Synthesis
 
 `make synth` runs the stock OpenROAD flow synthesis (slang front end, `-noabc`, hierarchy kept)
-on the full design with the IHP SG13G2 SRAM macros. `make area` reads its statistic. Standard-cell
-area is the sum of the Liberty cell areas, before placement.
+on the full design with the IHP SG13G2 SRAM macros. `make area` reads its statistic per layout
+partition. Standard-cell area is the sum of the Liberty cell areas, before placement, and the
+buffers are counted in the cells.
 
-| Unit | Cells | Flip-flops | Standard-cell area | Macros | Macro area |
-|---|---|---|---|---|---|
-| hit port (one of four) | 71,173 | 9,860 | 1.19 mm² | 1 | 0.05 mm² |
-| binner with its four pooling lanes | 146,482 | 30,159 | 2.95 mm² | 52 | 3.16 mm² |
-| sequencer | 7,960 | 1,000 | 0.12 mm² | 0 | 0 |
-| core slice 0 (one of eight) | 90,176 | 4,170 | 1.12 mm² | 3 | 0.35 mm² |
-| readout and output | 19,888 | 1,631 | 0.29 mm² | 0 | 0 |
-| registers | 30,370 | 5,604 | 0.58 mm² | 0 | 0 |
-| whole design | 1,061,957 | 107,724 | 15.79 mm² | 80 | 5.73 mm² |
+| Partition | Cells | Buffers | Flip-flops | Standard-cell area | Macros | Macro area |
+|---|---|---|---|---|---|---|
+| hit ingest 0 (one of four) | 7,603 | 1,365 | 1,957 | 0.19 mm² | 0 | 0 |
+| noise conditioner 0 (one of four) | 64,171 | 16,267 | 7,903 | 1.01 mm² | 1 | 0.05 mm² |
+| binner without its lanes | 29,548 | 3,898 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
+| pooling lane 0 (one of four) | 19,223 | 2,779 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
+| sequencer | 7,705 | 971 | 1,004 | 0.12 mm² | 0 | 0 |
+| core slice 0 (one of eight) | 89,831 | 42,163 | 4,534 | 1.15 mm² | 3 | 0.35 mm² |
+| readout and output | 20,744 | 2,616 | 2,063 | 0.31 mm² | 0 | 0 |
+| registers | 29,949 | 4,229 | 5,604 | 0.58 mm² | 0 | 0 |
+| whole design | 1,023,858 | 316,875 | 100,202 | 15.13 mm² | 94 | 7.29 mm² |
+
+The sample queues added four 2P 1024x32 macros (1.06 mm²). The descriptor queue's two FIFOs moved
+from about 11,800 flip-flops into ten 2P 64x32 and 64x22 macros (0.50 mm²). The previous revision
+had 1,061,957 cells, 107,724 flip-flops, 15.79 mm² of cells and 80 macros with 5.73 mm².
 
 `make sta` times the synthesized netlist at 10.4 ns, slow corner (1.08 V, 125 C) for setup and
 fast corner (1.32 V, -40 C) for hold. Reset paths are left out before placement, because the
-reset net is still one unbuffered net, and the layout flow times them.
+reset net is still one unbuffered net, and the layout flow times them. Hold at the SRAM macro
+inputs, which need about 0.47 ns, is reported apart, because only the clock tree and hold repair
+of a layout can meet it.
 
 | Figure | Value | Run |
 |---|---|---|
-| worst setup slack, slow corner | -2.51 ns (core), every other unit +1.08 ns or better | `make sta` |
-| setup TNS, slow corner | -2,679 ns | `make sta` |
-| worst hold slack, fast corner | -0.35 ns (data inputs of the SRAM macros) | `make sta` |
+| worst setup slack, slow corner | +0.97 ns (registers), every other partition +2.17 ns or better | `make sta` |
+| setup TNS, slow corner | 0 | `make sta` |
+| worst hold slack at flops and outputs, fast corner | +0.02 ns | `make sta` |
+| worst hold slack at SRAM macro inputs, fast corner | -0.35 ns, left to layout | `make sta` |
 
-The first synthesis of this revision's predecessor gave -9.43 ns and the second -6.44 ns, from
-the sequencer's parameter-set field fanning out into every lane's compare. The cores now select
-their compare parameters one cycle ahead. The remaining negative paths are in the neuron cores.
-They start at the core's compare-layer register, whose fanout of several hundred is not buffered
-before placement (3.8 ns clock to output), and run through the parameter store read and the
-reset subtraction into the decay unit. The layout of core slice 0 meets this path after
-buffering (see below). The hold misses are the macros' 0.47 ns hold requirement before any hold
-repair.
+The previous revision gave -2.51 ns in the neuron cores, from the compare-layer register
+(fanout of several hundred) through the parameter store read and the reset subtraction into the
+decay unit. Each lane now registers its threshold and decay at the compare, and every group of
+four lanes has its own copies of the slot and layer selects. The pooling lanes register the
+event pool's read data (7.5 ns clock to output at the slow corner), and the sequencer's merge
+takes an entry from the port in the cycle it lands, so the step time is unchanged. The readout
+registers the step's parameter set ahead of the decision and splits the decision over two
+cycles inside the unchanged trigger and record timing.
 
 ### Layout
 
 The whole block is far past what one run of the flow handles (about a million cells), and the
 small configuration still has about 400,000 cells, because the pools, queues and register tables
-keep their size. `make pnr` therefore lays the block out unit by unit, each unit through a
-flat-port wrapper in `syn/`, from the settings of `syn/common.mk` and the one SDC
-(`syn/constraint.sdc`, separate minimum and maximum delays on every port, 40% of the period
-outside the block). The designs are core slice 0 with its three macros (the deepest synapse
-store), one hit port, pooling lane 0 with its 13 macros, the sequencer, readout and output, and
-the registers.
+keep their size. `make pnr` therefore lays the block out in the eight partitions of
+`syn/units.txt`, each through a flat-port wrapper in `syn/` that is also its lint top, from the
+settings of `syn/common.mk` and the one SDC (`syn/constraint.sdc`). Every port has separate
+minimum and maximum delays, 40% of the period is left outside the partition, and the port delays
+carry the 0.9 ns clock tree latency of the surrounding block. Dies are sized for about 47%
+utilization at floorplan, because placement adds port and fanout buffers (the readout and output
+partition went from 63% to 77% at the earlier size). Detailed routing starts with tens of
+thousands of violations on IHP SG13G2, as the flow's own designs for this platform do, and
+removes most of them from its third to fifth iteration.
 
-No layout has been routed to the end. The runs below were stopped in detailed routing, so their
-figures are the flow's global-route figures (`5_1_grt.json`, worst over both corners) and the
-router's violation count after its first iteration. `make pnr-report` reports each of them as
-unfinished.
+| Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
+|---|---|---|---|---|---|---|---|---|
+| registers | 44,633 at global routing | 1.21 mm² | 61.3% at global routing | +0.18 ns at global routing, worst over both corners | +0.20 ns at global routing, worst over both corners | 0 after detailed routing, then antenna repair | 2 left in the third antenna repair | `make pnr-regs`, detailed routing finished with no violation, in antenna repair when this revision landed |
+| readout and output | 27,194 after the clock tree | 0.55 mm² | 66.8% after the clock tree | +0.93 ns after the clock tree | +0.20 ns after the clock tree | unfinished | unfinished | `make pnr-out`, in detailed routing when this revision landed (8,552 violations in its third iteration) |
+| core slice 0 | 64,188 after the clock tree | 2.46 mm² | 48.0% after the clock tree | +0.57 ns after the clock tree | +0.20 ns after the clock tree | not routed | not routed | `make pnr-core`, stopped in global routing to free the slot, because it could not finish routing before this revision landed |
+| hit ingest 0, noise conditioner 0, binner without lanes, pooling lane 0, sequencer | | | | | | | | not run on this revision (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`) |
 
-| Design | Cells | Core area | Utilization | Worst setup | Worst hold | Violations after iteration 0 | Run |
-|---|---|---|---|---|---|---|---|
-| core slice 0 | 64,285 | 2.04 mm² | 57.4% | -0.25 ns | +0.20 ns | 32,965 | `make pnr-core`, stopped in detailed routing |
-| hit port | 87,904 | 2.36 mm² | 59.6% | +0.02 ns | +0.19 ns | 42,142 (36,254 halfway through the next) | `make pnr-hit`, stopped in detailed routing |
-| pooling lane 0 | 26,590 | 1.77 mm² | 69.5% | -2.93 ns | -0.03 ns | 10,014 | `make pnr-lane`, stopped in detailed routing |
-
-The sequencer reached detailed routing once with a 420 µm core (setup -0.20 ns at global route,
-on the read address output against its 40% budget), and its core has since been enlarged to
-500 µm and not run again. Readout and output and the registers have been synthesized by the flow
-(19,657 and 34,770 cells) and not placed.
-
-What the runs showed:
-
-- Core slice 0. The parameter select and decay operand paths of the first attempt are gone. The
-  worst path now runs from the table select input (`tbl_sel`) through hold delay cells and the
-  SECDED encoder into the check-bit macro's data input. The hold cells are there because the SDC
-  times the ports against the ideal clock, while the clock tree adds 0.8 to 1.0 ns inside the
-  block, so every input with a 0.3 ns minimum delay gets hold repair.
-- Pooling lane. The event pool macro's clock to output time at the slow corner (7.4 to 7.55 ns)
-  left -2.93 ns against the 40% output budget of `pool_rd_data`. The lane now registers the pool
-  read data and the merge takes landing entries from the port (design notes, Timing). The lane
-  and the sequencer have not been laid out since that change.
-- Routing. The first attempt, at 73 to 76% utilization and the platform's routing layer
-  settings, started detailed routing with about 53,000 violations and left Metal4 and Metal5
-  almost unused. The second attempt lowered utilization to about 60% and reserved Metal2 and
-  Metal3 capacity (`syn/fastroute.tcl`), and the core's pins were moved off the edges its macros
-  cover after global routing overflowed there. Most remaining violations are Metal2 spacing and
-  shorts, which the router was still reducing when it was stopped.
+`make pnr-report` reports only the finished runs and fails on the others. The figures at global
+routing come from the flow's `5_1_grt.json` and those after the clock tree from `4_1_cts.json`.
+5,558 of the registers' cells, 4,114 of the core slice's and 2,168 of readout and output's are
+hold buffers. In readout and output the worst hold paths end at outputs at the fast corner,
+where the tree inside the partition (0.51 ns) is shorter than the 0.9 ns that the port
+constraints assume. Where the core slice's hold buffers sit was not analysed.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- The clock target is not met after synthesis. `make sta` shows -2.51 ns of setup slack in the
-  neuron cores and -0.35 ns of hold slack at the SRAM data inputs (see Synthesis above). The
-  path starts at the unbuffered compare-layer register. Registering each lane's threshold and
-  decay at the compare would take the parameter store read out of the reset stage; this is not
-  done.
-- No layout has been routed to the end, after two attempts at core slice 0 and the hit port.
-  Both were stopped in detailed routing with 32,965 and 42,142 violations after the first
-  iteration. The best timing figures are those of global routing: -0.25 ns setup in core slice 0
-  and +0.02 ns in the hit port. Pooling lane 0 was stopped in detailed routing as well, the
-  sequencer has not been routed at its current size, readout and output and the registers have
-  not been placed, and the binner outside lane 0 has not been laid out. No DRC count or final
-  per-corner figure exists (see Layout above).
-- The SDC times the ports against the ideal clock, while the clock tree adds 0.8 to 1.0 ns inside
-  each laid-out unit. Every input with its 0.3 ns minimum delay therefore gets hold repair, which
-  added thousands of hold cells to the lane and put delay cells into the core slice's worst
-  setup path. The port delays should carry the clock latency of the surrounding block.
-- Netlist runs (`make gls`) compare records, triggers, register reads and counters, not the
-  internal step lines, because the bound monitors need the RTL hierarchy. A full-size netlist
-  run takes about 30 minutes and 10 GB, so only one test is run there.
-- Hit conservation through the binner is proved by induction from the samples into the
-  descriptor queue, but from the queue to the popped descriptor only to depth 21, which covers
-  steps of at most two events per lane. An inductive invariant of the queue has to follow its
-  chain of release groups. Stated over the whole binner, and again on the queue alone with the
-  chain as local conditions between neighbouring entries, no engine finished the induction
-  within ten minutes, at the full depth of 32 nor at a reduced depth of 4. The queue alone, at a
-  depth of 4 entries, is proved to a bound of 6 cycles only (`queue_conservation`). The property also runs as concurrent SVA in
-  every simulation, where it checks popped descriptors only.
+- Not every partition is laid out. The registers finished detailed routing with no violation
+  (22,518 violations after the first iteration, none after the sixth) and were still in the
+  flow's antenna repair when this revision landed, so no final per-corner figure exists. Readout
+  and output was in detailed routing, and core slice 0 was stopped in global routing after its
+  clock tree (+0.57 ns setup, +0.20 ns hold), because it could not have finished routing before
+  the landing. The hit ingest, noise conditioner, binner, pooling lane and sequencer partitions
+  were not run on this revision. The noise conditioner has 59,377 cells at floorplan and no
+  interface inside to split at, so it is expected to take over two hours to route. The binner
+  partition's die was sized for the descriptor queue's ten macros before the four sample queue
+  macros were added, and it has not been placed since. Release 1.0 waits for every partition.
+- The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
+  the tree inside a unit is shorter (0.51 ns in readout and output), so the flow still adds hold
+  buffers behind the outputs there (2,168 in the readout and output layout).
+- The SDC gives every port the same 40% budget outside the unit. The path from the descriptor
+  queue's head through the sequencer's pop to the pool read address and enable of the lanes is
+  combinational across three units in one cycle and has no budget of its own. It is timed only
+  in the full-design `make sta`, and no layout of the sequencer, the lanes or the binner was run
+  in this revision.
+- The full-size netlist run (`make gls GLS_SIZE=full`) was last made on the previous revision
+  and not repeated after the neuron core, sequencer merge, binner, readout and output RTL
+  changed. It takes about 30 minutes and 10 GB, so only one test is run there. Netlist runs
+  compare records, triggers, register reads and counters, not the internal step lines, because
+  the bound monitors need the RTL hierarchy.
+- Hit conservation through the binner is proved by induction from the samples through the
+  sample queues into the descriptor queue, but from the descriptor queue to the popped
+  descriptor only to depth 21, which covers steps of at most two events per lane. No engine
+  finished the induction of the descriptor queue within ten minutes, over the whole binner nor on
+  the queue alone with its release groups as local conditions between neighbouring entries, at
+  the full depth of 32 nor at a reduced depth of 4. The queue alone, at 4 entries, is proved to
+  depth 6 only (`queue_conservation`). The bounded `bin_release` proof does not reach a sample
+  queue's macro rows, so only the unbounded `bin_conservation` covers them. The property also
+  runs as concurrent SVA in every simulation.
 - The stage 3 bound on `hit_ready` low (`T_hold`, 1864 cycles at full size with one parameter
-  set) assumes that the end of one step frees enough pool room. With sparse steps ahead of the
-  held step each further step adds up to 466 cycles. `pool_stall_overload` checks the sustained
-  all-channel case only (1018 cycles seen).
-- The sample queues removed the table wait, but the `lane_hold_*` top-level tests still check
-  the old `T_wait` bound and must be restated against `T_ready`. The top-level tests that the
-  queue review asks for (`skew_latency_drop`, `skew_quiet_port_longest_latency`,
-  `batch_seal_dense_steps`, `pool_stall_queue_full`, `reset_queue_one_cycle`) do not exist yet.
-  The binner unit testbench covers the queue depth, a full queue and its restart, a reset with a
-  read in flight and the `HL_eff` release minimum in one back-to-back case.
+  set, 3691 across a parameter change) assumes that the end of one step frees enough pool room.
+  With sparse steps ahead of the held step each further step adds up to 466 cycles.
+  `pool_stall_queue_full` reaches 259 cycles. `pool_stall_overload` no longer drops `hit_ready`,
+  because the sample queues absorb its holds.
 - The three-cycle credit per step in the `HL_eff` release minimum and the two restart cycles in
-  `T_hold` are derived from the stage lengths and checked in the binner unit testbench only.
-  The peak of 975 entries is not reached by a test (858 at full size and 117 of 117 at small
-  size in `queue_quiet_port_full_depth`).
-- The formal harness of `bin_conservation` and `bin_release` still counts hits in the crossbar's
-  two-entry buffers, which the sample queues replaced, so both proofs fail to elaborate until
-  the harness counts the hits held in each queue (head entries, macro rows and the read in
-  flight) and its file lists name `cb_sample_queue.sv`.
-- The sample queues sit in the binner's top, which no `make pnr` unit lays out, so the four
-  2P 1024x32 macros and their paths are not timed after layout.
+  `T_hold` are derived from the stage lengths. The queue peak of 975 entries is not reached by a
+  test (858 at full size and 117 of 117 at small size in the binner unit test
+  `queue_quiet_port_full_depth`).
+- `skew_latency_drop_below` runs below the `HL_eff` minimum and checks RELEASE_MISS only within
+  the model's range (38 seen, 0 to 40 allowed), because the specification forces no miss for that
+  traffic. It never requires a miss.
+- One dense port can fill its lane's pool at `HL_eff` minimums of about 18 P, which the
+  specification's overload text ("sustained overload on all channels") does not anticipate. The
+  review case at RELEASE_DELAY 1308 with 64 dense channels was therefore run with 48 channels and
+  a silent layer 1.
+- The `hit_ready` checks of the top-level tests take `k` of `T_ready` as the largest GSN gap among
+  the port's last 24 passing hits, an upper bound, because the ingest FIFO head is not visible at
+  the pins.
 - Interrupt status bits are specified to show their event within two cycles, not at one exact
   cycle, because only WIN_REFUSED was pinned by a test (`read_edges`).
-- The model does not predict a pool stall. Through a stall it checks only what the stall cannot
-  change, and everything again after the engine has drained. The values that the model does not
-  predict are listed in `doc/verification.rst` with the test that checks each.
+- The model does not predict a pool stall or a release below the `HL_eff` minimum. Through either
+  it checks only what they cannot change, and everything again after the engine has drained. The
+  values that the model does not predict are listed in `doc/verification.rst` with the test that
+  checks each.
 - The reset tests compare the traffic before a reset with the model only for steps that ended
   at least 12 cycles before it, a margin taken from the testbench's hooks rather than from the
   specification. No counter is compared for the part before the reset.
-- The output unit has no live planted fault after the table was redrawn for the reworked RTL.
+- No assertion checks that the readout's parameter-set index is stable before the decision row
+  at the top level, and none that a neuron table access never holds a core's parameter store in
+  a compare cycle (table accesses come only while paused).
+- No planted fault lies in `cb_decay_unit.sv`, `cb_sample_queue.sv`, `cb_xbar.sv`,
+  `cb_desc_queue.sv`, `cb_argmax.sv` or `cb_trigger_queue.sv`, which changed in this revision.
+  The table is only added to by later draws over all units.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
-- `.ci/run` took 65 minutes on a clean checkout on the 8-core build machine, which ran two
-  layouts, a synthesis and other builds beside it for the first half of the run, so the aim of
-  half an hour is missed. `make mutants` now builds one model per unit test and took 2.4 minutes
-  (12 before). `make coverage` still reruns every top-level and unit test with coverage on after
-  `make test` has run them.
