@@ -254,7 +254,7 @@ def classify(parsed, text):
     return "data"
 
 
-def candidates():
+def candidates(only=None):
     found = []
     for folder in UNITS:
         directory = os.path.join(ROOT, "rtl", folder)
@@ -262,6 +262,8 @@ def candidates():
             if not name.endswith(".sv") or name.endswith("_pkg.sv"):
                 continue
             path = f"rtl/{folder}/{name}"
+            if only is not None and path not in only:
+                continue
             with open(os.path.join(ROOT, path)) as handle:
                 for number, raw in enumerate(handle, 1):
                     text = strip_comment(raw).strip()
@@ -299,7 +301,22 @@ def main():
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     parser.add_argument("--min-per-unit", type=int, default=0,
                         help="rows go first to units with fewer live rows than this")
+    parser.add_argument("--files", nargs="+", metavar="PATH",
+                        help="draw only from these RTL files, given from the repository root")
+    parser.add_argument("--min-per-file", type=int, default=0,
+                        help="rows go first to named files with fewer live rows than this")
     args = parser.parse_args()
+
+    only = None
+    if args.files:
+        only = {os.path.normpath(path) for path in args.files}
+        for path in sorted(only):
+            if not os.path.isfile(os.path.join(ROOT, path)):
+                sys.exit(f"{path} is not a file of the repository")
+            if path.split("/")[:1] != ["rtl"] or path.split("/")[1] not in UNITS:
+                sys.exit(f"{path} is not in a unit folder")
+    elif args.min_per_file:
+        sys.exit("--min-per-file needs --files")
 
     # The first draw is kept; later draws may only add rows
     existing = []
@@ -318,7 +335,7 @@ def main():
             used += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
     first = max((int(name[1:]) for name in used), default=0)
 
-    lines = candidates()
+    lines = candidates(only)
     keyed = {f"{path}:{number}": (path, number, source_text, text, parsed)
              for path, number, source_text, text, parsed in lines}
     source = random_source(args.build, f"{SEED}/{first}")
@@ -336,13 +353,33 @@ def main():
                       if row["unit"] == unit and not row["test"].startswith("eqy:"))
             for unit in UNITS}
     short = {unit for unit, count in live.items() if count < args.min_per_unit}
+    # Named files are served the same way, counted apart from their unit
+    live_files = {path: sum(1 for row in existing
+                            if row["file"] == path and not row["test"].startswith("eqy:"))
+                  for path in (only or ())}
+    short |= {path for path, count in live_files.items() if count < args.min_per_file}
     rows = []
-    first_pass = [(key, True) for key in order if key.split("/")[1] in short]
+    first_pass = [key for key in order
+                  if key.split("/")[1] in short or key.split(":")[0] in short]
+
+    # A short file or unit with lines of one class only goes first, so that the quota of that
+    # class cannot run out before it gets its row
+    classes = {}
+    for key in first_pass:
+        path, _, _, text, parsed = keyed[key]
+        kind = classify(parsed, text)
+        for group in (path, path.split("/")[1]):
+            classes.setdefault(group, set()).add(kind)
+    single = {group for group, kinds in classes.items() if group in short and len(kinds) == 1}
+    first_pass = [(key, True) for key in sorted(
+        first_pass, key=lambda key: not ({key.split(":")[0], key.split("/")[1]} & single))]
     for key, for_short in first_pass + [(key, False) for key in order]:
         path, number, source_text, text, parsed = keyed[key]
         unit = path.split("/")[1]
         kind = classify(parsed, text)
-        if quota[kind] == 0 or (path, source_text) in taken or (for_short and unit not in short):
+        if quota[kind] == 0 or (path, source_text) in taken:
+            continue
+        if for_short and unit not in short and path not in short:
             continue
         # Operators take turns; a stuck net is used only where no other operator applies
         ordinal = first + len(rows)
@@ -357,6 +394,10 @@ def main():
         live[unit] += 1
         if live[unit] >= args.min_per_unit:
             short.discard(unit)
+        if path in live_files:
+            live_files[path] += 1
+            if live_files[path] >= args.min_per_file:
+                short.discard(path)
         rows.append({
             "id": f"m{ordinal + 1:02d}",
             "unit": unit,
