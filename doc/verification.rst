@@ -888,22 +888,31 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 32 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 38 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results. The last run, on the RTL after the rework of the neuron core, the sequencer merge,
-the binner with its sample queues, and the readout and output, took 264 s with two jobs.
+the results. The last run of the whole table, on the RTL after the rework of the neuron core, the
+sequencer merge, the binner with its sample queues, and the readout and output, covered the 32
+rows up to m39 and took 264 s with two jobs.
 
-====== ====== ========== ======== ====== ==========================================
-Rows   Killed Equivalent Survived Waived Control and data rows
-====== ====== ========== ======== ====== ==========================================
-32     31     1          0        0      16 and 16
-====== ====== ========== ======== ====== ==========================================
-
-No row was retired in the rework, because every line kept its text. Six lines moved and their
+No row was retired in that rework, because every line kept its text. Six lines moved and their
 line hints were updated. Two control rows were drawn with ``--add`` to restore the half and half
 balance, which the retirement of two crossbar rows had broken. One of them is in the output unit,
 which had the fewest live rows, and one in the pooling lane. Both are killed. The whole table was
 not run with ``--separate`` after the rework, only the two new rows.
+
+The sample queue, descriptor queue, crossbar, decay unit, argmax and trigger queue held no row
+after the rework. A draw held to these files (``--files`` with ``--min-per-file 1``) then gave one
+row in each, three in control logic and three in the data path. Row m45 held an enum register at
+``'0``, which does not build, so it was retired and m46 was drawn in its place. The six live rows
+were run on their own, in shared models and again with ``--separate``, and the 32 older rows were
+not run again with them.
+
+=============== ====== ====== ========== ======== ====== =====================
+Rows            Count  Killed Equivalent Survived Waived Control and data rows
+=============== ====== ====== ========== ======== ====== =====================
+m01 to m39      32     31     1          0        0      16 and 16
+m40 to m46      6      6      0          0        0      3 and 3
+=============== ====== ====== ========== ======== ====== =====================
 
 Gate-level simulation
 ---------------------
