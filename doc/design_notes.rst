@@ -341,13 +341,26 @@ become:
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
    * - starting in a queue hold
-     - ``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 26``, at most 1864
-       with one parameter set and 3691 when the parameters change between windows
+     - ``T_hold = max(0, RELEASE_DELAY - P_8) + D_max + 21 * D_shed + 4 * ChPerPort + 26``,
+       at most 3352 with one parameter set and 5758 when RELEASE_DELAY 4095 is followed by steps
+       of ``P = 72``
 
-The ``T_hold`` bound still assumes that the step drained from the queue frees at least the rest
-of the conditioner's flush, which holds when the port has hits on every channel in every step.
-A port with a sample on every channel needs 16 held steps to fill an empty queue, so at
-``P = 186`` one hold of at most about 1800 cycles never drops ``hit_ready``.
+The earlier form of ``T_hold`` counted 16 step periods from the oldest step in the held lane's
+pool to the held step and let that step start at its release. That misses the steps ahead of it
+that have no events in the lane. They hold no pool room but still have to end first, and up to
+seven of them can run unshed because the backlog stays below the shed limit. We now bound the
+wait by the last step ``c`` that must end, with these facts:
+
+- At most 37 steps hold pool entries (running step, descriptor queue, done queue), and ``c`` is
+  at least 16 steps older than the held step, so at most 21 steps wait ahead of ``c``.
+- Once ``c + 8`` is released, every step up to ``c`` runs in shed mode in less than ``P``
+  cycles. With one parameter set the releases are ``P`` apart and ``c`` ends within ``D_max``
+  of that release, so only releases that bunch after a drop of RELEASE_DELAY or a release miss
+  add the ``21 * D_shed`` term.
+
+The tail after the end of ``c`` is unchanged and still needs the port to have a sample on every
+channel in the step that its queue passes first. A port with a sample on every channel needs 16
+held steps to fill an empty queue, so a hold shorter than that never drops ``hit_ready``.
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last

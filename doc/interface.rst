@@ -420,26 +420,61 @@ queue is full until the first later cycle in which the queue is empty while neit
 hold therefore outlasts POOL_STALL by the cycles that the queue needs to drain. Only a held queue
 can fill, and a port drops ``hit_ready`` behind a hold only once its queue is full. A port with a
 sample on every channel adds ``ChPerPort + 1`` entries per step, so an empty queue needs 16 such
-steps to fill at full size. At ``P = 186`` one hold ends within about 1800 cycles, before that.
+steps to fill at full size, and a hold that ends within 16 step periods never drops ``hit_ready``.
 
-A held step waits until the oldest step in its lane's pool ends. That step is at least 16 steps
-(``PoolDepth / ChPerPort``) older, so it is released at most ``RELEASE_DELAY - 16 * P`` cycles
-after the hold starts and then ends within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After
-that end the lane runs its high pass, low pass and flush, the port's sample queue passes on the
-freed step and takes samples again, and the port's conditioner finishes its flush and seals,
-which takes at most ``4 * ChPerPort + 26`` cycles. With sustained hits on every channel of every
-port, ``hit_ready`` of a port is therefore never low for more than
+A held step ``h`` waits until enough steps ahead of it have ended. Pool entries are held only by
+the running step, the 32 descriptors and the four entries of the lane's done queue, so at most 37
+steps lie between the sequencer and ``h``. The held step brings at most ``ChPerPort`` events to
+its lane, so the room is there once the steps left in the pool hold at most ``1024 - ChPerPort``
+events. The last step ``c`` that must end is therefore at least 16 steps (``PoolDepth /
+ChPerPort``) older than ``h``, and at most 21 steps run before it. A full descriptor queue is
+freed by the next step start, and its head step is 32 steps older than the step held behind it,
+so that case is covered as well.
 
-``T_hold = max(0, RELEASE_DELAY - P_16) + D_max + 4 * ChPerPort + 26``
+The steps up to ``c + 8`` are complete, so ``c + 8`` is released at most ``max(0, RELEASE_DELAY -
+P_8)`` cycles after the hold starts. ``P_8`` is the real time of the eight step periods that end
+``h`` (``8 * P`` with one parameter set), and RELEASE_DELAY is the largest of the windows
+involved. A step up to ``c`` that starts after that release finds eight later descriptors
+released and runs in shed mode, in at most ``D_shed = min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1
++ SHED_SPIKES2)`` cycles with the caps of its window. The step running at the release ends
+within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After ``c`` ends, the lane runs its high
+pass, low pass and flush, the port's sample queue passes on the freed step and takes samples
+again, and the port's conditioner finishes its flush and seals, which takes at most ``4 *
+ChPerPort + 26`` cycles. With a sample on every channel of the port in every step, ``hit_ready``
+of the port is therefore never low for more than
 
-consecutive cycles, where ``P_16`` is the real time of the 16 step periods that end the held
-step (``16 * P`` with one parameter set). At full size this is ``max(0, RELEASE_DELAY - 16 * P)
-+ 748``, at most 1864 with one parameter set (``P = 186``, ``RELEASE_DELAY = 4092``) and 3691
-when the parameters change between windows (``RELEASE_DELAY = 4095`` followed by 16 steps of
-``P = 72``). At small size at most 37 steps (descriptor queue, done queue and the running step)
-hold pool entries, 296 events, so the pool never fills and ``hit_ready`` is never low because of
-it. The bound assumes that the end of one step frees enough room and that the port has hits in
-every step. Otherwise each further step that must end first adds up to ``D_max`` cycles.
+``T_hold = max(0, RELEASE_DELAY - P_8) + D_max + 21 * D_shed + 4 * ChPerPort + 26``
+
+consecutive cycles, whatever the other ports carry and however sparse the steps ahead are.
+
+The shed term needs releases that bunch, which happens only after a drop of RELEASE_DELAY between
+windows or a release miss. With one parameter set and RELEASE_DELAY at or above its minimum the
+releases are ``P`` apart. A step that runs unshed then starts before the release of the eighth
+step after it, and a shed step takes less than ``P``, so ``c`` ends before ``R(c + 8) + D_max``
+and the shed term drops. The held step then reaches the descriptor queue within ``D_max +
+ChPerPort + 13`` cycles of ``R(c + 8)``, before its own release ``8 * P`` later, so such a hold
+causes no release miss and the releases stay ``P`` apart.
+
+At small size at most 37 steps hold pool entries, 296 events, so the pool never fills and only a
+full descriptor queue holds the lanes. ``D_max`` is 46 there, below every ``P``, so with one
+parameter set no backlog forms, at most 23 descriptors wait and no hold occurs. After a drop of
+RELEASE_DELAY the hold ends with the start of the head descriptor, which gives ``T_hold =
+max(0, RELEASE_DELAY - P_32) + D_max + 4 * ChPerPort + 26`` with ``P_32`` taken like ``P_8``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - ``T_hold``
+   * - full size, one parameter set
+     - ``max(0, RELEASE_DELAY - 8 * P) + 748``, at most 3352 (``P = 186``, RELEASE_DELAY 4092)
+   * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72`` (``D_shed = 71``)
+     - 5758
+   * - small size, one parameter set
+     - no hold
+   * - small size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
+     - 1895
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest
