@@ -116,6 +116,7 @@ TESTS = [
     ("batch_seal_latency_zero", 156, 200000),
     ("pool_stall_queue_full", 153, 300000),
     ("reset_queue_one_cycle", 154, 300000),
+    ("hold_sparse_backlog", 157, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their

@@ -724,6 +724,7 @@ package cb_tb_tests_pkg;
         "batch_seal_latency_zero": test_batch_seal_latency_zero();
         "pool_stall_queue_full": test_pool_stall_queue_full();
         "reset_queue_one_cycle": test_reset_queue_one_cycle();
+        "hold_sparse_backlog": test_hold_sparse_backlog();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         default: tb_error($sformatf("unknown test %s", test_name));
@@ -2413,9 +2414,6 @@ package cb_tb_tests_pkg;
     // of a pool stall with one parameter set at full size
     localparam int StallPeriod = 186;
     localparam int StallReleaseDelay = 22 * StallPeriod;
-    localparam int StallStepMax = 18 + 256 + 128 + 64;
-    localparam int StallReadyBound = StallReleaseDelay - 16 * StallPeriod + StallStepMax +
-        4 * ChPerPortFull + 26;
     localparam int StallDenseWindows = 3;
     localparam int StallQuietWindows = 2;
 
@@ -2448,7 +2446,7 @@ package cb_tb_tests_pkg;
       shower.noise_permille = 20;
       showers(2);
       measure_ready = 1;
-      ready_limit = StallReadyBound;
+      ready_limit = hold_bound(StallReleaseDelay, StallPeriod, 0, 0);
       // A hold shorter than the slack to R(g) delays no release, so no RELEASE_MISS is expected
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
@@ -2713,7 +2711,6 @@ package cb_tb_tests_pkg;
     // and two windows are checked in full after a STEPS read.
     task test_pool_stall_queue_full();
       bit [31:0] steps;
-      int t_hold;
       hit_latency   = QueueLowLatency;
       release_delay = QueueStallDelay;
       wait_init();
@@ -2749,10 +2746,8 @@ package cb_tb_tests_pkg;
       commit();
       showers(2);
 
-      // T_hold with the held step's 16 step periods at P = 72
-      t_hold = QueueStallDelay - 16 * QueuePeriod + 18 + 256 + 128 + 64 + 4 * ch_per_port + 26;
       measure_ready = 1;
-      ready_limit = t_hold;
+      ready_limit = hold_bound(QueueStallDelay, QueuePeriod, short_caps_sum(), 1);
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
 
@@ -3123,12 +3118,14 @@ package cb_tb_tests_pkg;
                 "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
                 obs_cnt["RECORDS_DROPPED"]));
         end
+        "hold_sparse_backlog": hold_end_checks();
         default: ;
       endcase
     endtask
 
     `include "cb_tb_random.svh"
     `include "cb_tb_intake.svh"
+    `include "cb_tb_hold.svh"
   endclass
 
 endpackage
