@@ -185,8 +185,9 @@ queues ahead of the pooling lanes") was reviewed before any of it was built. Its
 holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entries at full size and
 13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
-four GSN bits and the restated ``T_hold`` figures of 1864 and 3691 also check out. The cases
-below failed for the proposal as first written. The fix column gives the change made.
+four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 3691) let the oldest
+step in the held lane's pool start at its release and have since been replaced by 3352 and 5758,
+which also count the steps ahead that hold no room in the lane. The cases below failed for the proposal as first written. The fix column gives the change made.
 
 .. list-table::
    :header-rows: 1

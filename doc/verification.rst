@@ -365,7 +365,7 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
        The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
-       ``T_hold`` (1864 cycles) at a time, hit conservation, one record per window in order, and
+       ``T_hold`` (3352 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. The hold stays well
        inside the 4092-cycle release delay, so no release miss is expected.
    * - lane_hold_late_port, lane_hold_longest_latency, lane_hold_short_period
@@ -415,8 +415,16 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (3691). Two shower windows after a drain are
-       checked in full. Full size only, because the small pools never fill
+       ``T_ready`` and stay within ``T_hold`` (5653 with the caps of ``P = 72``). Two shower
+       windows after a drain are checked in full. Full size only, because the small pools never
+       fill
+   * - hold_sparse_backlog
+     - the held step behind steps that hold no room in its lane. Window A at ``P = 187`` and
+       RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
+       unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
+       ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill. Every
+       run of ``hit_ready`` low must stay within ``T_hold`` (5653), hit conservation holds, and
+       two shower windows after a drain are checked in full. Full size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small

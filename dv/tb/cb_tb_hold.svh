@@ -37,12 +37,12 @@
       return inputs + spikes1 + spikes2;
     endfunction
 
-    // Window A at P = 187 and RELEASE_DELAY 4095 opens with 15 steps that hit every channel of
-    // port 0 only. Full-scale weights make each of them fire every neuron, so they run unshed
-    // for about 274 cycles and keep the sequencer busy while the eight dense steps that close
-    // the window are released. Lanes 1 to 3 see no event from the sparse steps, so their pools
-    // fill with the dense steps of A and the first dense steps of window B at P = 72, and every
-    // port's sample queue fills behind them.
+    // Window A at P = 187 and RELEASE_DELAY 4095 opens with 15 steps of a single hit. Full-scale
+    // weights make each of them fire every neuron, so they run unshed for about 211 cycles and
+    // keep the sequencer busy while the eight dense steps that close the window are released.
+    // The sparse steps hold almost no pool room, so the pools fill with the dense steps of A and
+    // the first dense steps of window B at P = 72, and every port's sample queue fills behind
+    // them.
     task test_hold_sparse_backlog();
       int t0;
       int tag;
@@ -60,7 +60,7 @@
       for (int s = 0; s < length; s++) begin
         for (int p = 0; p < num_ports; p++) begin
           if (s < HoldSparseSteps && p > 0) continue;
-          for (int ch = 0; ch < ch_per_port; ch++) begin
+          for (int ch = 0; ch < (s < HoldSparseSteps ? 1 : ch_per_port); ch++) begin
             int channel = p * ch_per_port + ch;
             dig[p].push(t0 + s * period + 1 + ch, hit_word(tag, channel, s, 200 - (s + ch) % 7));
           end
