@@ -2573,6 +2573,35 @@ package cb_tb_tests_pkg;
       return open_window(t0);
     endfunction
 
+    // Shed caps, then bring-up
+    task short_period_bring_up(int len, int step_period, int latency, int delay,
+                               bit quiet_layer1 = 0, bit mask_off = 0);
+      hit_latency   = latency;
+      release_delay = delay;
+      wait_init();
+      short_period_caps();
+      if (quiet_layer1) silent_layer1();
+      if (mask_off) apb.set(RegMaskCfg, 0);
+      bring_up(len, step_period);
+    endtask
+
+    // First window at P = 72 and the RELEASE_DELAY minimum. Port 0 gets early hits on the given
+    // number of channels (none at 0), and quiet silences layer 1 and turns masking off.
+    task queue_bring_up(int len, int latency, output int tag, output int t0,
+                        input int channels = -1, bit quiet = 1);
+      short_period_bring_up(len, QueuePeriod, latency, release_minimum(latency), quiet, quiet);
+      tag = queue_window(release_delay, t0);
+      early_port_hits(tag, t0, len, 0, channels);
+    endtask
+
+    // Shadows of the next window at P = 72
+    task queue_next_window(int len, int latency, int delay, output int tag, output int t0);
+      wait_window_started();
+      set_front_end(len, QueuePeriod, latency, delay);
+      commit();
+      tag = queue_window(release_delay, t0);
+    endtask
+
     // Port 0 hits its first channels from the second cycle of every step, one per cycle, so it
     // seals each step as the next one starts
     function void early_port_hits(int tag, int t0, int steps, int first_gsn, int channels = -1);
@@ -2590,21 +2619,11 @@ package cb_tb_tests_pkg;
     task test_skew_latency_drop(bit below);
       int t0;
       int tag;
-      hit_latency   = QueueLongestLatency;
-      release_delay = release_minimum(QueueLongestLatency);
-      wait_init();
-      short_period_caps();
-      silent_layer1();
-      apb.set(RegMaskCfg, 0);
-      bring_up(SkewLengthA, QueuePeriod);
-      tag = queue_window(release_delay, t0);
-      early_port_hits(tag, t0, SkewLengthA, 0);
+      queue_bring_up(SkewLengthA, QueueLongestLatency, tag, t0);
 
-      wait_window_started();
-      set_front_end(SkewLengthB, QueuePeriod, QueueLowLatency,
-                    release_minimum(below ? QueueLowLatency : QueueLongestLatency - 3));
-      commit();
-      tag = queue_window(release_delay, t0);
+      queue_next_window(SkewLengthB, QueueLowLatency,
+                        release_minimum(below ? QueueLowLatency : QueueLongestLatency - 3),
+                        tag, t0);
       early_port_hits(tag, t0, SkewLengthB, SkewLengthA);
       measure_ready = 1;
       ready_limit = ready_bound(1);
@@ -2616,15 +2635,7 @@ package cb_tb_tests_pkg;
     task test_skew_quiet_port();
       int t0;
       int tag;
-      hit_latency   = QueueLongestLatency;
-      release_delay = release_minimum(QueueLongestLatency);
-      wait_init();
-      short_period_caps();
-      silent_layer1();
-      apb.set(RegMaskCfg, 0);
-      bring_up(SkewQuietLength, QueuePeriod);
-      tag = queue_window(release_delay, t0);
-      early_port_hits(tag, t0, SkewQuietLength, 0, ch_per_port);
+      queue_bring_up(SkewQuietLength, QueueLongestLatency, tag, t0, ch_per_port);
       measure_ready = 1;
       ready_limit = ready_bound(1);
       expect_nonzero = '{"BINNED"};
@@ -2642,19 +2653,11 @@ package cb_tb_tests_pkg;
       for (int p = 0; p < num_ports; p++) begin
         for (int i = 0; i < ch_per_port; i++) chan_input[p*ch_per_port+i] = i;
       end
-      hit_latency   = QueueLongestLatency;
-      release_delay = release_minimum(QueueLongestLatency);
-      wait_init();
-      short_period_caps();
-      bring_up(BatchLengthA, QueuePeriod);
-      tag_a = queue_window(release_delay, t0);
+      queue_bring_up(BatchLengthA, QueueLongestLatency, tag_a, t0, 0, .quiet(0));
       seal = t0 + BatchLengthA * period + QueueLongestLatency;
 
-      wait_window_started();
-      set_front_end(BatchLengthB, QueuePeriod, BatchLatencyB,
-                    release_minimum(QueueLongestLatency - 3));
-      commit();
-      tag_b = queue_window(release_delay, t0);
+      queue_next_window(BatchLengthB, BatchLatencyB, release_minimum(QueueLongestLatency - 3),
+                        tag_b, t0);
       check(t0 + 3 * period + BatchLatencyB == seal, "B2 is not sealed with A3");
 
       // GSN 3 to 6 on ports 1, 2, 3 and 0. A port with two bursts (small size) sends them in
@@ -2683,24 +2686,14 @@ package cb_tb_tests_pkg;
     task test_batch_seal_latency_zero();
       int t0;
       int tag;
-      hit_latency   = QueueLongestLatency;
-      release_delay = release_minimum(QueueLongestLatency);
-      wait_init();
-      short_period_caps();
-      silent_layer1();
-      apb.set(RegMaskCfg, 0);
-      bring_up(BatchLengthA, QueuePeriod);
-      tag = queue_window(release_delay, t0);
+      queue_bring_up(BatchLengthA, QueueLongestLatency, tag, t0, 0);
       for (int ch = 0; ch < ch_per_port; ch++) begin
         int channel = ch_per_port + ch;
         dig[1].push(t0 + BatchLengthA * period + QueueLongestLatency - ch_per_port - 4 + ch,
                     hit_word(tag, channel, BatchLengthA - 1, hold_amp(channel, 0)));
       end
 
-      wait_window_started();
-      set_front_end(SkewLengthA, QueuePeriod, 0, release_minimum(QueueLongestLatency - 3));
-      commit();
-      tag = queue_window(release_delay, t0);
+      queue_next_window(SkewLengthA, 0, release_minimum(QueueLongestLatency - 3), tag, t0);
       early_port_hits(tag, t0, SkewLengthA, BatchLengthA, ch_per_port);
       measure_ready = 1;
       ready_limit = ready_bound(BatchLengthA + 1);
@@ -2714,12 +2707,7 @@ package cb_tb_tests_pkg;
     task test_pool_stall_queue_full();
       bit [31:0] steps;
       int t_hold;
-      hit_latency   = QueueLowLatency;
-      release_delay = QueueStallDelay;
-      wait_init();
-      short_period_caps();
-      apb.set(RegMaskCfg, 0);
-      bring_up(16, QueueStallPeriod);
+      short_period_bring_up(16, QueueStallPeriod, QueueLowLatency, QueueStallDelay, .mask_off(1));
       shower.kind = ShowerDense;
       shower.peak = 200;
       shower.noise_permille = 0;
@@ -2762,15 +2750,7 @@ package cb_tb_tests_pkg;
     task test_reset_queue_one_cycle();
       int t0;
       int tag;
-      hit_latency   = QueueLongestLatency;
-      release_delay = release_minimum(QueueLongestLatency);
-      wait_init();
-      short_period_caps();
-      silent_layer1();
-      apb.set(RegMaskCfg, 0);
-      bring_up(QueueResetLength, QueuePeriod);
-      tag = queue_window(release_delay, t0);
-      early_port_hits(tag, t0, QueueResetLength, 0);
+      queue_bring_up(QueueResetLength, QueueLongestLatency, tag, t0);
       wait_until(t0 + QueueResetStep * period + period / 2);
       do_reset(1);
       stim_end = 0;
