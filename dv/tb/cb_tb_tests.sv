@@ -2472,15 +2472,7 @@ package cb_tb_tests_pkg;
     task test_lane_hold(int step_period, int latency, int delay, bit late_every_step);
       int t0;
       int tag;
-      hit_latency   = latency;
-      release_delay = delay;
-      wait_init();
-
-      // Caps that keep 18 + caps below the period
-      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
-      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
-      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
-      bring_up(HoldLength, step_period);
+      short_period_bring_up(HoldLength, step_period, latency, delay);
       tag = open_window(t0);
 
       // At the small size four rounds of pile-up give port 0 more hits per step than its FIFO
@@ -2562,6 +2554,7 @@ package cb_tb_tests_pkg;
       apb.set(RegL1Thr, 32767);
     endtask
 
+    // Caps that keep 18 + caps below the period
     task short_period_caps();
       apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
       apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
@@ -2868,16 +2861,9 @@ package cb_tb_tests_pkg;
     task test_gsn_wrap();
       int gsn = 0;
       int port = num_ports - 1;
-      int short_delay;
-      hit_latency = 96;
-      short_delay = hit_latency + 4 * ch_per_port + 32;
-      release_delay = short_delay;
+      int short_delay = release_minimum(96);
       jitter = 24;
-      wait_init();
-      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
-      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
-      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
-      bring_up(WrapFirstLength, WrapPeriod);
+      short_period_bring_up(WrapFirstLength, WrapPeriod, 96, short_delay);
       apb.set(RegMaskCfg, 24 | 4 << 8 | 32 << 16);
       apb.set(RegReleaseSteps, 100);
       for (int w = 0; w < WrapWindows && !apb.aborted; w++) begin
