@@ -1,7 +1,9 @@
-// Assertions on the APB port, the parameter queue, table access and the init window.
+// Assertions on the APB port, the parameter queue, table access, init and interrupt status.
 module cb_regs_chk
   import cb_pkg::*;
 #(
+    parameter int NumPorts   = NumPortsFull,
+    parameter int NumCores   = NumCoresFull,
     parameter int NumTargets = NumPortsFull + NumCoresFull
 ) (
     input logic clk,
@@ -37,7 +39,30 @@ module cb_regs_chk
     input logic                  tbl_busy,
 
     // INIT
-    input logic init_busy
+    input logic init_busy,
+
+    // INTERRUPT SOURCES, in the cycle of each unit's event line
+    input logic [NumCores-1:0] sec,
+    input logic [NumCores-1:0] ded,
+    input logic [NumCores-1:0] parity,
+    input logic [NumCores-1:0] scrub_sec,
+    input logic [NumCores-1:0] scrub_ded,
+    input logic [NumPorts-1:0] stuck_event,
+    input logic                win_refused,
+    input logic                release_miss,
+    input logic                step_done,
+    input logic [        15:0] step_cycles,
+    input logic [        15:0] step_budget,
+    input logic                rec_written,
+    input logic                rec_dropped,
+    input logic                trig_late,
+    input logic                trig_dropped,
+    input logic                degraded,
+
+    // INTERRUPT STATUS
+    input logic [IrqW-1:0] irq_status,
+    input logic [IrqW-1:0] irq_enable,
+    input logic            irq
 );
 
   default clocking cb @(posedge clk);
@@ -158,9 +183,57 @@ module cb_regs_chk
   a_init_length :
   assert property (init_busy == (cycles_q < ($clog2(InitCycles) + 1)'(InitCycles)));
 
+  // ==========================================================================
+  // INTERRUPT STATUS
+  // ==========================================================================
+  localparam logic [15:0] AddrIrqStatus = 16'h080;
+
+  logic [IrqW-1:0] irq_event;
+  logic            irq_clear;
+
+  // The budget is the value of the decision cycle, which is the cycle of step_done
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IrqDed]         = |ded || |scrub_ded;
+    irq_event[IrqParity]      = |parity;
+    irq_event[IrqRecDrop]     = rec_dropped;
+    irq_event[IrqTrigLate]    = trig_late;
+    irq_event[IrqTrigDrop]    = trig_dropped;
+    irq_event[IrqWinRefused]  = win_refused;
+    irq_event[IrqReleaseMiss] = release_miss;
+    irq_event[IrqOverrun]     = step_done && step_cycles > step_budget;
+    irq_event[IrqDegraded]    = degraded;
+    irq_event[IrqStuck]       = |stuck_event;
+    irq_event[IrqRecord]      = rec_written;
+    irq_event[IrqSec]         = |sec || |scrub_sec;
+  end
+
+  assign irq_clear = psel && penable && pready && pwrite && !pslverr && paddr == AddrIrqStatus;
+
+  for (genvar b = 0; b < IrqW; b++) begin : g_irq
+    a_irq_set :
+    assert property (irq_event[b] |-> ##2 irq_status[b]);
+
+    a_irq_from_event :
+    assert property (!irq_status[b] ##1 irq_status[b] |-> $past(irq_event[b], 2));
+
+    a_irq_held :
+    assert property (irq_status[b] && !(irq_clear && pwdata[b]) |=> irq_status[b]);
+
+    // A clear completes in its access cycle, and an event line high in the cycle before still
+    // sets the bit behind it
+    a_irq_cleared :
+    assert property (irq_clear && pwdata[b] |=> irq_status[b] == $past(irq_event[b], 2));
+  end
+
+  a_irq_pin :
+  assert property (irq == |(irq_status & irq_enable));
+
 endmodule
 
 bind cb_regs cb_regs_chk #(
+    .NumPorts  (NumPorts),
+    .NumCores  (NumCores),
     .NumTargets(NumTargets)
 ) u_regs_chk (
     .clk           (clk),
@@ -188,5 +261,24 @@ bind cb_regs cb_regs_chk #(
     .tbl_req       (tbl.req),
     .tbl_ack       (tbl.ack),
     .tbl_busy      (tbl_busy),
-    .init_busy     (init_busy)
+    .init_busy     (init_busy),
+    .sec           (stat.sec),
+    .ded           (stat.ded),
+    .parity        (stat.parity),
+    .scrub_sec     (stat.scrub_sec),
+    .scrub_ded     (stat.scrub_ded),
+    .stuck_event   (stat.stuck_event),
+    .win_refused   (stat.win_refused),
+    .release_miss  (stat.release_miss),
+    .step_done     (stat.step_done),
+    .step_cycles   (stat.step_cycles),
+    .step_budget   (glob_q.step_budget),
+    .rec_written   (stat.rec_written),
+    .rec_dropped   (stat.rec_dropped),
+    .trig_late     (stat.trig_late),
+    .trig_dropped  (stat.trig_dropped),
+    .degraded      (stat.degraded),
+    .irq_status    (irq_status),
+    .irq_enable    (irq_enable_q),
+    .irq           (irq)
 );
