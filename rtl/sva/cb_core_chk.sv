@@ -1,4 +1,4 @@
-// Assertions on the weight pipeline, macro sharing, scrub write-back and recurrent carry.
+// Assertions on the weight pipeline, macro sharing, error pulses, scrub write-back and carry.
 module cb_core_chk
   import cb_pkg::*;
 #(
@@ -35,7 +35,10 @@ module cb_core_chk
     input logic                    tbl_slot,
     input logic   [    Groups-1:0] mem_slot,
     input logic   [    Groups-1:0] param_slot,
-    input logic   [    Groups-1:0] rec_sel
+    input logic   [    Groups-1:0] rec_sel,
+    input logic                    sec,
+    input logic                    ded,
+    input logic                    parity
 );
 
   localparam bit HostsL2 = Core < NumCores / 2;
@@ -69,6 +72,18 @@ module cb_core_chk
   assert property (fire_valid |-> (fire_phase == PhaseL1 && cmp_layer == LayerL1) ||
                                   (fire_phase == PhaseL2 && cmp_layer == LayerL2) ||
                                   (fire_phase == PhaseRo && cmp_layer == LayerRo));
+
+  // ==========================================================================
+  // ERROR PULSES
+  // ==========================================================================
+  // The interrupt set cycles are counted from these pulses, which must follow the weight read
+  // by exactly three cycles and the compare by one
+  a_sec_from_read :
+  assert property (sec |-> $past(dp_access, 3));
+  a_ded_from_read :
+  assert property (ded |-> $past(dp_access, 3));
+  a_parity_from_compare :
+  assert property (parity |-> $past(fire_hosted));
 
   // ==========================================================================
   // MACRO SHARING
@@ -143,6 +158,11 @@ module cb_core_chk
   a_recurrent_copies :
   assert property (rec_sel == {Groups{HostsL2 && cmp_layer == LayerL2}});
 
+  // A neuron command takes the parameter store in the cycle after its acceptance, so a compare
+  // of this core must find the store free and its slot select on the compare layer
+  a_store_free_at_compare :
+  assert property (fire_hosted |-> !tbl_own && param_slot == {Groups{layer_slot}});
+
 endmodule
 
 // The weight pipeline and macro sharing are observed inside the synapse memory and the
@@ -181,5 +201,8 @@ bind cb_core_slice cb_core_chk #(
     .tbl_slot    (u_neuron.tbl_slot_q),
     .mem_slot    (u_neuron.mem_slot_q),
     .param_slot  (u_neuron.param_slot_q),
-    .rec_sel     (u_neuron.rec_sel_q)
+    .rec_sel     (u_neuron.rec_sel_q),
+    .sec         (stat.sec[Core]),
+    .ded         (stat.ded[Core]),
+    .parity      (stat.parity[Core])
 );
