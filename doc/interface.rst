@@ -633,8 +633,8 @@ one wait state in the read multiplexer and returns the register, counter and sta
 first access cycle. By the rule at the top of this document, a read whose first access cycle is
 ``c`` therefore sees every change of STATUS, MASK_STATUS and STUCK_STATUS of the cycles up to
 ``c - 1``, its setup cycle included, and none of cycle ``c`` or later. An interrupt status bit is
-set from the unit's registered event line, so it shows an event of cycle ``t`` from ``t + 1`` or
-``t + 2``, and a read whose first access cycle is ``c`` sees every event up to ``c - 2``.
+set in a fixed cycle after its event (see Interrupt status below), and a read whose first access
+cycle is ``c`` sees the bit when its set cycle is ``c`` or earlier.
 
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an
@@ -778,11 +778,12 @@ cycle and takes one wait state more.
      - IRQ_STATUS
      - W1C
      - [0] DED, [1] PARITY, [2] REC_DROP, [3] TRIG_LATE, [4] TRIG_DROP, [5] WIN_REFUSED,
-       [6] RELEASE_MISS, [7] OVERRUN, [8] DEGRADED, [9] STUCK, [10] RECORD, [11] SEC (0)
+       [6] RELEASE_MISS, [7] OVERRUN, [8] DEGRADED, [9] STUCK, [10] RECORD, [11] SEC (0).
+       Set cycles under Interrupt status.
    * - 0x084
      - IRQ_ENABLE
      - RW
-     - [11:0] (0), ``irq = |(IRQ_STATUS & IRQ_ENABLE)``
+     - [11:0] (0), ``irq = |(IRQ_STATUS & IRQ_ENABLE)`` in every cycle
    * - 0x100 to 0x170
      - counters
      - RO
@@ -877,8 +878,116 @@ cycle and takes one wait state more.
      -
      -
 
-Interrupt status bits are set by the event of the same name. DEGRADED and RECORD are set when a
-record with the degraded flag, or any record, is pushed.
+Interrupt status
+~~~~~~~~~~~~~~~~
+
+Each IRQ_STATUS bit is set by the events below and stays set until software clears it. The set
+cycle is the first cycle in which the bit reads as set, and ``irq`` is high from the same cycle
+when the bit is enabled in IRQ_ENABLE. It is counted from a reference cycle that this document
+already defines for the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 28 14
+
+   * - Bit
+     - Event
+     - Reference cycle
+     - Set cycle
+   * - 0 DED
+     - a datapath weight read finds two flipped bits in a half row
+     - the event's bus cycle ``t``
+     - ``t + 5``
+   * - 0 DED
+     - the scrubber finds two flipped bits
+     - none
+     - not defined
+   * - 1 PARITY
+     - a compare reads a membrane with a parity error
+     - the layer's fire compare ``f``
+     - ``f + 3``
+   * - 2 REC_DROP
+     - a record push finds the record FIFO full
+     - the push, ``E + 3`` of the window's last step
+     - ``E + 5``
+   * - 3 TRIG_LATE
+     - a late trigger
+     - its issue cycle ``I``
+     - ``I + 2``
+   * - 4 TRIG_DROP
+     - a decision arrives while 14 triggers are pending
+     - its arrival ``A = E + 3``
+     - ``E + 5``
+   * - 5 WIN_REFUSED
+     - a refused ``window_start``
+     - the cycle ``T0`` in which it is high
+     - ``T0 + 2``
+   * - 6 RELEASE_MISS
+     - a step is released after ``R(g)``
+     - its actual release ``R'(g)``
+     - ``R'(g) + 1``
+   * - 7 OVERRUN
+     - ``D > STEP_BUDGET``
+     - the step's ``E``
+     - ``E + 1``
+   * - 8 DEGRADED
+     - a record with the degraded flag is written into the record FIFO
+     - the push, ``E + 3`` of the window's last step
+     - ``E + 5``
+   * - 9 STUCK
+     - a channel becomes stuck-masked
+     - the cycle ``u`` of its STUCK_STATUS change
+     - ``u + 4``
+   * - 10 RECORD
+     - a record is written into the record FIFO
+     - the push, ``E + 3`` of the window's last step
+     - ``E + 5``
+   * - 11 SEC
+     - a datapath weight read finds one flipped bit in a half row
+     - the event's bus cycle ``t``
+     - ``t + 5``
+   * - 11 SEC
+     - the scrubber writes back a corrected row
+     - none
+     - not defined
+
+Notes on the reference cycles:
+
+- The bus cycle ``t`` of an event is its slot in the event rows of the table under Step execution
+  and timing. Every core that reads a row for the event reads it in ``t``, and a readout event
+  that loads the carry reads its recurrent row in the same cycle. The fire compare ``f`` is the
+  compare row of the layer in that table, and only the cores that host the layer compare in it.
+- A record that finds the FIFO full is dropped and sets REC_DROP alone. A written record with the
+  degraded flag sets RECORD and DEGRADED in the same cycle.
+- ``R'(g)`` is the first cycle in which the late step can start, so it starts at
+  ``S(g) = max(R'(g), E(g - 1))``. ``R'(g) = S(g)`` when the step before it has ended by then, and
+  ``R(g) + 1 <= R'(g) <= S(g)`` otherwise.
+- OVERRUN uses the budget check under Step execution and timing, which is made in the decision
+  cycle ``E - 1``.
+- A read whose first access cycle is ``u + 1`` is the first to see the STUCK_STATUS change.
+  With ``r`` the set cycle of STUCK, a STUCK_STATUS read whose first access cycle is ``c`` sees
+  the new stuck bit exactly when ``c >= r - 3``.
+- The scrubber walks the rows only in free datapath cycles, so its events have no defined cycle.
+  A test can expect them only after the scrub has passed the row.
+
+Events that meet in one cycle have these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events in one cycle
+     - Outcome
+   * - set cycles of different bits
+     - Each bit is set.
+   * - several events with the same set cycle for one bit, or an event while the bit is set
+     - The bit is set once and stays set. Each event is still counted by its counter.
+   * - an IRQ_STATUS write with a 1 for the bit completing in cycle ``c``
+     - The bit reads as clear from ``c + 1`` unless one of its events has the set cycle
+       ``c + 1``. Such an event wins and the bit stays set. Events with a set cycle of ``c`` or
+       earlier are cleared.
+   * - an IRQ_ENABLE write completing in cycle ``c``
+     - ``irq`` follows the new enable from ``c + 1``.
 
 Parameters, commit and pause
 ----------------------------
