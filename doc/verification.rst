@@ -605,6 +605,97 @@ ones.
    * - regs
      - reset values and access types, PSLVERR cases, counters, W1C, commit and queue allocation
 
+Bound assertions
+----------------
+
+The checkers of ``rtl/sva/`` are bound into the RTL by ``rtl/cb_snn_sva.f``. They run in every
+top-level test and in the unit testbenches that list them, and a failing assertion fails its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Checker
+     - Bound to
+     - Asserts
+   * - cb_hit_port_chk
+     - cb_hit_port
+     - hit and sample streams, the ready bound, seal order and conservation
+   * - cb_hit_ingest_chk
+     - cb_hit_ingest
+     - ingest FIFO, open step and the stream to the conditioner
+   * - cb_hit_conditioner_chk
+     - cb_noise_conditioner
+     - seal sequence, bank swap and flush
+   * - cb_seal_masked_chk
+     - cb_noise_conditioner
+     - the masked hits carried by every seal token
+   * - cb_binner_chk
+     - cb_time_binner
+     - sample and descriptor handshakes, order, release and the queue hold
+   * - cb_bin_queue_chk
+     - cb_sample_queue
+     - capacity, macro port conflicts, order, GSN rebuild and reset
+   * - cb_bin_lane_chk
+     - cb_pool_lane
+     - pool ring ownership and conservation per step
+   * - cb_bin_desc_chk
+     - cb_desc_queue
+     - FIFO bounds, GSN order and the release schedule
+   * - cb_bin_conservation_chk
+     - cb_time_binner
+     - hit conservation from the sample streams to the descriptors
+   * - cb_seq_chk
+     - cb_step_sequencer
+     - event bus, phase order, pool reads and step length
+   * - cb_core_chk
+     - cb_core_slice
+     - weight pipeline, error pulses, macro sharing, table handshake, scrub write-back, recurrent
+       carry, select copies and the parameter store at a compare
+   * - cb_out_chk
+     - cb_trigger_out
+     - the readout's parameter set, stream protocol, record FIFO, trigger queue and pin,
+       decisions and records
+   * - cb_regs_chk
+     - cb_regs
+     - APB protocol, parameter queue, table access, init window and interrupt status
+
+The interrupt status and parameter set assertions are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Checks
+   * - ``a_irq_set``, one per bit
+     - an event line of a source sets its IRQ_STATUS bit exactly two cycles later. OVERRUN takes
+       the step's D against the STEP_BUDGET value of the decision cycle.
+   * - ``a_irq_from_event``
+     - a bit rises only two cycles after an event line of its own
+   * - ``a_irq_held``, ``a_irq_cleared``
+     - a bit stays set until an IRQ_STATUS write with a 1 for it completes at the APB pins, and
+       in the cycle after that write it holds exactly the event lines of the cycle before the
+       write
+   * - ``a_irq_pin``
+     - ``irq`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` in every cycle
+   * - ``a_sec_from_read``, ``a_ded_from_read``, ``a_parity_from_compare``
+     - a core's SEC and DED pulses come exactly three cycles after its datapath read, and its
+       parity pulse one cycle after its compare
+   * - ``a_ro_set_stable``, ``a_ro_set_at_row``
+     - the readout's parameter set index does not change from the cycle in which the readout
+       takes the set's fields (the cycle before the decision cycle) to its decision row (the
+       cycle after the decision cycle)
+   * - ``a_store_free_at_compare``
+     - in a compare of the core, no neuron table command owns the parameter store and the store's
+       slot select is that of the compare layer
+
+Together these fix the set cycles of the interface specification for the datapath DED and SEC,
+PARITY and OVERRUN. The event lines of the other sources sit at their reference cycles by the
+structure of their units (the push, the trigger pin, the arrival, the ``window_start`` cycle, the
+cycle before ``R'(g)`` and ``u + 2``), which no assertion checks. The set cycles at the pins are
+left to a top-level test.
+
 Formal proofs
 -------------
 
