@@ -70,6 +70,7 @@ module cb_counters
   logic                pool_stall_q;
   logic                step_done_q;
   logic [        15:0] step_cycles_q;
+  logic                overrun_q;  // compared with the budget of the decision cycle
   logic                shed_step_q;
   logic [   HitsW-1:0] binned_hits_q;
   logic [   HitsW-1:0] shed_hits_q;
@@ -102,6 +103,7 @@ module cb_counters
       pool_stall_q     <= 1'b0;
       step_done_q      <= 1'b0;
       step_cycles_q    <= '0;
+      overrun_q        <= 1'b0;
       shed_step_q      <= 1'b0;
       binned_hits_q    <= '0;
       shed_hits_q      <= '0;
@@ -132,6 +134,7 @@ module cb_counters
       pool_stall_q     <= stat.pool_stall;
       step_done_q      <= stat.step_done;
       step_cycles_q    <= stat.step_cycles;
+      overrun_q        <= stat.step_done & (stat.step_cycles > step_budget);
       shed_step_q      <= stat.shed_step;
       binned_hits_q    <= stat.binned_hits;
       shed_hits_q      <= stat.shed_hits;
@@ -163,13 +166,10 @@ module cb_counters
     for (int i = 0; i < NumCores; i++) core_ones = core_ones + IncW'(bits[i]);
   endfunction
 
-  logic                             overrun;
   // STEP_MAX keeps a maximum, so its increment slot stays unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumCounters-1:0][IncW-1:0] increment;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign overrun = step_done_q & (step_cycles_q > step_budget);
 
   always_comb begin
     increment                    = '0;
@@ -188,7 +188,7 @@ module cb_counters
     increment[CntSteps]          = IncW'(step_done_q);
     increment[CntShedSteps]      = IncW'(step_done_q & shed_step_q);
     increment[CntSpikesDropped]  = step_done_q ? IncW'(spikes_dropped_q) : '0;
-    increment[CntStepOverrun]    = IncW'(overrun);
+    increment[CntStepOverrun]    = IncW'(overrun_q);
     increment[CntRecords]        = IncW'(rec_written_q);
     increment[CntRecordsDropped] = IncW'(rec_dropped_q);
     increment[CntTriggers]       = IncW'(trig_issued_q);
@@ -251,7 +251,7 @@ module cb_counters
     irq_set[IrqTrigDrop]    = trig_dropped_q;
     irq_set[IrqWinRefused]  = win_refused_q;
     irq_set[IrqReleaseMiss] = release_miss_q;
-    irq_set[IrqOverrun]     = overrun;
+    irq_set[IrqOverrun]     = overrun_q;
     irq_set[IrqDegraded]    = degraded_q;
     irq_set[IrqStuck]       = |stuck_event_q;
     irq_set[IrqRecord]      = rec_written_q;
