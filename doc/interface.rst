@@ -1092,7 +1092,7 @@ every access and only the rows its events need (Wrec rows only when the carry is
      - that half row contributes zero, the window in progress is poisoned, DED, interrupt status
        ``DED``
    * - scrubber finds one flipped bit
-     - written back, SCRUB_CORRECTED
+     - written back, SCRUB_CORRECTED, interrupt status ``SEC``
    * - scrubber finds two flipped bits
      - SCRUB_DED, interrupt status ``DED``, no write-back
    * - membrane parity error
