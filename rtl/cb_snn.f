@@ -28,6 +28,7 @@ rtl/bin/cb_xbar.sv
 rtl/bin/cb_radix_pass.sv
 rtl/bin/cb_pool_lane.sv
 rtl/bin/cb_desc_queue.sv
+rtl/bin/cb_bin_front.sv
 rtl/bin/cb_time_binner.sv
 rtl/seq/cb_lane_merge.sv
 rtl/seq/cb_spike_router.sv

@@ -1,4 +1,4 @@
-// Time binner without its pooling lanes, with flat ports.
+// Binner front end with flat ports, for layout of the binner without its pooling lanes.
 module cb_binner_flat
   import cb_pkg::*;
   import cb_bin_pkg::*;
@@ -64,7 +64,12 @@ module cb_binner_flat
 );
   cb_timer_if timer ();
   cb_cfg_if #(.NumCh(NumCh)) cfg ();
+  cb_sample_if smp[NumPorts] ();
   cb_desc_if desc ();
+  cb_stat_if #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort)
+  ) stat ();
 
   // PORT MAPPING
   assign timer_now             = timer.now;
@@ -85,20 +90,29 @@ module cb_binner_flat
   assign cfg_ws_accept         = cfg.ws_accept;
   assign cfg_ws_refuse         = cfg.ws_refuse;
 
-  assign desc_valid            = desc.valid;
-  assign desc.ready            = desc_ready;
-  assign desc_head             = desc.head;
-  assign desc_backlog          = desc.backlog;
-  assign desc.free_valid       = 1'b0;
-  assign desc.free_count       = '0;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_smp
+    assign smp[p].valid = smp_valid[p];
+    assign smp[p].data  = smp_data[p];
+    assign smp_ready[p] = smp[p].ready;
+  end
 
-  assign pool_stall            = |lane_stall;
+  assign desc_valid      = desc.valid;
+  assign desc.ready      = desc_ready;
+  assign desc_head       = desc.head;
+  assign desc_backlog    = desc.backlog;
+  assign desc.free_valid = 1'b0;
+  assign desc.free_count = '0;
 
-  // WINDOW TIMER
-  logic       info_valid;
-  step_info_t info;
+  assign win_opened      = stat.win_opened;
+  assign win_refused     = stat.win_refused;
+  assign release_miss    = stat.release_miss;
+  assign pool_stall      = stat.pool_stall;
+  assign window_open     = stat.window_open;
 
-  cb_window_timer u_timer (
+  cb_bin_front #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort)
+  ) u_front (
       .clk         (clk),
       .rst_n       (rst_n),
       .window_start(window_start),
@@ -106,60 +120,16 @@ module cb_binner_flat
       .eos         (eos),
       .timer       (timer),
       .cfg         (cfg),
-      .info_valid  (info_valid),
-      .info        (info),
-      .window_open (window_open),
-      .win_opened  (win_opened),
-      .win_refused (win_refused)
-  );
-
-  // SAMPLE QUEUES
-  logic    [NumPorts-1:0] head_valid;
-  logic    [NumPorts-1:0] head_ready;
-  sample_t [NumPorts-1:0] head_data;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
-    cb_sample_queue #(
-        .ChPerPort(ChPerPort)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (smp_valid[p]),
-        .in_ready (smp_ready[p]),
-        .in_data  (smp_data[p]),
-        .out_valid(head_valid[p]),
-        .out_ready(head_ready[p]),
-        .out_data (head_data[p])
-    );
-  end
-
-  // CROSSBAR
-  cb_xbar #(
-      .NumPorts (NumPorts),
-      .ChPerPort(ChPerPort)
-  ) u_xbar (
-      .in_valid (head_valid),
-      .in_ready (head_ready),
-      .in_data  (head_data),
-      .out_valid(lane_valid),
-      .out_ready(lane_ready),
-      .out_data (lane_data)
-  );
-
-  // DESCRIPTORS AND RELEASE
-  cb_desc_queue #(
-      .NumLanes(NumLanes)
-  ) u_desc_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .now         (timer.now),
-      .info_valid  (info_valid),
-      .info        (info),
+      .smp         (smp),
+      .desc        (desc),
+      .stat        (stat),
+      .lane_valid  (lane_valid),
+      .lane_ready  (lane_ready),
+      .lane_data   (lane_data),
       .done_valid  (done_valid),
       .done_ready  (done_ready),
       .done_data   (done_data),
-      .desc        (desc),
-      .release_miss(release_miss)
+      .lane_stall  (lane_stall)
   );
 
 endmodule

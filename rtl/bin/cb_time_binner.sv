@@ -1,4 +1,4 @@
-// Window timer, sample queues, crossbar, pooling lanes, event pools and release schedule.
+// Time binner: the front end beside the pooling lanes and their event pools.
 // NumCores is part of the shared unit header and has no use in the binner.
 // verilator lint_off UNUSEDPARAM
 module cb_time_binner
@@ -27,13 +27,21 @@ module cb_time_binner
     $error("descriptor fields hold at most MaxLanes pooling lanes");
   end
 
-  // ==========================================================================
-  // WINDOW TIMER
-  // ==========================================================================
-  logic                   info_valid;
-  cb_bin_pkg::step_info_t info;
+  logic                   [NumLanes-1:0][NumPorts-1:0] lane_valid;
+  logic                   [NumLanes-1:0][NumPorts-1:0] lane_ready;
+  sample_t                [NumPorts-1:0]               lane_data;
+  logic                   [NumLanes-1:0]               done_valid;
+  logic                   [NumLanes-1:0]               done_ready;
+  cb_bin_pkg::lane_done_t [NumLanes-1:0]               done_data;
+  logic                   [NumLanes-1:0]               lane_stall;
 
-  cb_window_timer u_timer (
+  // ==========================================================================
+  // FRONT END
+  // ==========================================================================
+  cb_bin_front #(
+      .NumPorts (NumPorts),
+      .ChPerPort(ChPerPort)
+  ) u_front (
       .clk         (clk),
       .rst_n       (rst_n),
       .window_start(window_start),
@@ -41,69 +49,21 @@ module cb_time_binner
       .eos         (eos),
       .timer       (timer),
       .cfg         (cfg),
-      .info_valid  (info_valid),
-      .info        (info),
-      .window_open (stat.window_open),
-      .win_opened  (stat.win_opened),
-      .win_refused (stat.win_refused)
-  );
-
-  // ==========================================================================
-  // SAMPLE QUEUES
-  // ==========================================================================
-  logic    [NumPorts-1:0] smp_valid;
-  logic    [NumPorts-1:0] smp_ready;
-  sample_t [NumPorts-1:0] smp_data;
-  logic    [NumPorts-1:0] head_valid;
-  logic    [NumPorts-1:0] head_ready;
-  sample_t [NumPorts-1:0] head_data;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
-    assign smp_valid[p] = smp[p].valid;
-    assign smp_data[p]  = smp[p].data;
-    assign smp[p].ready = smp_ready[p];
-
-    cb_sample_queue #(
-        .ChPerPort(ChPerPort)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (smp_valid[p]),
-        .in_ready (smp_ready[p]),
-        .in_data  (smp_data[p]),
-        .out_valid(head_valid[p]),
-        .out_ready(head_ready[p]),
-        .out_data (head_data[p])
-    );
-  end
-
-  // ==========================================================================
-  // CROSSBAR
-  // ==========================================================================
-  logic    [NumLanes-1:0][NumPorts-1:0] lane_valid;
-  logic    [NumLanes-1:0][NumPorts-1:0] lane_ready;
-  sample_t [NumPorts-1:0]               lane_data;
-
-  cb_xbar #(
-      .NumPorts (NumPorts),
-      .ChPerPort(ChPerPort)
-  ) u_xbar (
-      .in_valid (head_valid),
-      .in_ready (head_ready),
-      .in_data  (head_data),
-      .out_valid(lane_valid),
-      .out_ready(lane_ready),
-      .out_data (lane_data)
+      .smp         (smp),
+      .desc        (desc),
+      .stat        (stat),
+      .lane_valid  (lane_valid),
+      .lane_ready  (lane_ready),
+      .lane_data   (lane_data),
+      .done_valid  (done_valid),
+      .done_ready  (done_ready),
+      .done_data   (done_data),
+      .lane_stall  (lane_stall)
   );
 
   // ==========================================================================
   // POOLING LANES
   // ==========================================================================
-  logic                   [NumLanes-1:0] done_valid;
-  logic                   [NumLanes-1:0] done_ready;
-  cb_bin_pkg::lane_done_t [NumLanes-1:0] done_data;
-  logic                   [NumLanes-1:0] lane_stall;
-
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
     cb_pool_lane #(
         .NumPorts (NumPorts),
@@ -124,27 +84,5 @@ module cb_time_binner
         .done_data (done_data[k])
     );
   end
-
-  assign stat.pool_stall = |lane_stall;
-
-  // ==========================================================================
-  // DESCRIPTORS AND RELEASE
-  // ==========================================================================
-  cb_desc_queue #(
-      .NumLanes(NumLanes)
-  ) u_desc_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .now         (timer.now),
-      .info_valid  (info_valid),
-      .info        (info),
-      .done_valid  (done_valid),
-      .done_ready  (done_ready),
-      .done_data   (done_data),
-      .desc        (desc),
-      .release_miss(stat.release_miss)
-  );
-
-  assign stat.backlog = desc.backlog;
 
 endmodule

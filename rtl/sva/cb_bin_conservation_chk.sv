@@ -88,7 +88,7 @@ module cb_bin_conservation_chk
 
 endmodule
 
-bind cb_time_binner cb_bin_conservation_chk #(
+bind cb_bin_front cb_bin_conservation_chk #(
     .NumPorts(NumPorts)
 ) u_bin_conservation_chk (
     .clk             (clk),

@@ -185,7 +185,7 @@ module cb_binner_chk
 
 endmodule
 
-bind cb_time_binner cb_binner_chk #(
+bind cb_bin_front cb_binner_chk #(
     .NumPorts (NumPorts),
     .ChPerPort(ChPerPort)
 ) u_binner_chk (

@@ -9,9 +9,9 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang --top cb_time_binner_fv cb_pkg.sv cb_timer_if.sv cb_cfg_if.sv cb_sample_if.sv cb_desc_if.sv cb_pool_rd_if.sv cb_stat_if.sv cb_ram_ff.sv cb_ram_2p.sv cb_bin_pkg.sv cb_window_timer.sv cb_sample_queue.sv cb_xbar.sv cb_radix_pass.sv cb_pool_lane.sv cb_desc_queue.sv cb_time_binner.sv cb_time_binner_fv.sv
+read_slang --top cb_time_binner_fv cb_pkg.sv cb_timer_if.sv cb_cfg_if.sv cb_sample_if.sv cb_desc_if.sv cb_pool_rd_if.sv cb_stat_if.sv cb_ram_ff.sv cb_ram_2p.sv cb_bin_pkg.sv cb_window_timer.sv cb_sample_queue.sv cb_xbar.sv cb_radix_pass.sv cb_pool_lane.sv cb_desc_queue.sv cb_bin_front.sv cb_time_binner.sv cb_time_binner_fv.sv
 hierarchy -top cb_time_binner_fv
-cutpoint w:u_binner.info_valid w:u_binner.info w:timer.now
+cutpoint w:u_binner.u_front.info_valid w:u_binner.u_front.info w:timer.now
 prep -top cb_time_binner_fv
 # queue rows as flip-flops, faster than the array theory
 memory_map
@@ -34,5 +34,6 @@ chformal -assert -remove c:a_never_over_resolved c:a_conserved_at_rest %u
 ../../../rtl/bin/cb_radix_pass.sv
 ../../../rtl/bin/cb_pool_lane.sv
 ../../../rtl/bin/cb_desc_queue.sv
+../../../rtl/bin/cb_bin_front.sv
 ../../../rtl/bin/cb_time_binner.sv
 cb_time_binner_fv.sv

@@ -196,9 +196,9 @@ module cb_time_binner_fv
   logic [HitsW-1:0] queue_total;
   logic [HitsW-1:0] queue_masked;
 
-  assign queue_push   = u_binner.u_desc_queue.push;
-  assign queue_total  = u_binner.u_desc_queue.push_entry.total_hits;
-  assign queue_masked = u_binner.u_desc_queue.push_entry.masked_hits;
+  assign queue_push   = u_binner.u_front.u_desc_queue.push;
+  assign queue_total  = u_binner.u_front.u_desc_queue.push_entry.total_hits;
+  assign queue_masked = u_binner.u_front.u_desc_queue.push_entry.masked_hits;
 
   always_comb begin
     in_now = '0;
@@ -232,9 +232,9 @@ module cb_time_binner_fv
   logic                binner_empty;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_queue
-    assign queue_empty[p] = u_binner.g_queue[p].u_queue.rows_q == '0 &&
-        !u_binner.g_queue[p].u_queue.read_pending_q &&
-        u_binner.g_queue[p].u_queue.head_count_q == '0;
+    assign queue_empty[p] = u_binner.u_front.g_queue[p].u_queue.rows_q == '0 &&
+        !u_binner.u_front.g_queue[p].u_queue.read_pending_q &&
+        u_binner.u_front.g_queue[p].u_queue.head_count_q == '0;
   end
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
@@ -245,8 +245,9 @@ module cb_time_binner_fv
         u_binner.g_lane[k].u_lane.done_wr_q == u_binner.g_lane[k].u_lane.done_rd_q;
   end
 
-  assign lanes_empty  = queue_empty == '1 && lane_empty == '1;
-  assign binner_empty = lanes_empty && u_binner.u_desc_queue.wr_q == u_binner.u_desc_queue.rd_q;
+  assign lanes_empty = queue_empty == '1 && lane_empty == '1;
+  assign binner_empty = lanes_empty &&
+      u_binner.u_front.u_desc_queue.wr_q == u_binner.u_front.u_desc_queue.rd_q;
 
   // ==========================================================================
   // HITS HELD
@@ -295,25 +296,25 @@ module cb_time_binner_fv
     cb_bin_pkg::queue_entry_t [HeadDepth-1:0] head;
     cb_bin_pkg::queue_entry_t [     Rows-1:0] row;
 
-    assign wr_ptr = u_binner.g_queue[p].u_queue.wr_ptr_q;
-    assign rd_ptr = u_binner.g_queue[p].u_queue.rd_ptr_q;
-    assign rows = u_binner.g_queue[p].u_queue.rows_q;
-    assign full = u_binner.g_queue[p].u_queue.full_q;
-    assign pending = u_binner.g_queue[p].u_queue.read_pending_q;
-    assign head_count = u_binner.g_queue[p].u_queue.head_count_q;
-    assign head_wr = u_binner.g_queue[p].u_queue.head_wr_q;
-    assign head_rd = u_binner.g_queue[p].u_queue.head_rd_q;
-    assign push = u_binner.g_queue[p].u_queue.push;
-    assign bypass = u_binner.g_queue[p].u_queue.bypass;
-    assign row_read = u_binner.g_queue[p].u_queue.row_read;
-    assign pop = u_binner.g_queue[p].u_queue.pop;
-    assign row_data = u_binner.g_queue[p].u_queue.row_data;
+    assign wr_ptr = u_binner.u_front.g_queue[p].u_queue.wr_ptr_q;
+    assign rd_ptr = u_binner.u_front.g_queue[p].u_queue.rd_ptr_q;
+    assign rows = u_binner.u_front.g_queue[p].u_queue.rows_q;
+    assign full = u_binner.u_front.g_queue[p].u_queue.full_q;
+    assign pending = u_binner.u_front.g_queue[p].u_queue.read_pending_q;
+    assign head_count = u_binner.u_front.g_queue[p].u_queue.head_count_q;
+    assign head_wr = u_binner.u_front.g_queue[p].u_queue.head_wr_q;
+    assign head_rd = u_binner.u_front.g_queue[p].u_queue.head_rd_q;
+    assign push = u_binner.u_front.g_queue[p].u_queue.push;
+    assign bypass = u_binner.u_front.g_queue[p].u_queue.bypass;
+    assign row_read = u_binner.u_front.g_queue[p].u_queue.row_read;
+    assign pop = u_binner.u_front.g_queue[p].u_queue.pop;
+    assign row_data = u_binner.u_front.g_queue[p].u_queue.row_data;
 
     for (genvar j = 0; j < HeadDepth; j++) begin : g_head
-      assign head[j] = u_binner.g_queue[p].u_queue.head_q[j];
+      assign head[j] = u_binner.u_front.g_queue[p].u_queue.head_q[j];
     end
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      assign row[r] = u_binner.g_queue[p].u_queue.u_rows.g_behav.mem[r];
+      assign row[r] = u_binner.u_front.g_queue[p].u_queue.u_rows.g_behav.mem[r];
     end
 
     // COUNTED HIT

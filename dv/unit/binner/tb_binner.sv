@@ -690,12 +690,12 @@ module tb_binner;
   longint full_pop_cycle                                                                 [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_queue_view
-    assign queue_entries[p] = int'(u_dut.g_queue[p].u_queue.rows_q)
-        + int'(u_dut.g_queue[p].u_queue.read_pending_q)
-        + int'(u_dut.g_queue[p].u_queue.head_count_q);
-    assign queue_full[p] = u_dut.g_queue[p].u_queue.full_q;
-    assign queue_pop[p] = u_dut.g_queue[p].u_queue.pop;
-    assign queue_row_read[p] = u_dut.g_queue[p].u_queue.row_read;
+    assign queue_entries[p] = int'(u_dut.u_front.g_queue[p].u_queue.rows_q)
+        + int'(u_dut.u_front.g_queue[p].u_queue.read_pending_q)
+        + int'(u_dut.u_front.g_queue[p].u_queue.head_count_q);
+    assign queue_full[p] = u_dut.u_front.g_queue[p].u_queue.full_q;
+    assign queue_pop[p] = u_dut.u_front.g_queue[p].u_queue.pop;
+    assign queue_row_read[p] = u_dut.u_front.g_queue[p].u_queue.row_read;
   end
 
   task automatic clear_queue_stats();
@@ -863,16 +863,18 @@ module tb_binner;
       logic pop;
       logic [QueueAw:0] wr;
       logic [QueueAw:0] rd;
-      push = u_dut.u_desc_queue.push;
-      pop  = u_dut.u_desc_queue.pop;
-      wr   = u_dut.u_desc_queue.wr_q;
-      rd   = u_dut.u_desc_queue.rd_q;
-      if (u_dut.u_desc_queue.full && (&u_dut.u_desc_queue.done_valid)) queue_full_held++;
+      push = u_dut.u_front.u_desc_queue.push;
+      pop  = u_dut.u_front.u_desc_queue.pop;
+      wr   = u_dut.u_front.u_desc_queue.wr_q;
+      rd   = u_dut.u_front.u_desc_queue.rd_q;
+      if (u_dut.u_front.u_desc_queue.full && (&u_dut.u_front.u_desc_queue.done_valid))
+        queue_full_held++;
       if (push && pop) queue_push_pop++;
       if (pop && queue_pushed_q && queue_pushed_at_q == rd) queue_pop_fresh++;
       if (pop && rd[QueueAw-1:0] == QueueAw'(DescDepth - 1) && wr - rd > 1) queue_pop_wrap++;
-      if (pop && u_dut.u_desc_queue.last_sel_q) queue_pop_forward++;
-      if (u_dut.u_desc_queue.info_pop && u_dut.u_desc_queue.info_rd_q[InfoAw-1:0] == '1)
+      if (pop && u_dut.u_front.u_desc_queue.last_sel_q) queue_pop_forward++;
+      if (u_dut.u_front.u_desc_queue.info_pop &&
+          u_dut.u_front.u_desc_queue.info_rd_q[InfoAw-1:0] == '1)
         info_pop_wrap++;
       if (int'(wr - rd) > queue_level_max) queue_level_max = int'(wr - rd);
       queue_pushed_q <= push;
@@ -1009,7 +1011,7 @@ module tb_binner;
     start_window_at(cyc + 5, next_tag());
     while (!(queue_row_read[0] && queue_entries[0] > 2 * (ChPerPort + 1))) tick();
     tick();
-    ok = (u_dut.g_queue[0].u_queue.read_pending_q == 1'b1);
+    ok = (u_dut.u_front.g_queue[0].u_queue.read_pending_q == 1'b1);
     rst_n = 1'b0;
     tick();
     rst_n = 1'b1;
