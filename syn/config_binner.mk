@@ -5,11 +5,15 @@ export DESIGN_NICKNAME = cb_binner
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_binner_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# Sized for the descriptor queue in ten two-port macros (eight 64x32 and two 64x22, 0.50 mm2)
-# and 0.52 mm2 of standard cells at floorplan. Until a placement script is given, the flow's
-# macro placer places the macros.
-export DIE_AREA = 0 0 1480 1280
-export CORE_AREA = 20 20 1460 1260
+# The front end with its fourteen two-port macros (four 1024x32 sample queues, eight 64x32 and
+# two 64x22 for the descriptor queue), 1.56 mm2 in all. The die is sized for standard cells at
+# 47 % of the core outside the macros and their halos.
+export DIE_AREA = 0 0 1680 1805
+export CORE_AREA = 20 20 1660 1785
 export REMOVE_ABC_BUFFERS = 1
-export PLACE_DENSITY = 0.65
+export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_binner.tcl
 export MACRO_PLACE_HALO = 10 10
+export PLACE_DENSITY = 0.65
+
+# The macro columns fill the left and right core edges
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
