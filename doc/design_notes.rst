@@ -414,7 +414,7 @@ reads all tables of one step. Per port the intake runs as follows:
 Files:
 
 - ``rtl/bin/cb_sample_queue.sv`` holds the macro, the head, the bypass and the step count.
-- ``rtl/bin/cb_time_binner.sv`` places one queue per port between the conditioner's stream and
+- ``rtl/bin/cb_bin_front.sv`` places one queue per port between the conditioner's stream and
   the crossbar.
 - ``rtl/bin/cb_xbar.sv`` drops its input buffer and routes the head of each queue.
 - ``rtl/bin/cb_bin_pkg.sv`` gets the entry type, the head depth and the macro rows per size.
@@ -432,7 +432,6 @@ small size uses the behavioral model.
 
 Open points:
 
-- The queue sits in the binner's top, which no ``make pnr`` unit lays out today.
 - The two extra restart cycles in ``T_hold`` are derived, not measured.
 - The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths, not measured
   at the top level.
@@ -470,11 +469,11 @@ appears more than once, index 0 is laid out.
      - 0.942 mm²
      - 1,420 µm square
    * - binner
-     - window timer, crossbar and descriptor queue with its ten macros
-     - 32,449
-     - 29,321
-     - 0.523 mm²
-     - 1,440 by 1,240 µm
+     - binner front end with its 14 macros
+     - 33,215
+     - 31,094
+     - 0.552 mm²
+     - 1,640 by 1,765 µm
    * - lane
      - pooling lane 0 with its 13 macros
      -
@@ -506,17 +505,26 @@ appears more than once, index 0 is laid out.
      - 0.562 mm²
      - 1,100 µm square
 
-The hit port is split at the interface between ingest and conditioner, and the pooling lanes are
-laid out apart from the rest of the binner. The figures come from the flow's synthesis and
-floorplan steps of ``make pnr-<key>``. The lane, sequencer and core slice were not synthesized
-again for this table. The cell counts after synthesis include the synthesis buffers, which the
-flow removes before placement (59,000 of the conditioner's cells). The cell area at floorplan is
-taken after buffer removal and tie insertion, without macros.
+The hit port is split at the interface between ingest and conditioner, and the binner at its
+pooling lanes. The figures come from the flow's synthesis and floorplan steps of
+``make pnr-<key>``. The lane, sequencer and core slice were not synthesized again for this
+table. The cell counts after synthesis include the synthesis buffers, which the flow removes
+before placement (59,000 of the conditioner's cells). The cell area at floorplan is taken after
+buffer removal and tie insertion, without macros.
 
-The binner figures are for the descriptor queue in two-port macros. With the queue in
-flip-flops the binner has 123,159 cells after synthesis and does not fit its die. Until a
-placement script is given, the flow's macro placer places the descriptor macros, so a fixed
-placement needs one line in ``syn/config_binner.mk``.
+``cb_bin_front`` holds the window timer, the sample queues, the crossbar, the descriptor queue
+and the binner's status outputs, and ``cb_time_binner`` only connects it to the four lanes. The
+binner partition lays out ``u_binner.u_front``, and ``syn/cb_binner_flat.sv`` only maps its
+interfaces to flat ports, so the partition holds the same netlist as the product.
+
+The binner's 14 macros (four 1024x32 for the sample queues, eight 64x32 and two 64x22 for the
+descriptor queue) take 1.56 mm², so the core is 73% used at floorplan with the standard cells at
+46% of the area outside the macros and their halos. ``syn/macros_binner.tcl`` places the sample
+queues at the left core edge and the descriptor queue at the right, each column in back-to-back
+pairs with channels between them, as in the pooling lane. The logic has the strip between the
+columns and the channels. No macro touches the top or bottom edge, and the pins are kept to
+those two edges. With the descriptor queue in flip-flops the binner would have 123,159 cells
+after synthesis.
 
 Sizing:
 
