@@ -3,13 +3,6 @@
     // ========================================================================
     localparam int ReadyHistory = 24;  // passing hits searched for the step gap k
 
-    // Caps that keep 18 + caps below a period of 72
-    task lower_shed_caps();
-      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
-      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
-      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
-    endtask
-
     // GSN of an accepted word that passes the parity, range and timestamp checks, or -1.
     // Windows are taken in start order with the steps the test queued, so no start may be
     // refused and no window may close early.
@@ -190,11 +183,7 @@
     // step, spread or as a burst that leans on hit_ready.
     task test_port_skew_quiet();
       int gsn = 0;
-      hit_latency = SkewLatency;
-      release_delay = hit_latency + 4 * ch_per_port + 32;
-      wait_init();
-      lower_shed_caps();
-      bring_up(SkewLength, SkewPeriod);
+      short_period_bring_up(SkewLength, SkewPeriod, SkewLatency, release_minimum(SkewLatency));
       set_readout(RuleFirstCode, 0);
       commit();
       shower.noise_permille = 30;
@@ -221,14 +210,12 @@
       int rule = int'($urandom_range(3));
       bit spike_mode = $urandom_range(1);
       hit_latency = 300 + int'($urandom_range(SkewLatency - 300));
-      minimum = hit_latency + 4 * ch_per_port + 32;
+      minimum = release_minimum(hit_latency);
       period = SkewPeriod + int'($urandom_range(48));
       while (minimum > 22 * period) period++;
       release_delay = minimum + int'($urandom_range(64));
       if (release_delay > 22 * period) release_delay = 22 * period;
-      wait_init();
-      lower_shed_caps();
-      bring_up(4 + int'($urandom_range(12)), period);
+      short_period_bring_up(4 + int'($urandom_range(12)), period, hit_latency, release_delay);
       apb.set(RegL1Thr, 500 + int'($urandom_range(1000)));
       apb.set(RegL2Thr, 500 + int'($urandom_range(1000)));
       set_readout(rule, spike_mode, spike_mode ? 1 + int'($urandom_range(3)) :
@@ -351,6 +338,9 @@
       end
     endfunction
 
+    localparam int PoolLatency = 96;
+    localparam int PoolDelay = 384;
+
     // Without decay in the spike layers each step stands alone, so the steps after a dense
     // step are short. Masks and stuck detection are off, so every hit becomes an event.
     task pool_settings();
@@ -361,6 +351,19 @@
       commit();
     endtask
 
+    // Shed caps only at P = 72
+    task pool_bring_up(int len, int step_period);
+      if (step_period == SkewPeriod) begin
+        short_period_bring_up(len, step_period, PoolLatency, PoolDelay);
+      end else begin
+        hit_latency   = PoolLatency;
+        release_delay = PoolDelay;
+        wait_init();
+        bring_up(len, step_period);
+      end
+      pool_settings();
+    endtask
+
     // Windows alternate between the minimum RELEASE_DELAY and six periods more, so the first
     // six steps of every window at the minimum are released with the last step of the window
     // before. They start in the cycle the step before them ends, with their descriptors already
@@ -368,7 +371,7 @@
     localparam int PoolEarlySteps = 6;
 
     task pool_windows();
-      int low_delay = hit_latency + 4 * ch_per_port + 32;
+      int low_delay = release_minimum(hit_latency);
       for (int w = 0; w < pool_plan.size() / length; w++) begin
         if (w > 0) wait_window_started();
         set_front_end(length, period, hit_latency,
@@ -386,12 +389,7 @@
 
     task test_pool_read_back_to_back();
       pool_step_e kinds[5] = '{PoolOnePerLane, PoolEmpty, PoolOneLane, PoolTies, PoolFew};
-      hit_latency = 96;
-      release_delay = 384;
-      wait_init();
-      lower_shed_caps();
-      bring_up(PoolB2bLength, SkewPeriod);
-      pool_settings();
+      pool_bring_up(PoolB2bLength, SkewPeriod);
       for (int w = 0; w < PoolB2bWindows; w++) begin
         pool_step_e kind = w % 2 == 1 ? kinds[(w / 2) % 5] : kinds[$urandom_range(4)];
         for (int s = 0; s < length; s++) begin
@@ -413,12 +411,7 @@
     task test_pool_read_wrap();
       int least = 0;
       int totals[NumPortsFull];
-      hit_latency = 96;
-      release_delay = 384;
-      wait_init();
-      if (num_channels() < 64) lower_shed_caps();
-      bring_up(PoolWrapLength, num_channels() < 64 ? SkewPeriod : PoolWrapPeriod);
-      pool_settings();
+      pool_bring_up(PoolWrapLength, num_channels() < 64 ? SkewPeriod : PoolWrapPeriod);
       set_readout(RuleArgmaxCode, 0);
       commit();
       for (int l = 0; l < num_ports; l++) totals[l] = 0;
