@@ -2261,14 +2261,8 @@ package cb_tb_tests_pkg;
     // last long one, one per cycle, and a class threshold no value reaches ends the test with
     // undecided windows.
     task test_trigger_chain_short_windows();
-      hit_latency = 8;
-      release_delay = 296;
       jitter = 0;
-      wait_init();
-      apb.set(RegShedInputs, 30);
-      apb.set(RegShedSpikes1, 12);
-      apb.set(RegShedSpikes2, 6);
-      bring_up(1, 72);
+      short_period_bring_up(1, 72, 8, 296);
       set_readout(RuleFirstCode, 0, 0);
       set_trig_latency(1023);
       commit();
