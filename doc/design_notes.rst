@@ -341,26 +341,24 @@ become:
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
    * - starting in a queue hold
-     - ``T_hold = max(0, RELEASE_DELAY - P_8) + D_max + 21 * D_shed + 4 * ChPerPort + 26``,
-       at most 3352 with one parameter set and 5758 when RELEASE_DELAY 4095 is followed by steps
-       of ``P = 72``
+     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4387 when
+       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 1521 at small size after the
+       same drop
 
-The earlier form of ``T_hold`` counted 16 step periods from the oldest step in the held lane's
-pool to the held step and let that step start at its release. That misses the steps ahead of it
-that have no events in the lane. They hold no pool room but still have to end first, and up to
-seven of them can run unshed because the backlog stays below the shed limit. We now bound the
-wait by the last step ``c`` that must end, with these facts:
+Both earlier forms of ``T_hold`` counted from the held step. They let the first step that the
+queue passes on free the rest of the conditioner's flush, which needs a sample on every channel
+of that step. A port whose queued head steps hold little more than their seal tokens frees a few
+entries per step, and every further step it must pass needs another high pass and possibly
+another step end, so the wait had no bound set by the parameters alone. We now count from the
+step ``G`` whose flush holds the conditioner. The queue can only be full while ``G - 15`` is
+still in it, so the wait ends with the step that gives ``G - 21`` its room, ``G - 37``, whatever
+the queued steps hold. With one parameter set and ``RELEASE_DELAY <= 22 * P`` that step ends
+before ``T_end(G + 1)``, and a run lasts at most the tail of ``4 * ChPerPort + 26`` cycles.
 
-- At most 37 steps hold pool entries (running step, descriptor queue, done queue), and ``c`` is
-  at least 16 steps older than the held step, so at most 21 steps wait ahead of ``c``.
-- Once ``c + 8`` is released, every step up to ``c`` runs in shed mode in less than ``P``
-  cycles. With one parameter set the releases are ``P`` apart and ``c`` ends within ``D_max``
-  of that release, so only releases that bunch after a drop of RELEASE_DELAY or a release miss
-  add the ``21 * D_shed`` term.
-
-The tail after the end of ``c`` is unchanged and still needs the port to have a sample on every
-channel in the step that its queue passes first. A port with a sample on every channel needs 16
-held steps to fill an empty queue, so a hold shorter than that never drops ``hit_ready``.
+After a drop of RELEASE_DELAY up to 24 shed steps can run ahead of ``G - 37``. The bound for that
+case takes ``G - 29`` as released on schedule. A hold after a drop can cause release misses
+(``pool_stall_queue_full`` and ``hold_sparse_backlog`` count them), and a run behind a step that
+was released late by a miss is not covered by the derivation yet.
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last

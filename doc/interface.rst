@@ -422,44 +422,72 @@ can fill, and a port drops ``hit_ready`` behind a hold only once its queue is fu
 sample on every channel adds ``ChPerPort + 1`` entries per step, so an empty queue needs 16 such
 steps to fill at full size, and a hold that ends within 16 step periods never drops ``hit_ready``.
 
-A held step ``h`` waits until enough steps ahead of it have ended. Pool entries are held only by
-the running step, the 32 descriptors and the four entries of the lane's done queue, so at most 37
-steps lie between the sequencer and ``h``. The held step brings at most ``ChPerPort`` events to
-its lane, so the room is there once the steps left in the pool hold at most ``1024 - ChPerPort``
-events. The last step ``c`` that must end is therefore at least 16 steps (``PoolDepth /
-ChPerPort``) older than ``h``, and at most 21 steps run before it. A full descriptor queue is
-freed by the next step start, and its head step is 32 steps older than the step held behind it,
-so that case is covered as well.
+A run of ``hit_ready`` low that starts in a queue hold is bounded from the port's own steps, not
+from the held step, so the bound does not depend on what the port or the other ports carry. Let
+the entry at the head of the port's ingest FIFO during the run be a hit of step ``G + 2`` or the
+timer seal of ``G + 1``. Then:
 
-The steps up to ``c + 8`` are complete, so ``c + 8`` is released at most ``max(0, RELEASE_DELAY -
-P_8)`` cycles after the hold starts. ``P_8`` is the real time of the eight step periods that end
-``h`` (``8 * P`` with one parameter set), and RELEASE_DELAY is the largest of the windows
-involved. A step up to ``c`` that starts after that release finds eight later descriptors
-released and runs in shed mode, in at most ``D_shed = min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1
-+ SHED_SPIKES2)`` cycles with the caps of its window. The step running at the release ends
-within ``D_max = 18 + 256 + 128 + 64 = 466`` cycles. After ``c`` ends, the lane runs its high
-pass, low pass and flush, the port's sample queue passes on the freed step and takes samples
-again, and the port's conditioner finishes its flush and seals, which takes at most ``4 *
-ChPerPort + 26`` cycles. With a sample on every channel of the port in every step, ``hit_ready``
-of the port is therefore never low for more than
+1. That entry reaches the FIFO no earlier than ``T_end(G + 1)``, because a hit of ``G + 2``
+   passes the timestamp check only from then and ``Tseal(G + 1) >= T_end(G + 1)``. The run
+   cannot start earlier.
+2. The conditioner takes the entry once it has started the seal of ``G + 1``, and that seal
+   waits for the flush of ``G``. The run ends when the last entry of ``G`` is in the sample
+   queue, plus the restart cycles counted in item 6.
+3. A step takes at most ``ChPerPort + 1`` queue entries. Once step ``G - 15`` has left the
+   queue, steps ``G - 14`` to ``G`` need at most 975 of its 1028 entries, and the flush of ``G``
+   is no longer held.
+4. ``G - 15`` leaves the queue when every lane has flushed ``G - 17``, because a lane keeps two
+   partial tables per port. That flush needs the low pass of ``G - 19`` and the high pass of
+   ``G - 21`` to be done, because a lane has two event lists and two sorted buffers.
+5. The high pass of ``G - 21`` has room once every step up to ``G - 37`` has ended. The pool
+   then holds at most the 15 steps ``G - 36`` to ``G - 22``, 960 events, and the descriptor and
+   done queues hold no more than these steps.
+6. After that end the lane runs its high pass, low pass and flush, the queue passes on
+   ``G - 15`` and the conditioner finishes its flush and seals. This takes at most
+   ``4 * ChPerPort + 26`` cycles, with at most ``ChPerPort + 4`` cycles per step in each stage.
 
-``T_hold = max(0, RELEASE_DELAY - P_8) + D_max + 21 * D_shed + 4 * ChPerPort + 26``
+Without a room wait the queue takes every sample (see Pooling, events and release), so only the
+wait of item 5 can hold the flush of ``G``. A run is therefore shorter than ``E(G - 37) + 4 *
+ChPerPort + 26 - T_end(G + 1)``. Sparse steps in the queue only move ``G`` further from the held
+step, and the bound moves with it.
 
-consecutive cycles, whatever the other ports carry and however sparse the steps ahead are.
+With one parameter set the releases are at least ``P`` apart and a shed step takes less than
+``P``. A step ``u`` that runs unshed starts before ``R(u + 8)`` and ends within ``D_max = 18 +
+256 + 128 + 64 = 466`` cycles, and the shed steps after it cannot fall further behind, so every
+step ``s`` ends before ``R(s + 8) + D_max``. The ends that give room therefore come at least
+``P`` apart, which is more than a lane needs per step, and an earlier wait adds nothing to item
+6. With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
 
-The shed term needs releases that bunch, which happens only after a drop of RELEASE_DELAY between
-windows or a release miss. With one parameter set and RELEASE_DELAY at or above its minimum the
-releases are ``P`` apart. A step that runs unshed then starts before the release of the eighth
-step after it, and a shed step takes less than ``P``, so ``c`` ends before ``R(c + 8) + D_max``
-and the shed term drops. The held step then reaches the descriptor queue within ``D_max +
-ChPerPort + 13`` cycles of ``R(c + 8)``, before its own release ``8 * P`` later, so such a hold
-causes no release miss and the releases stay ``P`` apart.
+``T_hold = max(0, RELEASE_DELAY + D_max - P_30) + 4 * ChPerPort + 26``
+
+where ``P_30 = T_end(G + 1) - T_end(G - 29)`` is the real time of 30 step periods, at least
+``30 * P``. With ``RELEASE_DELAY <= 22 * P`` the first term is 0 at every ``P``. Such a hold
+causes no release miss. A held step ``s`` has room before ``R(s - 8) + D_max`` and reaches the
+descriptor queue within ``ChPerPort + 13`` cycles after that, which is before ``R(s) = R(s - 8)
++ 8 * P`` because ``D_max + ChPerPort + 13 = 543`` is less than ``8 * 72``.
+
+After a drop of RELEASE_DELAY between windows the releases bunch. At ``R(G - 29)`` the descriptor
+queue holds at most 32 steps, so the running step is ``G - 61`` or later. Every later step up to
+``G - 37`` finds eight later descriptors released and runs in shed mode, in at most ``D_shed =
+min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2)`` cycles with the caps of its window.
+These ends can come closer together than the ``ChPerPort + 4`` cycles that a lane needs per step,
+so each of the 24 steps counts with the larger of the two:
+
+``T_hold = max(0, RELEASE_DELAY + D_max + 24 * max(D_shed, ChPerPort + 4) - P_30) + 4 *
+ChPerPort + 26``
+
+with the largest RELEASE_DELAY and ``D_shed`` of the windows involved. This form takes ``G - 29``
+as released on schedule. A hold after a drop can make later steps miss their release, and for a
+run whose step ``G - 29`` was released late by a miss the bound is not derived.
 
 At small size at most 37 steps hold pool entries, 296 events, so the pool never fills and only a
-full descriptor queue holds the lanes. ``D_max`` is 46 there, below every ``P``, so with one
-parameter set no backlog forms, at most 23 descriptors wait and no hold occurs. After a drop of
-RELEASE_DELAY the hold ends with the start of the head descriptor, which gives ``T_hold =
-max(0, RELEASE_DELAY - P_32) + D_max + 4 * ChPerPort + 26`` with ``P_32`` taken like ``P_8``.
+full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9,
+so the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``,
+which has a place in the done queue once ``G - 56`` has started. ``D_max`` is 46 there, below
+every ``P``, so with one parameter set every step starts at its release, the descriptor queue
+never fills and no hold occurs. After a drop at most 32 steps of at most ``D_max`` cycles run
+between ``R(G - 56)`` and the start of ``G - 56``, which gives ``T_hold = max(0, RELEASE_DELAY +
+32 * D_max - P_57) + 4 * ChPerPort + 26`` with ``P_57`` taken like ``P_30``.
 
 .. list-table::
    :header-rows: 1
@@ -468,13 +496,14 @@ max(0, RELEASE_DELAY - P_32) + D_max + 4 * ChPerPort + 26`` with ``P_32`` taken 
    * - Case
      - ``T_hold``
    * - full size, one parameter set
-     - ``max(0, RELEASE_DELAY - 8 * P) + 748``, at most 3352 (``P = 186``, RELEASE_DELAY 4092)
+     - ``max(0, RELEASE_DELAY + 466 - 30 * P) + 282``, which is 282 for every
+       ``RELEASE_DELAY <= 22 * P``
    * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72`` (``D_shed = 71``)
-     - 5758
+     - 4387
    * - small size, one parameter set
      - no hold
    * - small size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
-     - 1895
+     - 1521
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest
