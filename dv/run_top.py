@@ -117,6 +117,8 @@ TESTS = [
     ("pool_stall_queue_full", 153, 300000),
     ("reset_queue_one_cycle", 154, 300000),
     ("hold_sparse_backlog", 157, 300000),
+    ("hold_one_set_backlog", 158, 300000),
+    ("hold_small_drop", 159, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -124,7 +126,8 @@ TESTS = [
 KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
-# GSN wrap takes 66,038 steps, so it runs at the small size only.
+# GSN wrap takes 66,038 steps, so it runs at the small size only, and so does the hold behind a
+# full descriptor queue, which needs pools that never fill.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
@@ -133,8 +136,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "pool_read_wrap",
                "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
-               "batch_seal_latency_zero"]
-SMALL_ONLY = ["gsn_wrap"]
+               "batch_seal_latency_zero", "hold_small_drop"]
+SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical
 TWINS = [("arrival_jitter_early", "arrival_jitter_late")]

@@ -1,32 +1,38 @@
     // ========================================================================
     // QUEUE HOLD BOUND
     // ========================================================================
-    localparam int HoldPoolDepth = 1024;
-    localparam int HoldStepsAhead = 37;  // running step, descriptor queue and a done queue
     localparam int HoldSparsePeriod = 187;
     localparam int HoldSparseSteps = 15;
     localparam int HoldDenseSteps = 8;
     localparam int HoldFastSteps = 80;
     localparam int HoldQuietSteps = 16;
+    localparam int HoldOneSetSteps = 160;
+    localparam int HoldOneSetDelay = 22 * QueuePeriod;
+    localparam int HoldDropSteps = 24;
+    localparam int HoldDropFastSteps = 64;
 
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
     endfunction
 
-    // Steps that can wait in shed mode ahead of the last step that must end
-    function int hold_shed_steps();
-      return HoldStepsAhead - HoldPoolDepth / ch_per_port;
-    endfunction
-
-    // T_hold of the Overload section. The shed term applies only when releases can bunch, which
-    // takes a drop in RELEASE_DELAY between windows or a release miss.
+    // T_hold of the Overload section, counted back from the step G that the conditioner flushes.
+    // Where 37 steps of ChPerPort events overfill a pool, the wait is for the end of the step
+    // that gives G - queued - 6 its room. Otherwise only the descriptor queue holds the lanes and
+    // the wait is for the start of the step 36 before that one.
     function int hold_bound(int delay, int short_period, int shed_caps, bit bunched);
+      int stage = ch_per_port + 4;
       int shed_cycles = 18 + shed_caps < step_max() ? 18 + shed_caps : step_max();
-      int bound = delay - 8 * short_period;
-      if (bound < 0) bound = 0;
-      bound += step_max() + 4 * ch_per_port + 26;
-      if (bunched) bound += hold_shed_steps() * shed_cycles;
-      return bound;
+      int entries = (ch_per_port < ChPerPortFull ? 128 : 1024) + 4;
+      int queued = entries / (ch_per_port + 1);
+      int head;
+      if (ch_per_port * (DescDepth + 5) > PoolDepth) begin
+        head = delay + step_max() - (queued + 15) * short_period;
+        if (bunched) head += (DescDepth - 8) * (shed_cycles > stage ? shed_cycles : stage);
+      end else begin
+        head = delay - (queued + 43) * short_period;
+        if (bunched) head += DescDepth * step_max();
+      end
+      return (head > 0 ? head : 0) + 4 * ch_per_port + 26;
     endfunction
 
     // Sum of the caps that short_period_caps writes
@@ -36,6 +42,42 @@
       int spikes2 = num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6;
       return inputs + spikes1 + spikes2;
     endfunction
+
+    // Every channel of every port hit in cycles 1 to ChPerPort of each step, so each port seals a
+    // step as soon as the next one starts
+    function void dense_port_hits(int tag, int t0, int steps);
+      for (int s = 0; s < steps; s++) begin
+        for (int p = 0; p < num_ports; p++) begin
+          for (int ch = 0; ch < ch_per_port; ch++) begin
+            int channel = p * ch_per_port + ch;
+            dig[p].push(t0 + s * period + 1 + ch, hit_word(tag, channel, s, 200 - (s + ch) % 7));
+          end
+        end
+      end
+    endfunction
+
+    task hold_quiet_then_showers(int quiet_period, int quiet_delay, int expected_steps);
+      bit [31:0] steps;
+      wait_window_started();
+      set_front_end(HoldQuietSteps, quiet_period, QueueLowLatency, quiet_delay);
+      commit();
+      pattern = PatQuiet;
+      void'(window());
+      void'(window());
+
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == expected_steps, $sformatf("STEPS %0d after the hold, expected %0d", steps,
+                                               expected_steps));
+
+      pattern = PatShower;
+      shower.kind = ShowerNarrow;
+      shower.peak = 220;
+      shower.noise_permille = 20;
+      set_front_end(16, 96, QueueLowLatency, release_minimum(QueueLowLatency));
+      commit();
+      showers(2);
+    endtask
 
     // Window A at P = 187 and RELEASE_DELAY 4095 opens with 15 steps of a single hit. Full-scale
     // weights make each of them fire every neuron, so they run unshed for about 211 cycles and
@@ -101,40 +143,137 @@
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
 
-    function void hold_end_checks();
+    // One parameter set at P = 72 and RELEASE_DELAY 22 * P. Every channel of every port is hit in
+    // every step, and full-scale weights make an unshed step take D_max, so long stretches of shed
+    // steps follow each unshed one. When the backlog falls back to seven steps, the next unshed
+    // step ends close to R(u + 8) + D_max with the pools full, which is the longest wait that one
+    // parameter set allows.
+    task test_hold_one_set_backlog();
+      int t0;
+      int tag;
+      hit_latency   = QueueLowLatency;
+      release_delay = HoldOneSetDelay;
+      weight_set = WeightStrong;
+      wait_init();
+      short_period_caps();
+      apb.set(RegMaskCfg, 0);
+      bring_up(HoldOneSetSteps, QueuePeriod);
+
+      tag = open_window(t0);
+      dense_port_hits(tag, t0, HoldOneSetSteps);
+      hold_quiet_then_showers(QueuePeriod, HoldOneSetDelay, HoldOneSetSteps + 2 * HoldQuietSteps);
+
+      measure_ready = 1;
+      ready_limit = hold_bound(HoldOneSetDelay, QueuePeriod, short_caps_sum(), 0);
+      expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
+    endtask
+
+    // RELEASE_DELAY 4095 at P = 187 keeps about 21 dense steps waiting for release, and the dense
+    // steps at P = 72 behind them wait for the last of those releases. The descriptor queue and
+    // the done queues fill, and the lanes then take one step for each long-delay step that
+    // starts, one per 187 cycles, while the ports seal one every 72.
+    task test_hold_small_drop();
+      int t0;
+      int tag;
+      hit_latency   = QueueLowLatency;
+      release_delay = QueueStallDelay;
+      wait_init();
+      short_period_caps();
+      apb.set(RegMaskCfg, 0);
+      bring_up(HoldDropSteps, QueueStallPeriod);
+
+      tag = open_window(t0);
+      dense_port_hits(tag, t0, HoldDropSteps);
+      wait_window_started();
+      set_front_end(HoldDropFastSteps, QueuePeriod, QueueLowLatency,
+                    release_minimum(QueueLowLatency));
+      commit();
+      tag = open_window(t0);
+      dense_port_hits(tag, t0, HoldDropFastSteps);
+      hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
+                              HoldDropSteps + HoldDropFastSteps + 2 * HoldQuietSteps);
+
+      measure_ready = 1;
+      ready_limit = hold_bound(QueueStallDelay, QueuePeriod, short_caps_sum(), 1);
+    endtask
+
+    // Every run of hit_ready low against T_hold, with the gap to the bound
+    function int hold_run_summary();
       int longest = 0;
       int longest_port = 0;
       int longest_first = 0;
       int over = 0;
-      int sparse_unshed = 0;
-      int sparse_cycles = 0;
+      int above_ready = 0;
       foreach (ready_run_cycles[i]) begin
         if (ready_run_cycles[i] > ready_limit) over++;
+        if (ready_run_cycles[i] > ch_per_port + 8) begin
+          above_ready++;
+          $display("HOLD run of %0d cycles on port %0d from cycle %0d", ready_run_cycles[i],
+                   ready_run_port[i], ready_run_first[i]);
+        end
         if (ready_run_cycles[i] > longest) begin
           longest = ready_run_cycles[i];
           longest_port = ready_run_port[i];
           longest_first = ready_run_first[i];
         end
       end
+      $display("HOLD %0d hit_ready low runs, %0d above T_ready %0d, longest %0d cycles on port %0d",
+               ready_run_cycles.size(), above_ready, ch_per_port + 8, longest, longest_port);
+      $display("HOLD longest run from cycle %0d, T_hold %0d, %0d cycles below it", longest_first,
+               ready_limit, ready_limit - longest);
+      $display("HOLD RELEASE_MISS %0d POOL_STALL %0d SHED_STEPS %0d", obs_cnt["RELEASE_MISS"],
+               obs_cnt["POOL_STALL"], obs_cnt["SHED_STEPS"]);
+      check(over == 0, $sformatf("%0d hit_ready low runs above T_hold %0d", over, ready_limit));
+      check(obs_rec.size() == win_t0.size(), $sformatf(
+            "%0d records, expected %0d", obs_rec.size(), win_t0.size()));
+      check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
+            "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
+            obs_cnt["RECORDS_DROPPED"]));
+      return longest;
+    endfunction
+
+    function void hold_end_checks();
+      int longest = hold_run_summary();
+      int sparse_unshed = 0;
+      int sparse_cycles = 0;
       foreach (hooks.step_gsn[i]) begin
         if (hooks.step_gsn[i] < HoldSparseSteps && !hooks.step_shed[i]) begin
           sparse_unshed++;
           if (hooks.step_cycles[i] > sparse_cycles) sparse_cycles = hooks.step_cycles[i];
         end
       end
-      $display("HOLD %0d hit_ready low runs, longest %0d cycles on port %0d from cycle %0d",
-               ready_run_cycles.size(), longest, longest_port, longest_first);
-      $display("HOLD T_hold %0d, previous bound %0d, %0d sparse steps unshed, longest %0d cycles",
-               ready_limit, QueueStallDelay - 16 * QueuePeriod + step_max() + 4 * ch_per_port + 26,
-               sparse_unshed, sparse_cycles);
-      check(over == 0, $sformatf("%0d hit_ready low runs above T_hold %0d", over, ready_limit));
+      $display("HOLD %0d sparse steps unshed, longest %0d cycles", sparse_unshed, sparse_cycles);
       check(longest > ch_per_port + 8, $sformatf(
             "hit_ready low for at most %0d cycles, no sample queue filled", longest));
       check(sparse_unshed == HoldSparseSteps, $sformatf(
             "%0d of %0d sparse steps ran unshed", sparse_unshed, HoldSparseSteps));
-      check(obs_rec.size() == win_t0.size(), $sformatf(
-            "%0d records, expected %0d", obs_rec.size(), win_t0.size()));
-      check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
-            "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
-            obs_cnt["RECORDS_DROPPED"]));
+    endfunction
+
+    // The end of an unshed step u against R(u + 8), which the bound takes as at most D_max
+    function void one_set_end_checks();
+      int longest = hold_run_summary();
+      int unshed_late = 0;
+      int lateness = -1 << 30;
+      int worst_gsn = -1;
+      foreach (hooks.step_gsn[i]) begin
+        int gsn = hooks.step_gsn[i];
+        if (gsn < 2 || gsn + 8 >= HoldOneSetSteps || hooks.step_shed[i]) continue;
+        unshed_late++;
+        if (hooks.step_start[i] + hooks.step_cycles[i] - (win_t0[0] + (gsn + 9) * QueuePeriod +
+                                                          HoldOneSetDelay) > lateness) begin
+          lateness = hooks.step_start[i] + hooks.step_cycles[i] -
+              (win_t0[0] + (gsn + 9) * QueuePeriod + HoldOneSetDelay);
+          worst_gsn = gsn;
+        end
+      end
+      $display("HOLD %0d unshed steps after the backlog formed, latest E(u) - R(u + 8) %0d at GSN %0d",
+               unshed_late, lateness, worst_gsn);
+      check(obs_cnt["RELEASE_MISS"] == 0, $sformatf(
+            "RELEASE_MISS %0d after a hold with one parameter set", obs_cnt["RELEASE_MISS"]));
+      check(lateness < step_max(), $sformatf(
+            "step %0d ended %0d cycles after R(u + 8)", worst_gsn, lateness));
+    endfunction
+
+    function void small_drop_end_checks();
+      void'(hold_run_summary());
     endfunction

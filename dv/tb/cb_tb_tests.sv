@@ -725,6 +725,8 @@ package cb_tb_tests_pkg;
         "pool_stall_queue_full": test_pool_stall_queue_full();
         "reset_queue_one_cycle": test_reset_queue_one_cycle();
         "hold_sparse_backlog": test_hold_sparse_backlog();
+        "hold_one_set_backlog": test_hold_one_set_backlog();
+        "hold_small_drop": test_hold_small_drop();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         default: tb_error($sformatf("unknown test %s", test_name));
@@ -3119,6 +3121,8 @@ package cb_tb_tests_pkg;
                 obs_cnt["RECORDS_DROPPED"]));
         end
         "hold_sparse_backlog": hold_end_checks();
+        "hold_one_set_backlog": one_set_end_checks();
+        "hold_small_drop": small_drop_end_checks();
         default: ;
       endcase
     endtask
