@@ -186,8 +186,10 @@ holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entrie
 13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 3691) let the oldest
-step in the held lane's pool start at its release and have since been replaced by 3352 and 5758,
-which also count the steps ahead that hold no room in the lane. The cases below failed for the proposal as first written. The fix column gives the change made.
+step in the held lane's pool start at its release. They were replaced by 3352 and 5758, which
+count the steps ahead that hold no room in the lane, and then by 282 and 4387, which count back
+from the step that the port's conditioner flushes and so need no premise on the port's traffic.
+The cases below failed for the proposal as first written. The fix column gives the change made.
 
 .. list-table::
    :header-rows: 1
@@ -249,21 +251,33 @@ which also count the steps ahead that hold no room in the lane. The cases below 
        stays full through that pass, the low pass of the step two after it and the flush of
        the step four after it, about 200 cycles. The proposed binner assertion that every
        sample is taken outside a pool stall and a full descriptor queue fails there, and the
-       specification says the same. At ``P = 186`` a hold lasts at most 1582 cycles plus about
-       200 before the queue moves, while the port needs about 2940 cycles to fill its queue, so
-       one hold in ``pool_stall_overload`` cannot drop ``hit_ready``, and the test measures
-       neither the ``T_hold`` path nor the two extra restart cycles.
+       specification says the same. With one parameter set at ``P = 186`` and RELEASE_DELAY
+       4092, as in ``pool_stall_overload``, the lanes take step ``G - 15`` of a port before
+       ``T_end(G + 1)``, so the queue never fills, ``hit_ready`` cannot fall and that test
+       measures neither the ``T_hold`` path nor the two extra restart cycles.
      - medium
      - The queue hold lasts from a pool stall or a full descriptor queue until the queue is
        next empty while neither holds. The specification, the design notes and the binner
        checker use that hold instead of POOL_STALL, and the specification states that
-       ``hit_ready`` falls behind a hold only once the queue is full, which one hold at
-       ``P = 186`` cannot do.
+       ``hit_ready`` falls behind a hold only once the queue is full, which a hold with one
+       parameter set at ``P = 186`` cannot cause.
      - ``pool_stall_queue_full`` with RELEASE_DELAY 4095 at ``P = 187`` followed by
        dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
-       ``T_hold``. ``pool_stall_overload`` then checks that ``hit_ready`` stays high. Binner unit
+       ``T_hold``. ``pool_stall_overload`` measures every run against ``T_hold`` and
+       ``hold_one_set_backlog`` drops ``hit_ready`` with one parameter set at ``P = 72``. Binner unit
        testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
        restart and the hold assertion.
+   * - ``T_hold`` let the first step that a held port's queue passes on free the rest of the
+       conditioner's flush, which needs a sample on every channel of that step. A port whose
+       queued head steps hold little more than their seal tokens frees a few entries per step,
+       and each further step needs another high pass and possibly another step end, so the
+       bound rested on the port's traffic.
+     - medium
+     - ``T_hold`` is counted back from the step ``G`` whose flush holds the conditioner. The
+       queue is full only while ``G - 15`` is in it, so the wait ends with the end of ``G - 37``
+       whatever the queued steps hold. The bound after a drop of RELEASE_DELAY still takes
+       ``G - 29`` as released on schedule.
+     - ``hold_sparse_backlog``, ``hold_one_set_backlog``, ``hold_small_drop``
    * - A macro read issued in a one-cycle reset returns after it. The reset clears the
        pointers, the row count, the head's valid bits and its step count, but not the reads in
        flight. In the reset cycle the count and the valid bits still hold their old values, so

@@ -365,9 +365,10 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
        The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
-       ``T_hold`` (3352 cycles) at a time, hit conservation, one record per window in order, and
-       two windows after the drain that the model checks in full again. The hold stays well
-       inside the 4092-cycle release delay, so no release miss is expected.
+       ``T_hold`` (282 cycles) at a time, hit conservation, one record per window in order, and
+       two windows after the drain that the model checks in full again. With one parameter set
+       at this period the sample queues cannot fill, so no run of ``hit_ready`` low is expected,
+       and the hold causes no release miss.
    * - lane_hold_late_port, lane_hold_longest_latency, lane_hold_short_period
      - a port that seals its steps early behind a port sealed by the timer. Port 0 hits every
        channel from the first cycle of each of 8 steps, one hit per cycle, and ports 2 and 3
@@ -415,7 +416,7 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (5653 with the caps of ``P = 72``). Two shower
+       ``T_ready`` and stay within ``T_hold`` (4315 with the caps of ``P = 72``). Two shower
        windows after a drain are checked in full. Full size only, because the small pools never
        fill
    * - hold_sparse_backlog
@@ -423,8 +424,24 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
        RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
        unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
        ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill. Every
-       run of ``hit_ready`` low must stay within ``T_hold`` (5653), hit conservation holds, and
+       run of ``hit_ready`` low must stay within ``T_hold`` (4315), hit conservation holds, and
        two shower windows after a drain are checked in full. Full size only
+   * - hold_one_set_backlog
+     - the longest queue hold that one parameter set allows. 160 steps at ``P = 72``,
+       HIT_LATENCY 96 and RELEASE_DELAY 1584 (``22 * P``) hit every channel of every port in
+       cycles 1 to 64 of each step, and full-scale weights make an unshed step take ``D_max``.
+       Long stretches of shed steps follow each unshed step. When the backlog falls back to
+       seven steps, the next unshed step ends close to ``D_max`` after ``R(u + 8)`` with the pools
+       full, and the sample queues fill behind it. Every run of ``hit_ready`` low must stay
+       within ``T_hold`` (282), RELEASE_MISS must stay 0 while POOL_STALL is above zero, every
+       unshed step must end less than ``D_max`` after ``R(u + 8)``, and two shower windows after
+       a drain are checked in full. Full size only
+   * - hold_small_drop
+     - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
+       4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
+       last long-delay release, so the descriptor and done queues fill. Every run of
+       ``hit_ready`` low must stay within ``T_hold`` (1521), and two shower windows after a
+       drain are checked in full. Small size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
@@ -439,6 +456,74 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
+
+Queue hold
+~~~~~~~~~~
+
+Every run of ``hit_ready`` low in the queue hold tests is measured against ``T_hold`` of the
+Overload section. The longest runs with the seeds of the ``TESTS`` table are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 15 15 15 15
+
+   * - Test
+     - Size
+     - ``T_hold``
+     - Longest run
+     - Below ``T_hold``
+     - RELEASE_MISS
+   * - pool_stall_overload
+     - full
+     - 282
+     - 0
+     - 282
+     - 0
+   * - hold_one_set_backlog
+     - full
+     - 282
+     - 88
+     - 194
+     - 0
+   * - pool_stall_queue_full
+     - full
+     - 4315
+     - 259
+     - 4056
+     - 59
+   * - hold_sparse_backlog
+     - full
+     - 4315
+     - 1535
+     - 2780
+     - 94
+   * - hold_small_drop
+     - small
+     - 1521
+     - 0
+     - 1521
+     - 41
+
+The tests come close to the bound only with one parameter set. For hold_one_set_backlog the
+derivation gives a run shorter than ``RELEASE_DELAY + D_max - 30 * P + 4 * ChPerPort + 26``,
+which is 172 cycles, and ``T_hold`` rounds the negative first term up to 0. The test reaches 88
+cycles on every port, starting 17 cycles after ``T_end(G + 1)`` with ``G`` step 75, 37 steps
+after the unshed step 38 as the derivation places it. That step ends 462 cycles after
+``R(u + 8)``, 4 short of ``D_max``, so the wait for room is nearly at its bound. The rest of the gap lies in the lane
+stages, the conditioner and the FIFO refill, which take less than the tail allows.
+
+After a drop the tests stay far below ``T_hold``. The bound counts 24 shed steps at ``ChPerPort
++ 4`` cycles ahead of the step that gives room, which this traffic does not produce. Both
+full-size tests also count release misses, and for a run behind a step released late by a miss
+the bound is not derived, so these two tests check the figure without the derivation covering
+them.
+
+At small size ``hit_ready`` does not fall after a drop. A full queue needs the port's step ``G``
+57 steps past the last started step, which puts ``T_end(G + 1)`` after the last long-delay
+release, and an ingest FIFO of 16 entries fills only with the hits of two steps of eight
+channels. hold_small_drop fails, because the engine counts 41 release misses where the model
+expects none. The descriptor queue fills across the drop although each window keeps
+``RELEASE_DELAY <= 22 * P``, and the model does not predict a full descriptor queue.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
