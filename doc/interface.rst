@@ -454,9 +454,8 @@ step, and the bound moves with it.
 With one parameter set the releases are at least ``P`` apart and a shed step takes less than
 ``P``. A step ``u`` that runs unshed starts before ``R(u + 8)`` and ends within ``D_max = 18 +
 256 + 128 + 64 = 466`` cycles, and the shed steps after it cannot fall further behind, so every
-step ``s`` ends before ``R(s + 8) + D_max``. The ends that give room therefore come at least
-``P`` apart, which is more than a lane needs per step, and an earlier wait adds nothing to item
-6. With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
+step ``s`` ends before ``R(s + 8) + D_max``. These bounds on the ends that give room are at
+least ``P`` apart, more than a lane needs per step, so an earlier wait adds nothing to item 6. With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
 
 ``T_hold = max(0, RELEASE_DELAY + D_max - P_30) + 4 * ChPerPort + 26``
 
@@ -485,9 +484,10 @@ full descriptor queue holds the lanes. The queue holds 132 entries and a step ta
 so the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``,
 which has a place in the done queue once ``G - 56`` has started. ``D_max`` is 46 there, below
 every ``P``, so with one parameter set every step starts at its release, the descriptor queue
-never fills and no hold occurs. After a drop at most 32 steps of at most ``D_max`` cycles run
-between ``R(G - 56)`` and the start of ``G - 56``, which gives ``T_hold = max(0, RELEASE_DELAY +
-32 * D_max - P_57) + 4 * ChPerPort + 26`` with ``P_57`` taken like ``P_30``.
+never fills and no hold occurs. After a drop at most 32 steps of at most ``D_max`` cycles, which
+is more than a lane needs per step, run between ``R(G - 56)`` and the start of ``G - 56``. This
+gives ``T_hold = max(0, RELEASE_DELAY + 32 * D_max - P_57) + 4 * ChPerPort + 26`` with ``P_57``
+taken like ``P_30``, again for ``G - 56`` released on schedule.
 
 .. list-table::
    :header-rows: 1
