@@ -264,8 +264,8 @@ The cases below failed for the proposal as first written. The fix column gives t
      - ``pool_stall_queue_full`` with RELEASE_DELAY 4095 at ``P = 187`` followed by
        dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
        ``T_hold``. ``pool_stall_overload`` measures every run against ``T_hold`` and
-       ``hold_one_set_backlog`` drops ``hit_ready`` with one parameter set at ``P = 72``. Binner unit
-       testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
+       ``hold_one_set_backlog`` drops ``hit_ready`` with one parameter set at ``P = 72``.
+       Binner unit testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
        restart and the hold assertion.
    * - ``T_hold`` let the first step that a held port's queue passes on free the rest of the
        conditioner's flush, which needs a sample on every channel of that step. A port whose

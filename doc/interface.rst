@@ -455,7 +455,8 @@ With one parameter set the releases are at least ``P`` apart and a shed step tak
 ``P``. A step ``u`` that runs unshed starts before ``R(u + 8)`` and ends within ``D_max = 18 +
 256 + 128 + 64 = 466`` cycles, and the shed steps after it cannot fall further behind, so every
 step ``s`` ends before ``R(s + 8) + D_max``. These bounds on the ends that give room are at
-least ``P`` apart, more than a lane needs per step, so an earlier wait adds nothing to item 6. With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
+least ``P`` apart, more than a lane needs per step, so an earlier wait adds nothing to item 6.
+With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
 
 ``T_hold = max(0, RELEASE_DELAY + D_max - P_30) + 4 * ChPerPort + 26``
 

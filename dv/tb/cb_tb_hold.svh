@@ -266,8 +266,9 @@
           worst_gsn = gsn;
         end
       end
-      $display("HOLD %0d unshed steps after the backlog formed, latest E(u) - R(u + 8) %0d at GSN %0d",
-               unshed_late, lateness, worst_gsn);
+      $display("HOLD %0d unshed steps after the backlog formed, latest E(u) - R(u + 8) %0d",
+               unshed_late, lateness);
+      $display("HOLD at GSN %0d", worst_gsn);
       check(obs_cnt["RELEASE_MISS"] == 0, $sformatf(
             "RELEASE_MISS %0d after a hold with one parameter set", obs_cnt["RELEASE_MISS"]));
       check(lateness < step_max(), $sformatf(
