@@ -15,7 +15,6 @@ SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
-IRQ_LAG = 2  # an interrupt status bit shows its event of cycle t by t + 2
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -109,13 +108,32 @@ SCRUB_DEPENDENT = ("SEC_CORRECTED", "SCRUB_CORRECTED", "SCRUB_DED")
 
 # Interrupt status bits and the counters whose events set them
 IRQ_MASK = 0xFFF
-IRQ_SOURCES = {0: "DED", 1: "PARITY_ERRORS", 2: "RECORDS_DROPPED", 3: "TRIG_LATE",
-               4: "TRIG_DROPPED", 5: "WIN_REFUSED", 6: "RELEASE_MISS", 7: "STEP_OVERRUN",
-               9: "STUCK_EVENTS", 11: "SEC_CORRECTED"}
+IRQ_DED = 0
+IRQ_PARITY = 1
+IRQ_REC_DROP = 2
+IRQ_TRIG_LATE = 3
+IRQ_TRIG_DROP = 4
+IRQ_WIN_REFUSED = 5
+IRQ_RELEASE_MISS = 6
+IRQ_OVERRUN = 7
 IRQ_DEGRADED = 8
+IRQ_STUCK = 9
 IRQ_RECORD = 10
-IRQ_SCRUB_DEPENDENT = (0, 11)
-IRQ_STALL_DEPENDENT = (3, 4, 6, 7, 8)
+IRQ_SEC = 11
+
+# Set cycle of each interrupt status bit after the reference cycle of its event
+IRQ_AFTER_BUS_CYCLE = 5  # DED, SEC
+IRQ_AFTER_COMPARE = 3  # PARITY
+IRQ_AFTER_PUSH = 2  # REC_DROP, DEGRADED, RECORD
+IRQ_AFTER_ISSUE = 2  # TRIG_LATE
+IRQ_AFTER_ARRIVAL = 2  # TRIG_DROP
+IRQ_AFTER_START = 2  # WIN_REFUSED
+IRQ_AFTER_RELEASE = 1  # RELEASE_MISS
+IRQ_AFTER_END = 1  # OVERRUN
+IRQ_AFTER_STUCK_CHANGE = 4  # STUCK
+IRQ_SCRUB_DEPENDENT = (IRQ_DED, IRQ_SEC)
+IRQ_STALL_DEPENDENT = (IRQ_TRIG_LATE, IRQ_TRIG_DROP, IRQ_RELEASE_MISS, IRQ_OVERRUN,
+                       IRQ_DEGRADED)
 STATUS_BACKLOG = 0x3F << 8
 CHANNEL_FIELDS = 0x03FFFFFF
 NEURON_FIELDS = 0x00FF7FFF
@@ -419,11 +437,11 @@ class Engine:
         self.trig_pending = []
         self.state = None
         self.running = None
-        self.membrane_flips = sorted(cycle for cycle, _, _, _ in stimulus.membrane_flips)
+        self.membrane_flips = sorted((cycle, core) for cycle, core, _, _ in stimulus.membrane_flips)
         self.reads = []
         self.staging_defined = [0xFFFFFFFF] * 4
         self.irq_clears = []
-        self.degraded_pushes = []
+        self.irq_sets = {bit: [] for bit in range(12)}  # (first, last, certain) set cycles
 
     # ----------------------------------------------------------------------
     def count(self, name, cycle, amount=1, bound=None):
@@ -431,6 +449,12 @@ class Engine:
         may count it, as a cycle or a function called once the run is over."""
         if amount:
             self.counters[name].append((cycle, amount, cycle if bound is None else bound))
+
+    def irq_set(self, bit, first, last=None, certain=True):
+        """An event that sets an interrupt status bit in cycle first, or in a cycle from first to
+        last when the model does not know its reference cycle exactly. last may be a function
+        called once the run is over."""
+        self.irq_sets[bit].append((first, first if last is None else last, certain))
 
     def release_bound(self, gsn):
         step = self.steps[gsn] if gsn >= 0 else None
@@ -520,6 +544,7 @@ class Engine:
                   or (self.commit_pending and self.pq_used(cycle) >= PQ_DEPTH))
         if refuse:
             self.count("WIN_REFUSED", cycle)
+            self.irq_set(IRQ_WIN_REFUSED, cycle + IRQ_AFTER_START)
             return
         if self.commit_pending:
             entry = ParamEntry(self.shadows, cycle)
@@ -696,6 +721,11 @@ class Engine:
             newly = ~port.stuck & (port.run >= stuck_steps)
             port.stuck |= newly
             self.count("STUCK_EVENTS", cycle, int(newly.sum()), bound=self.release_bound(gsn))
+            if newly.any():
+                # The STUCK_STATUS change falls between the seal and the release of the step
+                bound = self.release_bound(gsn)
+                self.irq_set(IRQ_STUCK, cycle + IRQ_AFTER_STUCK_CHANGE,
+                             lambda: bound() + IRQ_AFTER_STUCK_CHANGE)
         # Only updates that change a mask are kept for the status reads
         if release.any() or engage.any() or cleared.any() or stuck_steps and newly.any():
             port.updates.append((cycle, self.release_bound(gsn), pack(port.auto_mask),
@@ -742,6 +772,8 @@ class Engine:
         if ready > scheduled:
             step.release = ready
             self.count("RELEASE_MISS", scheduled, bound=ready)
+            self.irq_set(IRQ_RELEASE_MISS, scheduled + 1 + IRQ_AFTER_RELEASE,
+                         ready + IRQ_AFTER_RELEASE)
         return step.release
 
     def pool_overflow(self, from_t_end=False, first_gsn=0):
@@ -953,8 +985,10 @@ class Engine:
             for half, flipped in enumerate(errors):
                 if flipped == 1:
                     self.count("SEC_CORRECTED", cycle, bound=self.end_bound(self.running))
+                    self.irq_set(IRQ_SEC, cycle + IRQ_AFTER_BUS_CYCLE)
                 elif flipped >= 2:
                     self.count("DED", cycle, bound=self.end_bound(self.running))
+                    self.irq_set(IRQ_DED, cycle + IRQ_AFTER_BUS_CYCLE)
                     window.poisoned = True
                     data[position, half * 8:min(lanes, half * 8 + 8)] = 0
         return data.reshape(-1)
@@ -1049,11 +1083,18 @@ class Engine:
             self.count("SPIKES_DROPPED", decision_cycle,
                        len(sources1) - n_s1 + len(sources2) - n_s2, bound=done)
 
-        # Every stored membrane is read in every step
-        while self.membrane_flips and self.membrane_flips[0] < start:
-            self.membrane_flips.pop(0)
+        # Every stored membrane is read in every step. A core that hosts layer 1 alone reads it
+        # in the layer 1 compare. In the others the model does not know the layer of the slot.
+        compares = (start + n_in + 6, start + n_in + n_s1 + 11, end - 2)
+        while self.membrane_flips and self.membrane_flips[0][0] < start:
+            _, core = self.membrane_flips.pop(0)
             self.count("PARITY_ERRORS", start, bound=done)
             window.poisoned = True
+            if core >= geo.l2_cores and core != geo.ro_core:
+                self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE)
+            else:
+                self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE,
+                             compares[2] + IRQ_AFTER_COMPARE)
         self.step_max.append((decision_cycle, cycles))
         window.shed_hits += shed_hits
         window.masked_hits += sum(step.masked)
@@ -1086,6 +1127,7 @@ class Engine:
         self.trig_pending = [issue for issue in self.trig_pending if issue >= arrival]
         if len(self.trig_pending) >= TRIG_QUEUE_DEPTH:
             self.count("TRIG_DROPPED", arrival)
+            self.irq_set(IRQ_TRIG_DROP, arrival + IRQ_AFTER_ARRIVAL)
             return
         latency = entry.values[ADDR_TRIG_LATENCY]
         due = window.t_end(decision["step"]) + latency
@@ -1097,6 +1139,7 @@ class Engine:
         self.count("TRIGGERS", issue)
         if late:
             self.count("TRIG_LATE", arrival, bound=issue)
+            self.irq_set(IRQ_TRIG_LATE, issue + IRQ_AFTER_ISSUE)
         decision["issued"] = True
         decision["late"] = late
 
@@ -1319,6 +1362,7 @@ class Engine:
         for decision_cycle, cycles in self.step_max:
             if cycles > self.global_at(ADDR_STEP_BUDGET, decision_cycle):
                 self.count("STEP_OVERRUN", decision_cycle)
+                self.irq_set(IRQ_OVERRUN, decision_cycle + 1 + IRQ_AFTER_END)
 
     def logged_write(self, cycle, addr, data, logged_error):
         # A logged PSLVERR may come from a partial PSTRB, which the log does not carry, so such a
@@ -1398,19 +1442,9 @@ class Engine:
                 low += amount
         return min(low, 0xFFFFFFFF), min(high, 0xFFFFFFFF)
 
-    def irq_events(self, bit):
-        """Events that set an interrupt status bit, as (cycle, bound, certain)."""
-        if bit in IRQ_SOURCES:
-            events = [(when, bound() if callable(bound) else bound, True)
-                      for when, _, bound in self.counters[IRQ_SOURCES[bit]]]
-        elif bit == IRQ_RECORD:
-            events = [(when, when, True) for when, _, _ in self.counters["RECORDS"]]
-            events += [(when, when, False) for when, _, _ in self.counters["RECORDS_DROPPED"]]
-        else:
-            events = [(when, when, certain) for when, certain in self.degraded_pushes]
-        return events
-
     def irq_status(self, cycle):
+        """IRQ_STATUS as read with its first access in cycle. A W1C completing in c clears the
+        events set by c, and an event set in c + 1 wins over it."""
         value = 0
         mask = IRQ_MASK
         region = self.region
@@ -1418,10 +1452,11 @@ class Engine:
             cleared = max([when for when, data in self.irq_clears
                            if data >> bit & 1 and when < cycle], default=-1)
             certain = possible = False
-            for when, bound, sure in self.irq_events(bit):
-                if when < cycle and bound >= cleared:
+            for first, last, sure in self.irq_sets[bit]:
+                last = last() if callable(last) else last
+                if first <= cycle and last > cleared:
                     possible = True
-                    if sure and when > cleared and bound + IRQ_LAG - 1 < cycle:
+                    if sure and last <= cycle and first > cleared:
                         certain = True
             if certain:
                 value |= 1 << bit
@@ -1537,13 +1572,16 @@ class Engine:
             if fifo and fifo[0][0] < cycle and ready_at(cycle):
                 delivered.append(fifo.pop(0)[1:])
             while index < len(pushes) and pushes[index][0] == cycle:
-                if pushes[index][1] >> 60 & 1:
-                    self.degraded_pushes.append((cycle, not full))
+                # A dropped record sets REC_DROP alone
                 if full:
                     self.count("RECORDS_DROPPED", cycle)
+                    self.irq_set(IRQ_REC_DROP, cycle + IRQ_AFTER_PUSH)
                 else:
                     fifo.append(pushes[index])
                     self.count("RECORDS", cycle)
+                    self.irq_set(IRQ_RECORD, cycle + IRQ_AFTER_PUSH)
+                    if pushes[index][1] >> 60 & 1:
+                        self.irq_set(IRQ_DEGRADED, cycle + IRQ_AFTER_PUSH)
                 index += 1
             cycle += 1
         return delivered

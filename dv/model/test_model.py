@@ -752,6 +752,121 @@ def test_unwritten_rows_read_undefined():
 # ==========================================================================
 # WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
 # ==========================================================================
+def irq_bit(reads, first_access, bit):
+    """Expected value of one IRQ_STATUS bit for a read with its first access in the cycle, or
+    None when the model leaves it out."""
+    value, mask, _ = reads[(first_access + 1, 0x080)]
+    if not mask >> bit & 1:
+        return None
+    return value >> bit & 1
+
+
+def read_irq(stim, cycles):
+    for cycle in cycles:
+        stim.read(cycle + 1, 0x080, 0)
+
+
+def test_irq_refused_start_set_and_clear():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    refused = [t0 + 10, t0 + 40, t0 + 60]
+    for number, cycle in enumerate(refused):
+        stim.window_start(cycle, 1 + number)
+    stim.write(t0 + 30, 0x080, 1 << 5)  # well after the first set cycle
+    stim.write(refused[1] + 1, 0x080, 1 << 5)  # one cycle before the second set cycle
+    stim.write(refused[2] + 2, 0x080, 1 << 5)  # in the third set cycle
+    read_irq(stim, [refused[0] + 1, refused[0] + 2, t0 + 30, t0 + 31, refused[1] + 2,
+                    refused[1] + 3, refused[2] + 2, refused[2] + 3])
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert irq_bit(reads, refused[0] + 1, 5) == 0
+    assert irq_bit(reads, refused[0] + 2, 5) == 1
+    assert irq_bit(reads, t0 + 30, 5) == 1
+    assert irq_bit(reads, t0 + 31, 5) == 0
+    assert irq_bit(reads, refused[1] + 2, 5) == 1  # the event of c + 1 wins over the clear
+    assert irq_bit(reads, refused[1] + 3, 5) == 1
+    assert irq_bit(reads, refused[2] + 2, 5) == 1
+    assert irq_bit(reads, refused[2] + 3, 5) == 0  # an event set in c is cleared
+
+
+def test_irq_overrun_after_end():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400), extra=[(ADDR_STEP_BUDGET, 20)])
+    stim.window_start(t0, 0)
+    for k in range(3):
+        stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
+    end = t0 + PERIOD + 400 + 21
+    read_irq(stim, [end, end + 1])
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert result["counters"]["STEP_OVERRUN"] == 1
+    assert irq_bit(reads, end, 7) == 0 and irq_bit(reads, end + 1, 7) == 1
+
+
+def test_irq_record_and_drop_after_push():
+    stim = StimWriter()
+    period, delay = PERIOD, 400
+    t0 = configure(stim, frame=(1, period, 0, delay))
+    stim.tready(0, 0)
+    for k in range(9):
+        stim.window_start(t0 + k * period, k)
+    push = [t0 + k * period + period + delay + 21 for k in range(9)]
+    read_irq(stim, [push[0] + 1, push[0] + 2, push[8] + 1, push[8] + 2])
+    _, result = run(stim, t0 + 20000)
+    reads = read_expectations(result["lines"])
+    assert result["counters"]["RECORDS_DROPPED"] == 1
+    assert irq_bit(reads, push[0] + 1, 10) == 0 and irq_bit(reads, push[0] + 2, 10) == 1
+    assert irq_bit(reads, push[8] + 1, 2) == 0 and irq_bit(reads, push[8] + 2, 2) == 1
+    assert irq_bit(reads, push[8] + 2, 8) == 0
+
+
+def test_irq_weight_errors_after_bus_cycle():
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
+                                (ADDR_TBL_CMD, 1)])
+    cycle = configure(stim, frame=(2, PERIOD, 10, 400), cycle=cycle)
+    stim.flip(cycle - 5, 0, 3, 3)
+    stim.flip(cycle - 4, 0, 60, 3)
+    stim.flip(cycle - 3, 1, 100, 3)
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    bus = cycle + PERIOD + 400 + 3
+    read_irq(stim, [bus + 4, bus + 5])
+    _, result = run(stim, cycle + 3000)
+    reads = read_expectations(result["lines"])
+    for bit in (0, 11):
+        assert irq_bit(reads, bus + 4, bit) == 0 and irq_bit(reads, bus + 5, bit) == 1
+
+
+def test_irq_late_trigger_after_issue():
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 10)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    issue = cycle + PERIOD + 400 + 21 + 3
+    read_irq(stim, [issue + 1, issue + 2])
+    _, result = run(stim, cycle + 5000)
+    reads = read_expectations(result["lines"])
+    assert result["triggers"] == [issue]
+    assert irq_bit(reads, issue + 1, 3) == 0 and irq_bit(reads, issue + 2, 3) == 1
+
+
+def test_irq_parity_after_layer1_compare():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    start = t0 + 2 * PERIOD + 400
+    stim.add(start - 10, "MFLIP %d 7 0 0" % (start - 10))
+    read_irq(stim, [start + 8, start + 9])
+    _, result = run(stim, t0 + 3000, small=False)
+    reads = read_expectations(result["lines"])
+    assert result["steps"][1][3] == start
+    assert irq_bit(reads, start + 8, 1) == 0 and irq_bit(reads, start + 9, 1) == 1
+
+
 def test_layer1_spike_vector_128_bits():
     stim = StimWriter()
     cycle = START
