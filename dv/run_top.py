@@ -117,6 +117,8 @@ TESTS = [
     ("pool_stall_queue_full", 153, 300000),
     ("reset_queue_one_cycle", 154, 300000),
     ("hold_sparse_backlog", 157, 300000),
+    ("irq_set_cycles", 171, 300000),
+    ("step_budget_decision_cycle", 172, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -133,7 +135,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "pool_read_wrap",
                "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
-               "batch_seal_latency_zero"]
+               "batch_seal_latency_zero", "irq_set_cycles", "step_budget_decision_cycle"]
 SMALL_ONLY = ["gsn_wrap"]
 
 # Pairs whose delivered results must be identical

@@ -727,6 +727,8 @@ package cb_tb_tests_pkg;
         "hold_sparse_backlog": test_hold_sparse_backlog();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
+        "irq_set_cycles": test_irq_set_cycles();
+        "step_budget_decision_cycle": test_step_budget_decision_cycle();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3092,6 +3094,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_random.svh"
     `include "cb_tb_intake.svh"
     `include "cb_tb_hold.svh"
+    `include "cb_tb_irq.svh"
   endclass
 
 endpackage

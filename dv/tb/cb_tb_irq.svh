@@ -1,0 +1,587 @@
+    // ========================================================================
+    // INTERRUPT SET CYCLES
+    // ========================================================================
+    localparam int IrqLength = 4;
+    localparam int IrqClearDelay = 8;  // W1C after the set cycle
+    localparam int IrqQuietAmp = 30;  // survives the threshold, fires no layer 1 neuron
+    localparam int IrqStuckSteps = 3;
+    localparam int IrqStuckReps = 4;
+    localparam int IrqGridReads = 30;
+    localparam int IrqMissDelay = 100;
+    localparam int IrqMissReads = 150;
+    localparam int IrqScrubLimit = 40000;
+    localparam int IrqBudget = 20;
+    localparam int IrqDenseLength = 12;
+    localparam int IrqDenseSteps = 10;
+    localparam bit [31:0] IrqMaskCfgDefault = 48 | 8 << 8 | 32 << 16;
+
+    logic irq_at[int];  // irq pin by cycle
+    int irq_gsn;  // GSN of the next window's first step
+    int model_start[int];
+    int model_cycles[int];
+    bit model_loaded;
+
+    task watch_irq();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n) irq_at[vif.next_cycle] = vif.irq;
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Helpers
+    // ------------------------------------------------------------------------
+    task irq_open(int steps, output int t0, output int tag, output int gsn);
+      t0 = next_window;
+      if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
+      tag = timing.window_start(t0);
+      gsn = irq_gsn;
+      irq_gsn += steps;
+      win_t0.push_back(t0);
+      win_period.push_back(period);
+      win_last.push_back(steps - 1);
+      next_window = t0 + steps * period;
+      if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
+    endtask
+
+    function void irq_hit(int tag, int channel, int step, int amp, int cycle);
+      dig[channel/ch_per_port].push(cycle, hit_word(tag, channel, step, amp));
+    endfunction
+
+    // Start of step 0 of a window on an idle sequencer, R = T_end + RELEASE_DELAY
+    function int idle_start(int t0, int step);
+      return t0 + (step + 1) * period + release_delay;
+    endfunction
+
+    // Record push and trigger of a quiet window of the given length
+    function int quiet_push(int t0, int steps);
+      return idle_start(t0, steps - 1) + 18 + 3;
+    endfunction
+
+    task read_at(int cycle, bit [15:0] addr, output bit [31:0] data);
+      bit err;
+      check(vif.next_cycle <= cycle - 1, $sformatf(
+            "read of 0x%03h for cycle %0d scheduled too late", addr, cycle));
+      wait_until(cycle - 1);
+      apb.immediate = 1;
+      apb.read(addr, data, err);
+      check(!err && vif.cycle_now == cycle + 1, $sformatf(
+            "read of 0x%03h for cycle %0d completed in cycle %0d", addr, cycle, vif.cycle_now));
+    endtask
+
+    task expect_status(int cycle, int index, bit value, string what);
+      bit [31:0] data;
+      read_at(cycle, RegIrqStatus, data);
+      check(data[index] == value, $sformatf(
+            "%s: IRQ_STATUS bit %0d read %0d with first access in cycle %0d, expected %0d", what,
+            index, data[index], cycle, value));
+    endtask
+
+    function void expect_irq(int first, int last, bit value, string what);
+      for (int cycle = first; cycle <= last; cycle++) begin
+        if (!irq_at.exists(cycle) || irq_at[cycle] !== value) begin
+          tb_error($sformatf("%s: irq %s in cycle %0d, expected %0d from %0d to %0d", what,
+                             irq_at.exists(cycle) ? $sformatf("%b", irq_at[cycle]) : "unsampled",
+                             cycle, value, first, last));
+          return;
+        end
+      end
+    endfunction
+
+    function int irq_rise(int first, int last);
+      for (int cycle = first; cycle <= last; cycle++) begin
+        if (irq_at.exists(cycle) && irq_at[cycle] === 1'b1) return cycle;
+      end
+      return -1;
+    endfunction
+
+    function bit trigger_in(int cycle);
+      foreach (obs_trig[i]) if (obs_trig[i] == cycle) return 1;
+      return 0;
+    endfunction
+
+    function int trigger_after(int cycle);
+      foreach (obs_trig[i]) if (obs_trig[i] > cycle) return obs_trig[i];
+      return -1;
+    endfunction
+
+    // Every status bit cleared, then only the given one enabled. irq follows from the cycle
+    // after the enable write.
+    task irq_only(int index, output int from);
+      apb.set(RegIrqEnable, 0);
+      apb.set(RegIrqStatus, 32'hFFF);
+      apb.set(RegIrqEnable, 1 << index);
+      from = vif.cycle_now + 1;
+    endtask
+
+    // Reads three cycles before and in the set cycle, a W1C and a read after it, then the pin
+    task irq_expect_set(int index, int from, int set_cycle, int quiet_until, string what);
+      int clear_cycle = set_cycle + IrqClearDelay;
+      if (set_cycle - 4 >= vif.next_cycle) expect_status(set_cycle - 3, index, 0, what);
+      expect_status(set_cycle, index, 1, what);
+      write_at(clear_cycle, RegIrqStatus, 1 << index);
+      expect_status(clear_cycle + 2, index, 0, what);
+      wait_until(quiet_until + 1);
+      expect_irq(from, set_cycle - 1, 0, what);
+      expect_irq(set_cycle, clear_cycle, 1, what);
+      expect_irq(clear_cycle + 1, quiet_until, 0, what);
+    endtask
+
+    function void load_model_steps();
+      int fd;
+      string line;
+      string tokens[$];
+      model_loaded = 1;
+      fd = $fopen(expect_path, "r");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot open %s", expect_path));
+        return;
+      end
+      while ($fgets(line, fd)) begin
+        split(line, tokens);
+        if (tokens.size() == 10 && tokens[0] == "STEP") begin
+          model_start[tokens[1].atoi()]  = tokens[4].atoi();
+          model_cycles[tokens[1].atoi()] = tokens[5].atoi();
+        end
+      end
+      $fclose(fd);
+    endfunction
+
+    // The reference step times come from the window starts and the step formulas. In pass 2
+    // they must also agree with the model.
+    function void model_agrees(int gsn, int start, int cycles, string what);
+      if (pass != 2) return;
+      if (!model_loaded) load_model_steps();
+      if (!model_start.exists(gsn)) begin
+        tb_error($sformatf("%s: the model has no step %0d", what, gsn));
+        return;
+      end
+      check(model_start[gsn] == start && model_cycles[gsn] == cycles, $sformatf(
+            "%s: step %0d taken as S %0d D %0d, the model has S %0d D %0d", what, gsn, start,
+            cycles, model_start[gsn], model_cycles[gsn]));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Sources
+    // ------------------------------------------------------------------------
+    task irq_refused();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int refused[5] = '{20, 50, 60, 80, 100};
+      string what = "WIN_REFUSED";
+      irq_only(IrqWinRefused, from);
+      irq_open(length, t0, tag, gsn);
+      foreach (refused[i]) void'(timing.window_start(t0 + refused[i]));
+
+      // Set two cycles after the refused start, plain clear
+      expect_status(t0 + 19, IrqWinRefused, 0, what);
+      expect_status(t0 + 22, IrqWinRefused, 1, what);
+      write_at(t0 + 30, RegIrqStatus, 1 << IrqWinRefused);
+      expect_status(t0 + 32, IrqWinRefused, 0, what);
+
+      // Clear one cycle before a set cycle, the event wins
+      write_at(t0 + 61, RegIrqStatus, 1 << IrqWinRefused);
+      expect_status(t0 + 63, IrqWinRefused, 1, what);
+
+      // Clear in the set cycle, the event is cleared
+      write_at(t0 + 82, RegIrqStatus, 1 << IrqWinRefused);
+      expect_status(t0 + 84, IrqWinRefused, 0, what);
+
+      // Enable written while the bit is set
+      write_at(t0 + 90, RegIrqEnable, 0);
+      expect_status(t0 + 104, IrqWinRefused, 1, what);
+      write_at(t0 + 110, RegIrqEnable, 1 << IrqWinRefused);
+      write_at(t0 + 120, RegIrqEnable, 0);
+      write_at(t0 + 130, RegIrqStatus, 1 << IrqWinRefused);
+      expect_status(t0 + 132, IrqWinRefused, 0, what);
+
+      wait_until(t0 + 141);
+      expect_irq(from, t0 + 21, 0, what);
+      expect_irq(t0 + 22, t0 + 30, 1, what);
+      expect_irq(t0 + 31, t0 + 51, 0, what);
+      expect_irq(t0 + 52, t0 + 82, 1, {what, ", clear one cycle before the set cycle"});
+      expect_irq(t0 + 83, t0 + 110, 0, {what, ", clear in the set cycle"});
+      expect_irq(t0 + 111, t0 + 120, 1, {what, ", enable written"});
+      expect_irq(t0 + 121, t0 + 140, 0, {what, ", enable cleared"});
+      wait_until(quiet_push(t0, length) + 8);
+    endtask
+
+    task irq_overrun();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int start;
+      irq_only(IrqOverrun, from);
+      apb.set(RegStepBudget, IrqBudget);
+      irq_open(length, t0, tag, gsn);
+      for (int k = 0; k < 4; k++) irq_hit(tag, 2 * k, 0, IrqQuietAmp, t0 + 10 + k);
+      start = idle_start(t0, 0);
+      model_agrees(gsn, start, 22, "OVERRUN");
+      irq_expect_set(IrqOverrun, from, start + 22 + 1, quiet_push(t0, length), "OVERRUN");
+      apb.set(RegStepBudget, 96);
+    endtask
+
+    task irq_record();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int push;
+      irq_only(IrqRecord, from);
+      irq_open(length, t0, tag, gsn);
+      push = quiet_push(t0, length);
+      model_agrees(gsn + length - 1, push - 21, 18, "RECORD");
+      irq_expect_set(IrqRecord, from, push + 2, push + 20, "RECORD");
+      check(trigger_in(push), $sformatf("RECORD: no trigger with the push in cycle %0d", push));
+    endtask
+
+    // Nine windows behind a stalled stream, the ninth record is dropped
+    task irq_record_drop();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int push;
+      irq_only(IrqRecDrop, from);
+      sink.hold_until = 1 << 30;
+      for (int w = 0; w < 9; w++) irq_open(length, t0, tag, gsn);
+      push = quiet_push(t0, length);
+      irq_expect_set(IrqRecDrop, from, push + 2, push + 20, "REC_DROP");
+      sink.hold_until = 0;
+      wait_cycles(40);
+    endtask
+
+    task irq_trigger_late();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int issue;
+      set_trig_latency(5);
+      commit();
+      irq_only(IrqTrigLate, from);
+      irq_open(length, t0, tag, gsn);
+      wait_until(t0 + 1);
+      set_trig_latency(0);
+      commit();
+      issue = quiet_push(t0, length);
+      irq_expect_set(IrqTrigLate, from, issue + 2, issue + 20, "TRIG_LATE");
+      check(trigger_in(issue), $sformatf("TRIG_LATE: no trigger in cycle %0d", issue));
+    endtask
+
+    // One event on the bus in S + 3, the row of input 20 with two flipped bits in core 0 or
+    // the row of input 90 with one in core 2
+    task irq_weight_error(int index);
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int start;
+      int row = (index == IrqDed) ? 20 : 90;
+      string what = (index == IrqDed) ? "DED" : "SEC";
+      irq_only(index, from);
+      if (index == IrqDed) begin
+        void'(flip_weight_bit(0, 3, row));
+        void'(flip_weight_bit(0, 17, row));
+      end else begin
+        void'(flip_weight_bit(2, 100, row));
+      end
+      irq_open(length, t0, tag, gsn);
+      irq_hit(tag, row, 0, IrqQuietAmp, t0 + 10);
+      start = idle_start(t0, 0);
+      model_agrees(gsn, start, 19, what);
+      irq_expect_set(index, from, start + 3 + 5, quiet_push(t0, length), what);
+    endtask
+
+    // Core 7 holds layer 1 alone, so the flip is read by the layer 1 compare S + n_in + 6
+    task irq_parity();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int start;
+      irq_only(IrqParity, from);
+      void'(flip_membrane_bit(7, 0, 0));
+      irq_open(length, t0, tag, gsn);
+      irq_hit(tag, 10, 0, IrqQuietAmp, t0 + 10);
+      start = idle_start(t0, 0);
+      model_agrees(gsn, start, 19, "PARITY");
+      irq_expect_set(IrqParity, from, start + 1 + 6 + 3, quiet_push(t0, length), "PARITY");
+    endtask
+
+    // The STUCK_STATUS change u has no cycle of its own in the step tables, so it is found from
+    // reads. Three repetitions read STUCK_STATUS every three cycles with the grid shifted by one
+    // cycle each time, which together pin down the first read that sees the bit (u + 1). The
+    // fourth reads IRQ_STATUS around u + 4. Every repetition must raise irq in u + 4.
+    task irq_stuck();
+      int first_channel = (ch_per_port == ChPerPortFull) ? 40 : 4;
+      int rise[IrqStuckReps];
+      int reps_t0[IrqStuckReps];
+      int reps_from[IrqStuckReps];
+      int seen_first = 1 << 30;
+      int unseen_last = -1;
+      int set_offset = -1;
+      apb.set(RegMaskCfg, 48 | 8 << 8 | IrqStuckSteps << 16);
+      for (int rep = 0; rep < IrqStuckReps; rep++) begin
+        int t0;
+        int tag;
+        int gsn;
+        int channel = first_channel + rep;
+        int seal;
+        int clear_cycle;
+        bit [31:0] data;
+        irq_only(IrqStuck, reps_from[rep]);
+        irq_open(length, t0, tag, gsn);
+        reps_t0[rep] = t0;
+        for (int s = 0; s < IrqStuckSteps; s++) irq_hit(tag, channel, s, 50, t0 + s * period + 10);
+        seal = t0 + IrqStuckSteps * period + hit_latency;
+
+        if (rep < 3) begin
+          for (int k = 0; k < IrqGridReads; k++) begin
+            int cycle = seal - 3 + rep + 3 * k;
+            read_at(cycle, RegStuckStatus + 16'(4 * (channel / 32)), data);
+            if (data[channel%32] && cycle - t0 < seen_first) seen_first = cycle - t0;
+            if (!data[channel%32] && cycle - t0 > unseen_last) unseen_last = cycle - t0;
+          end
+        end else if (set_offset >= 0) begin
+          expect_status(t0 + set_offset - 3, IrqStuck, 0, "STUCK");
+          expect_status(t0 + set_offset, IrqStuck, 1, "STUCK");
+        end
+        clear_cycle = seal + 3 * IrqGridReads + 10;
+        write_at(clear_cycle, RegIrqStatus, 1 << IrqStuck);
+        expect_status(clear_cycle + 2, IrqStuck, 0, "STUCK");
+        wait_until(quiet_push(t0, length) + 8);
+        rise[rep] = irq_rise(reps_from[rep], clear_cycle);
+        if (rise[rep] >= 0) expect_irq(rise[rep], clear_cycle, 1, "STUCK before the clear");
+        expect_irq(clear_cycle + 1, quiet_push(t0, length), 0, "STUCK after the clear");
+
+        if (rep == 2) begin
+          check(seen_first < (1 << 30) && unseen_last == seen_first - 1, $sformatf(
+                "STUCK: STUCK_STATUS reads seen from T0 + %0d, unseen up to T0 + %0d", seen_first,
+                unseen_last));
+          if (seen_first < (1 << 30)) set_offset = seen_first - 1 + 4;
+          $display("STUCK STUCK_STATUS change u = T0 + %0d, set cycle T0 + %0d", seen_first - 1,
+                   set_offset);
+        end
+      end
+
+      foreach (rise[rep]) begin
+        string what = $sformatf("STUCK repetition %0d", rep);
+        check(rise[rep] >= 0, $sformatf("%s: irq never rose", what));
+        if (set_offset < 0 || rise[rep] < 0) continue;
+        check(rise[rep] == reps_t0[rep] + set_offset, $sformatf(
+              "%s: irq rose in T0 + %0d, expected T0 + %0d", what, rise[rep] - reps_t0[rep],
+              set_offset));
+      end
+      apb.set(RegMaskCfg, IrqMaskCfgDefault);
+    endtask
+
+    // Ten dense steps of a 12-step window build a backlog, so step 3 runs in shed mode. The
+    // window's last E is taken from its trigger, which arrives with the record push.
+    task irq_degraded();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int push;
+      int records = obs_rec.size();
+      bit [63:0] rec;
+      string what = "DEGRADED";
+      set_front_end(IrqDenseLength, period, hit_latency, release_delay);
+      commit();
+      irq_only(IrqDegraded, from);
+      irq_open(IrqDenseLength, t0, tag, gsn);
+      for (int s = 0; s < IrqDenseSteps; s++) begin
+        for (int ch = 0; ch < num_channels(); ch++) begin
+          irq_hit(tag, ch, s, 200 + s % 2, t0 + s * period + 1 + ch % ch_per_port);
+        end
+      end
+
+      wait_until(idle_start(t0, IrqDenseLength - 1));
+      while (vif.trigger !== 1'b1 && vif.next_cycle < t0 + 20000) @(negedge vif.clk);
+      push = vif.next_cycle;
+      check(vif.trigger === 1'b1, "DEGRADED: no trigger for the dense window");
+      if (pass == 2) begin
+        int last = gsn + IrqDenseLength - 1;
+        if (!model_loaded) load_model_steps();
+        check(model_start.exists(last) && model_start[last] + model_cycles[last] + 3 == push,
+              $sformatf("%s: trigger in cycle %0d, not in E + 3 of the model's step %0d", what,
+                        push, last));
+      end
+      expect_status(push + 2, IrqDegraded, 1, what);
+      write_at(push + 2 + IrqClearDelay, RegIrqStatus, 1 << IrqDegraded);
+      expect_status(push + 4 + IrqClearDelay, IrqDegraded, 0, what);
+      wait_until(push + 31);
+      expect_irq(from, push + 1, 0, what);
+      expect_irq(push + 2, push + 2 + IrqClearDelay, 1, what);
+      expect_irq(push + 3 + IrqClearDelay, push + 30, 0, what);
+
+      wait_records(records + 1);
+      if (obs_rec.size() > records) begin
+        void'($sscanf(obs_rec[records], "%h", rec));
+        check(rec[60], "DEGRADED: the dense window's record is not degraded");
+      end
+      set_front_end(IrqLength, period, hit_latency, release_delay);
+      commit();
+    endtask
+
+    // The scrubber's events have no defined cycle, so only the setting is checked. The rows of
+    // input 20 (two flipped bits in core 0) and 90 (one in core 2) are still flipped.
+    task irq_scrub(int index);
+      int from;
+      bit [31:0] data;
+      int seen = -1;
+      string what = (index == IrqDed) ? "scrub DED" : "scrub SEC";
+      irq_only(index, from);
+      apb.set(RegCtrl, 1 << CtrlScrubEn);
+      for (int k = 0; k < IrqScrubLimit / 64 && seen < 0 && !apb.aborted; k++) begin
+        wait_cycles(61);
+        apb.get(RegIrqStatus, data);
+        if (data[index]) seen = vif.cycle_now - 1;
+      end
+      check(seen >= 0, $sformatf("%s: IRQ_STATUS bit %0d not set within %0d cycles", what, index,
+                                 IrqScrubLimit));
+      if (seen >= 0) expect_irq(seen, seen, 1, what);
+      apb.set(RegCtrl, 0);
+      $display("SCRUB %s seen in cycle %0d, %0d cycles after the enable", what, seen, seen - from);
+    endtask
+
+    // RELEASE_DELAY below its minimum makes step 0 late. With the sequencer idle it starts in
+    // R', so S = I - 3 - D from the trigger pin, with D = 20 for two inputs.
+    task irq_release_miss();
+      int from;
+      int t0;
+      int tag;
+      int gsn;
+      int release_cycle;
+      int issue;
+      int start;
+      int set_cycle;
+      int read_cycle[$];
+      bit read_bit[$];
+      bit [31:0] data;
+      string what = "RELEASE_MISS";
+      irq_only(IrqReleaseMiss, from);
+      set_front_end(1, period, hit_latency, IrqMissDelay);
+      commit();
+      irq_open(1, t0, tag, gsn);
+      irq_hit(tag, 12, 0, IrqQuietAmp, t0 + 10);
+      irq_hit(tag, 14, 0, IrqQuietAmp, t0 + 11);
+      release_cycle = t0 + period + IrqMissDelay;
+      for (int k = 0; k < IrqMissReads; k++) begin
+        read_at(release_cycle + 1 + 3 * k, RegIrqStatus, data);
+        read_cycle.push_back(release_cycle + 1 + 3 * k);
+        read_bit.push_back(data[IrqReleaseMiss]);
+      end
+      issue = trigger_after(t0);
+      check(issue > 0, "RELEASE_MISS: no trigger");
+      if (issue < 0) return;
+      start = issue - 3 - 20;
+      set_cycle = start + 1;
+      $display("RELEASE_MISS R %0d, S %0d from the trigger in %0d", release_cycle, start, issue);
+      check(start > release_cycle, $sformatf(
+            "RELEASE_MISS: step started in %0d, released in %0d", start, release_cycle));
+      foreach (read_cycle[i]) begin
+        check(read_bit[i] == (read_cycle[i] >= set_cycle), $sformatf(
+              "%s: IRQ_STATUS bit %0d read %0d with first access in cycle %0d, set cycle %0d",
+              what, IrqReleaseMiss, read_bit[i], read_cycle[i], set_cycle));
+      end
+      write_at(vif.next_cycle + 2, RegIrqStatus, 1 << IrqReleaseMiss);
+      begin
+        int clear_cycle = vif.cycle_now;
+        wait_until(clear_cycle + 10);
+        expect_irq(from, set_cycle - 1, 0, what);
+        expect_irq(set_cycle, clear_cycle, 1, what);
+        expect_irq(clear_cycle + 1, clear_cycle + 9, 0, what);
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Tests
+    // ------------------------------------------------------------------------
+    // Each source in turn with only its bit enabled. The weight and membrane errors, the shed
+    // step and the scrubber need the full-size flip probes and backlog, so they run at full
+    // size only. TRIG_DROP cannot be provoked within the specification's limits.
+    task test_irq_set_cycles();
+      bit full = ch_per_port == ChPerPortFull;
+      fork
+        watch_irq();
+      join_none
+      bring_up(IrqLength);
+      apb.set(RegL1Cfg, layer_cfg('h80));
+      commit();
+      pattern = PatQuiet;
+      irq_refused();
+      irq_overrun();
+      irq_record();
+      irq_record_drop();
+      irq_trigger_late();
+      if (full) begin
+        irq_weight_error(IrqDed);
+        irq_weight_error(IrqSec);
+        irq_parity();
+      end
+      irq_stuck();
+      if (full) begin
+        irq_degraded();
+        irq_scrub(IrqSec);
+        irq_scrub(IrqDed);
+      end
+      irq_release_miss();
+      expect_nonzero = '{"WIN_REFUSED", "STEP_OVERRUN", "RECORDS_DROPPED", "TRIG_LATE",
+                         "STUCK_EVENTS", "RELEASE_MISS"};
+    endtask
+
+    // Four one-step windows with D = 22, so the decision cycle is S + 21. STEP_BUDGET is written
+    // in the decision cycle (no effect on the step) or the cycle before it (applies).
+    task test_step_budget_decision_cycle();
+      int budget[4] = '{IrqBudget, 96, IrqBudget, 96};
+      int offset[4] = '{21, 21, 20, 20};
+      bit overrun[4] = '{0, 1, 1, 0};
+      int t0[4];
+      int gsn[4];
+      int from;
+      int quiet_from;
+      int overruns = 0;
+      fork
+        watch_irq();
+      join_none
+      bring_up(1);
+      pattern = PatQuiet;
+      irq_only(IrqOverrun, from);
+      for (int w = 0; w < 4; w++) begin
+        int tag;
+        irq_open(1, t0[w], tag, gsn[w]);
+        for (int k = 0; k < 4; k++) irq_hit(tag, 2 * k, 0, IrqQuietAmp, t0[w] + 10 + k);
+        next_window = t0[w] + 2 * period;
+      end
+
+      quiet_from = from;
+      for (int w = 0; w < 4; w++) begin
+        int start = idle_start(t0[w], 0);
+        int end_cycle = start + 22;
+        string what = $sformatf("STEP_BUDGET %0d written in S + %0d", budget[w], offset[w]);
+        bit [31:0] count;
+        model_agrees(gsn[w], start, 22, what);
+        write_at(start + offset[w], RegStepBudget, budget[w]);
+        expect_status(end_cycle + 1, IrqOverrun, overrun[w], what);
+        read_at(end_cycle + 4, counter_addr("STEP_OVERRUN"), count);
+        overruns += overrun[w];
+        check(count == overruns, $sformatf("%s: STEP_OVERRUN %0d, expected %0d", what, count,
+                                           overruns));
+        if (overrun[w]) begin
+          write_at(end_cycle + 10, RegIrqStatus, 1 << IrqOverrun);
+          wait_until(end_cycle + 12);
+          expect_irq(quiet_from, end_cycle, 0, what);
+          expect_irq(end_cycle + 1, end_cycle + 10, 1, what);
+          quiet_from = end_cycle + 11;
+        end else begin
+          wait_until(end_cycle + 12);
+          expect_irq(quiet_from, end_cycle + 11, 0, what);
+        end
+      end
+      expect_nonzero = '{"STEP_OVERRUN"};
+    endtask
