@@ -81,7 +81,7 @@ it (RD and RDCNT lines), so that pass 2 compares each read as well as the final 
 gives the cycle in which a read completes. The model predicts the read from the state of its
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
-bit may show its event from ``t + 1`` and must show it from ``t + 2``. A counter shows its event
+bit is seen when its set cycle is ``c`` or earlier. A counter shows its event
 three cycles late, so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers, the table
 staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
 unaligned addresses, whose read data is not compared.
@@ -110,9 +110,15 @@ is compared against a range. The upper end counts the events that the model plac
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is
 expected high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any
-step. IRQ_STATUS is predicted per bit from the same events and the logged W1C writes. A
-bit is expected set when an event after the last clear is counted by ``c``, clear when no event
-can be visible after that clear, and is not compared otherwise. MASK_STATUS and STUCK_STATUS
+step. IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt
+table and the logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``,
+and an event set in ``w + 1`` survives it. Where the model knows the reference cycle the bit is
+exact. The STUCK_STATUS change lies somewhere from the seal to the release of the step, a late
+release between ``R + 1`` and the model's latest completion of the step, and a membrane parity
+error in a core that also hosts layer 2 or the readout between the layer 1 and the readout
+compare. Over such a range the bit is not compared. Inside a pool stall or late-release region
+the timing-dependent bits (REC_DROP, TRIG_LATE, TRIG_DROP, RELEASE_MISS, OVERRUN, DEGRADED,
+RECORD) are not compared. MASK_STATUS and STUCK_STATUS
 follow the seal updates of each port, where an update may become visible from its seal to the
 release of its step. A channel bit that differs between the states possible in ``c`` is not
 compared.
@@ -258,6 +264,11 @@ Model tests
    * - test_register_reads
      - STATUS during init and with a window open, IRQ_STATUS set by a refusal and cleared by
        W1C, exact counter ranges, PSLVERR on an unmapped read
+   * - test_irq_refused_start_set_and_clear, test_irq_overrun_after_end,
+       test_irq_record_and_drop_after_push, test_irq_weight_errors_after_bus_cycle,
+       test_irq_late_trigger_after_issue, test_irq_parity_after_layer1_compare
+     - the set cycles of WIN_REFUSED, OVERRUN, RECORD, REC_DROP, DED, SEC, TRIG_LATE and PARITY,
+       with the cycle before each, and a W1C one cycle before a set cycle and in it
    * - test_layer1_spike_vector_128_bits
      - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
@@ -436,6 +447,31 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
        LENGTH and by eos), and IRQ_STATUS around a refused start. Every read has its first
        access cycle fixed, every hit its acceptance cycle, and a read in the start cycle must
        not show WINDOW_OPEN.
+   * - irq_set_cycles
+     - the set cycle of each interrupt status source in turn, with only its bit enabled in
+       IRQ_ENABLE. The reference cycle comes from the starts the test drives, the step formulas
+       (``S = T_end + RELEASE_DELAY`` on an idle sequencer, ``D = 18 + n_in`` for inputs that fire
+       no neuron) or the trigger pin, and in pass 2 each such step must also match the model's
+       STEP line. ``irq`` must be low from the enable to the cycle before the set cycle and high
+       from it, an IRQ_STATUS read with its first access in the set cycle must show the bit and
+       one three cycles earlier must not, and ``irq`` must fall in the cycle after a W1C.
+       WIN_REFUSED adds a W1C one cycle before a set cycle (the event wins), a W1C in the set
+       cycle (both events cleared) and IRQ_ENABLE writes while the bit is set. STUCK has no
+       reference in the step tables, so three windows read STUCK_STATUS every three cycles, the
+       grid shifted by one cycle each time, to find ``u``. A fourth reads IRQ_STATUS around
+       ``u + 4``, and every window must raise ``irq`` in ``u + 4``. RELEASE_MISS runs
+       RELEASE_DELAY 100 and takes ``R' = S`` from the trigger, with IRQ_STATUS read every three
+       cycles across it. DEGRADED takes ``E + 3`` of a window with a shed step from its trigger.
+       DED, SEC, PARITY, DEGRADED and the scrubber run at full size only, because they need the
+       full-size flip probes or a backlog. The scrubber's SEC and DED have no defined cycle and
+       are only checked to set. TRIG_DROP is not provoked, because it cannot act within the
+       limits. Full and small size
+   * - step_budget_decision_cycle
+     - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
+       from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
+       once in ``S + 20`` (the new value applies). OVERRUN must rise exactly in ``E + 1`` in the
+       two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
+       STEP_OVERRUN must count the two. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
