@@ -81,9 +81,9 @@ it (RD and RDCNT lines), so that pass 2 compares each read as well as the final 
 gives the cycle in which a read completes. The model predicts the read from the state of its
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
-bit is seen when its set cycle is ``c`` or earlier. A counter shows its event
-three cycles late, so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers, the table
-staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
+bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
+so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers,
+the table staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
 unaligned addresses, whose read data is not compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
