@@ -729,6 +729,8 @@ package cb_tb_tests_pkg;
         "hold_small_drop": test_hold_small_drop();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
+        "irq_set_cycles": test_irq_set_cycles();
+        "step_budget_decision_cycle": test_step_budget_decision_cycle();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3090,6 +3092,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_random.svh"
     `include "cb_tb_intake.svh"
     `include "cb_tb_hold.svh"
+    `include "cb_tb_irq.svh"
   endclass
 
 endpackage
