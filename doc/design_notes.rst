@@ -341,8 +341,8 @@ become:
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
    * - starting in a queue hold
-     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4387 when
-       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 1521 at small size after the
+     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4174 when
+       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 104 at small size after the
        same drop
 
 Both earlier forms of ``T_hold`` counted from the held step. They let the first step that the
@@ -355,10 +355,17 @@ still in it, so the wait ends with the step that gives ``G - 21`` its room, ``G 
 the queued steps hold. With one parameter set and ``RELEASE_DELAY <= 22 * P`` that step ends
 before ``T_end(G + 1)``, and a run lasts at most the tail of ``4 * ChPerPort + 26`` cycles.
 
-After a drop of RELEASE_DELAY up to 24 shed steps can run ahead of ``G - 37``. The bound for that
-case takes ``G - 29`` as released on schedule. A hold after a drop can cause release misses
-(``pool_stall_queue_full`` and ``hold_sparse_backlog`` count them), and a run behind a step that
-was released late by a miss is not covered by the derivation yet.
+After a drop of RELEASE_DELAY the steps of the new window can wait in the descriptor queue
+behind the long releases of the old window, fill it and miss their own release. The earlier
+after-drop bound took ``G - 29`` as released on schedule and so did not cover these runs. We now
+count from the lanes' state when the run starts. The high pass of ``G - 22`` is then done, so
+every step up to ``G - 26`` is complete and every step before ``G - 58`` has ended. A missed
+step is released when it completes, so every step up to ``G - 29`` is released by the later of
+the run's start and ``T_end(G - 29) + W``, and from then on at most 21 shed steps run after the
+step in progress. The bound no longer needs any release on schedule. It is still loose, because
+it starts the shed steps only at that release and counts each at its cap, and it gives 4174 for
+the drop to ``P = 72``. At small size the same count leaves only ``G - 57`` to run before
+``G - 56`` starts, so the bound is ``D_max`` plus the tail, 104 cycles.
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last

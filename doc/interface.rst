@@ -338,15 +338,20 @@ credits.
 
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
-only guaranteed while every window's RELEASE_DELAY is at or above its minimum. Below it, every
-hit still ends exactly once, no port holds ``hit_ready`` longer than the bounds under Overload
-and the engine keeps running, but steps of that window and of later windows can complete after
-their release cycle. Each of them counts one RELEASE_MISS, and the step starts, shed decisions,
-triggers and records that follow can differ from those of the exact schedule.
+only guaranteed while every window's RELEASE_DELAY is at or above its minimum and the
+descriptor queue does not fill. Otherwise every hit still ends exactly once, no port holds
+``hit_ready`` longer than ``T_hold`` for late releases (see Overload) and the engine keeps
+running, but steps can complete after their release cycle. Each of them counts one
+RELEASE_MISS, and the step starts, shed decisions, triggers and records that follow can differ
+from those of the exact schedule.
 
-Descriptors wait in a 32-entry queue from completion to start. Software must keep
-``RELEASE_DELAY <= 22 * P`` so that the queue cannot fill while the backlog is still below its
-shed limit of eight steps. A full queue holds the lanes like a full pool.
+Descriptors wait in a 32-entry queue from completion to start, and a full queue holds the lanes
+like a full pool. Software must keep ``RELEASE_DELAY <= 22 * P``. With one parameter set the
+queue then cannot fill while the backlog is below its shed limit of eight steps. The steps of a
+window that follows one with a longer RELEASE_DELAY wait behind the releases of the earlier
+window, which can span more than 22 of their own step periods, so the queue can fill although
+every window keeps the rule. A step whose descriptor reaches a full queue only after ``R(g)``
+counts RELEASE_MISS.
 
 Step execution and timing
 -------------------------
@@ -466,29 +471,52 @@ causes no release miss. A held step ``s`` has room before ``R(s - 8) + D_max`` a
 descriptor queue within ``ChPerPort + 13`` cycles after that, which is before ``R(s) = R(s - 8)
 + 8 * P`` because ``D_max + ChPerPort + 13 = 543`` is less than ``8 * 72``.
 
-After a drop of RELEASE_DELAY between windows the releases bunch. At ``R(G - 29)`` the descriptor
-queue holds at most 32 steps, so the running step is ``G - 61`` or later. Every later step up to
-``G - 37`` finds eight later descriptors released and runs in shed mode, in at most ``D_shed =
-min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2)`` cycles with the caps of its window.
-These ends can come closer together than the ``ChPerPort + 4`` cycles that a lane needs per step,
-so each of the 24 steps counts with the larger of the two:
+This form needs every release on schedule. After a drop of RELEASE_DELAY between windows, or
+below the RELEASE_DELAY minimum, steps can miss their release, and we count from the state of
+the lanes at the first cycle ``t`` of the run instead:
 
-``T_hold = max(0, RELEASE_DELAY + D_max + 24 * max(D_shed, ChPerPort + 4) - P_30) + 4 *
-ChPerPort + 26``
+1. While the run lasts, ``G - 15`` has not left the port's queue (item 3). When every queued
+   step has a sample on every channel, 16 steps do not fit in 1028 entries, so ``G - 15`` is
+   the head and ``G - 16`` has left. Every lane has then flushed ``G - 18`` and run the high
+   pass of ``G - 22`` (item 4).
+2. The done queues hold at most four steps, so every step up to ``G - 26`` is complete. A
+   complete step is released by its completion or by its scheduled release, whichever is later,
+   so every step up to ``G - 29`` is released by ``T_a = max(t, T_end(G - 29) + W)``, where ``W``
+   is the largest RELEASE_DELAY of the windows involved.
+3. At most 37 steps hold pool room (the running step, 32 descriptors and four done places), and
+   ``G - 22`` is one of them, so every step before ``G - 58`` has ended.
+4. From ``T_a`` the sequencer never waits. The step in progress ends within ``D_max``, and each
+   of the at most 21 later steps up to ``G - 37`` finds eight later descriptors released and runs
+   shed in at most ``D_shed = min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2)``
+   cycles, with the largest caps of the windows involved.
+5. The high passes up to ``G - 22`` are already done, so the tail of item 6 is unchanged.
 
-with the largest RELEASE_DELAY and ``D_shed`` of the windows involved. This form takes ``G - 29``
-as released on schedule. A hold after a drop can make later steps miss their release, and for a
-run whose step ``G - 29`` was released late by a miss the bound is not derived.
+With ``t >= T_end(G + 1)`` this gives
+
+``T_hold = max(0, W - P_30) + D_max + 21 * D_shed + 4 * ChPerPort + 26``
+
+for every hold, with or without release misses and below the RELEASE_DELAY minimum as well. The
+bound is loose. It starts the shed steps only at ``T_a`` and counts the step in progress at
+``D_max``.
+
+A head ``k`` steps older than ``G - 15`` is possible only with sparse steps in the queue. Each
+such step adds one step to run and one to pass through the lanes, and adds at most ``D_max + 5 *
+ChPerPort + 36`` cycles to ``T_hold``.
 
 At small size at most 37 steps hold pool entries, 296 events, so the pool never fills and only a
 full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9,
 so the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``,
 which has a place in the done queue once ``G - 56`` has started. ``D_max`` is 46 there, below
-every ``P``, so with one parameter set every step starts at its release, the descriptor queue
-never fills and no hold occurs. After a drop at most 32 steps of at most ``D_max`` cycles, which
-is more than a lane needs per step, run between ``R(G - 56)`` and the start of ``G - 56``. This
-gives ``T_hold = max(0, RELEASE_DELAY + 32 * D_max - P_57) + 4 * ChPerPort + 26`` with ``P_57``
-taken like ``P_30``, again for ``G - 56`` released on schedule.
+every ``P``, so with one parameter set and ``RELEASE_DELAY <= 22 * P`` every step starts at its
+release, the descriptor queue never fills and no hold occurs. Otherwise the steps above, shifted
+by one with 14 steps of 9 entries at the head, give at ``t`` that every lane has run the high
+pass of ``G - 21``, that every step before ``G - 57`` has ended and that every step up to
+``G - 25`` is complete. ``G - 57`` therefore starts by ``max(t, T_end(G - 56) + W)`` and
+``G - 56`` within ``D_max`` after that, so
+
+``T_hold = max(0, W - P_57) + D_max + 4 * ChPerPort + 26``
+
+with ``P_57`` taken like ``P_30``. Because ``W <= 4095 < 57 * 72``, the first term is always 0.
 
 .. list-table::
    :header-rows: 1
@@ -496,15 +524,17 @@ taken like ``P_30``, again for ``G - 56`` released on schedule.
 
    * - Case
      - ``T_hold``
-   * - full size, one parameter set
-     - ``max(0, RELEASE_DELAY + 466 - 30 * P) + 282``, which is 282 for every
+   * - full size, one parameter set at or above its RELEASE_DELAY minimum and with
        ``RELEASE_DELAY <= 22 * P``
+     - ``max(0, RELEASE_DELAY + 466 - 30 * P) + 282``, which is 282
+   * - full size, any other case
+     - ``max(0, W - P_30) + 466 + 21 * D_shed + 282``
    * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72`` (``D_shed = 71``)
-     - 4387
-   * - small size, one parameter set
+     - 4174
+   * - small size, one parameter set with ``RELEASE_DELAY <= 22 * P``
      - no hold
-   * - small size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
-     - 1521
+   * - small size, any other case
+     - 104
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest

@@ -10,29 +10,31 @@
     localparam int HoldOneSetDelay = 22 * QueuePeriod;
     localparam int HoldDropSteps = 24;
     localparam int HoldDropFastSteps = 64;
+    localparam int HoldShedSteps = 21;  // G - 57 to G - 37
 
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
     endfunction
 
     // T_hold of the Overload section, counted back from the step G that the conditioner flushes.
-    // Where 37 steps of ChPerPort events overfill a pool, the wait is for the end of the step
-    // that gives G - queued - 6 its room. Otherwise only the descriptor queue holds the lanes and
-    // the wait is for the start of the step 36 before that one.
+    // The queues fill only with steps that hit every channel, so the queue head is G - 15
+    // (G - 14 at small size) and no sparse step adds to the bound.
     function int hold_bound(int delay, int short_period, int shed_caps, bit bunched);
-      int stage = ch_per_port + 4;
       int shed_cycles = 18 + shed_caps < step_max() ? 18 + shed_caps : step_max();
       int entries = (ch_per_port < ChPerPortFull ? 128 : 1024) + 4;
       int queued = entries / (ch_per_port + 1);
+      bit pool_fills = ch_per_port * (DescDepth + 5) > PoolDepth;
       int head;
-      if (ch_per_port * (DescDepth + 5) > PoolDepth) begin
-        head = delay + step_max() - (queued + 15) * short_period;
-        if (bunched) head += (DescDepth - 8) * (shed_cycles > stage ? shed_cycles : stage);
-      end else begin
-        head = delay - (queued + 43) * short_period;
-        if (bunched) head += DescDepth * step_max();
+      if (pool_fills) head = delay - (queued + 15) * short_period;
+      else head = delay - (queued + 43) * short_period;
+      if (!bunched) begin
+        if (pool_fills) head += step_max();
+        return (head > 0 ? head : 0) + 4 * ch_per_port + 26;
       end
-      return (head > 0 ? head : 0) + 4 * ch_per_port + 26;
+
+      head = (head > 0 ? head : 0) + step_max();
+      if (pool_fills) head += HoldShedSteps * shed_cycles;
+      return head + 4 * ch_per_port + 26;
     endfunction
 
     // Sum of the caps that short_period_caps writes
