@@ -325,8 +325,9 @@ pool or the descriptor queue is full, and it ends in the first later cycle in wh
 empty while neither holds. POOL_STALL stops counting when the held step's high pass starts, but
 the queue stays full through that pass, the low pass of the step two after it and the flush of
 the step four after it, about 200 cycles, so a hold defined by POOL_STALL would end too early
-for the checker. A full queue drops its ready, the conditioner holds its sample, the ingest FIFO fills and ``hit_ready`` falls,
-as with the crossbar buffer before, but up to 15 steps later. Nothing is dropped. Once the lane
+for the checker. A full queue drops its ready, the conditioner holds its sample, the ingest FIFO
+fills and ``hit_ready`` falls, as with the crossbar buffer before, but up to 15 steps later.
+Nothing is dropped. Once the lane
 takes the head entry, the head reads the next entry from the macro a cycle later, which frees a
 row, and the registered ready rises in the cycle after that. The restart costs two cycles more
 than before, so ``T_hold`` grows by 2. The table wait goes away, and the ``hit_ready`` bounds
@@ -371,7 +372,9 @@ The reference model's pool rule still holds. A step's ``n`` events enter the poo
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last
 seal token and can only delay a flush. Port seals no longer move with another port's timer seal
 outside a queue hold, so the model's other predictions are not affected either, as long as
-RELEASE_DELAY keeps the ``HL_eff`` minimum.
+RELEASE_DELAY keeps the ``HL_eff`` minimum and the descriptor queue cannot fill. The model
+counts each step in the descriptor queue from its last port seal to its start and treats a
+count of 32 like a pool that can fill.
 
 Area
 ~~~~

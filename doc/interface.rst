@@ -553,10 +553,11 @@ in a queue hold is bounded by ``T_hold`` alone.
 
 The reference model covers stages 1 and 2 exactly and does not predict a stall. It holds a
 step's ``n`` events in its lane's pool from ``2n`` cycles after the step's last port seal until
-``E``. Where that count can exceed 1024 in a lane, it checks only what a stall cannot change
-until a STEPS read shows the engine drained, and everything again from the next window on.
-Elsewhere it expects POOL_STALL to be 0, and RELEASE_MISS as well while RELEASE_DELAY is at or
-above its minimum.
+``E``, and a step's descriptor in the descriptor queue from its last port seal until its start.
+Where the pool count can exceed 1024 in a lane or the queue count can reach 32, it checks only
+what a stall or a full queue cannot change until a STEPS read shows the engine drained, and
+everything again from the next window on. Elsewhere it expects POOL_STALL to be 0, and
+RELEASE_MISS as well while RELEASE_DELAY is at or above its minimum.
 
 Every accepted hit ends exactly once, so at rest
 

@@ -23,11 +23,13 @@ CLEAR_SLOTS = 4  # seal updates a port holds stuck clears for
 SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPort
 
 POOL_DEPTH = 1024
+DESC_DEPTH = 32
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
 HOOK_LAG = 12  # the testbench's hooks of a step, the readout write-back last, are in by E + 12
 
-# Longest RELEASE_DELAY, in step periods, that keeps the descriptor queue from filling
+# Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
+# descriptor queue from filling only with one parameter set.
 DESC_SPAN = 22
 
 # ==========================================================================
@@ -778,18 +780,48 @@ class Engine:
                     break
         return excess
 
+    def desc_overflow(self, from_t_end=False, first_gsn=0):
+        """Cycles in which the descriptor queue can hold DESC_DEPTH steps, as (steps, cycle) at
+        the first one, or None."""
+        # A step's descriptor is queued no earlier than the last port seal of the step and
+        # leaves at the start. A step that has not started is held to the end of the run.
+        changes = []
+        for step in self.steps[first_gsn:]:
+            seals = [cycle for cycle in step.seal_cycle if cycle is not None]
+            sealed = max(seals) if len(seals) == self.geo.ports else step.t_end
+            queued = step.t_end if from_t_end else sealed
+            start = step.run_start if step.run_start is not None else self.stim.end + 1
+            if queued < start:
+                changes.append((queued, 1))
+                changes.append((start, -1))
+        held = 0
+        for cycle, delta in sorted(changes, key=lambda change: (change[0], change[1])):
+            held += delta
+            if held >= DESC_DEPTH:
+                return held, cycle
+        return None
+
     # ======================================================================
-    # POOL STALL
+    # POOL STALL AND FULL DESCRIPTOR QUEUE
     # ======================================================================
+    def hold_onset(self, first_gsn=0):
+        """First cycle in which a pool or the descriptor queue can be full, counting every step
+        from T_end, or None."""
+        cycles = [cycle for _, _, cycle in self.pool_overflow(from_t_end=True, first_gsn=first_gsn)]
+        desc = self.desc_overflow(from_t_end=True, first_gsn=first_gsn)
+        if desc is not None:
+            cycles.append(desc[1])
+        return min(cycles, default=None)
+
     def stall_region(self):
-        """Steps and windows a pool stall can reach, or an error text when the run cannot be
-        resynchronised after it. None when no pool can fill."""
-        if not self.pool_overflow():
+        """Steps and windows a pool stall or a full descriptor queue can reach, or an error text
+        when the run cannot be resynchronised after it. None when neither can occur."""
+        if not self.pool_overflow() and self.desc_overflow() is None:
             return None
 
-        # No pool can be full before the first excess counted from T_end, so every step that
+        # Neither can be full before the first excess counted from T_end, so every step that
         # started before it ran exactly as predicted
-        onset = min(cycle for _, _, cycle in self.pool_overflow(from_t_end=True))
+        onset = self.hold_onset()
         first = next((step.gsn for step in self.steps
                       if step.end is None or step.run_start >= onset), len(self.steps))
 
@@ -804,19 +836,19 @@ class Engine:
                 resync = window
                 break
         if resync is None:
-            return "no STEPS read shows the engine drained after the pool stall from cycle %d" % (
-                onset)
+            return "no STEPS read shows the engine drained after the stall from cycle %d" % onset
         drained = max(cycle for cycle, count in self.drain_reads
                       if onset < cycle < resync.t0 and count == resync.base_gsn)
         last = resync.base_gsn
 
-        if self.pool_overflow(from_t_end=True, first_gsn=last):
-            return "a pool can fill again after the resynchronised window %d" % resync.seq
+        if self.hold_onset(first_gsn=last) is not None:
+            return "a pool or the descriptor queue can fill again after the resynchronised " \
+                "window %d" % resync.seq
         late = [step.gsn for step in self.steps[:last] if step.end is None or step.end > drained]
         if late:
             return "step %d ends after the drained read in cycle %d" % (late[0], drained)
         if any(onset <= cycle <= resync.t0 and level == 0 for cycle, level in self.stim.tready):
-            return "TREADY low during the pool stall"
+            return "TREADY low during the stall"
 
         # Triggers of the stalled windows are issued by the drained read plus their latency and
         # one cycle each
@@ -1665,12 +1697,14 @@ def segment_lines(geometry, text, final):
         status = 5
 
     if not final:
-        # A reset ends the run. A pool that can fill cuts the compared part at its onset.
+        # A reset ends the run. A pool or a descriptor queue that can fill cuts the compared
+        # part at its onset.
         cut = engine.stim.end
-        overflow = engine.pool_overflow(from_t_end=True)
-        if overflow:
-            cut = min(cut, min(cycle for _, _, cycle in overflow) - 1)
-            messages.append("a pool can fill before the reset, compared up to cycle %d" % cut)
+        onset = engine.hold_onset()
+        if onset is not None and onset <= cut:
+            cut = onset - 1
+            messages.append("a pool or the descriptor queue can fill before the reset, compared "
+                            "up to cycle %d" % cut)
         late = engine.release_region()
         if isinstance(late, dict) and late["onset"] <= cut:
             cut = late["onset"] - 1
@@ -1678,8 +1712,9 @@ def segment_lines(geometry, text, final):
                             "cycle %d" % cut)
         lines = engine.cut_lines(cut)
     else:
-        # A pool that can fill stalls its lane. The model predicts no stall, so it checks only
-        # what the stall cannot change until a window starts on a drained engine.
+        # A pool that can fill stalls its lane, and a full descriptor queue holds every lane.
+        # The model predicts neither, so it checks only what they cannot change until a window
+        # starts on a drained engine.
         region = engine.stall_region()
         late = engine.release_region()
         if isinstance(late, str):
@@ -1688,8 +1723,8 @@ def segment_lines(geometry, text, final):
             return engine.expect_lines(), 4, messages + ["warning: " + text
                                                           for text in engine.warnings]
         if late is not None and region is not None:
-            messages.append("error: a pool stall and a window below its RELEASE_DELAY minimum "
-                            "in one run are not modelled")
+            messages.append("error: a pool stall or full descriptor queue and a window below "
+                            "its RELEASE_DELAY minimum in one run are not modelled")
             return engine.expect_lines(), 4, messages
         if late is not None:
             region = late
@@ -1700,17 +1735,21 @@ def segment_lines(geometry, text, final):
                                 len(late["windows"]), late["misses"][0], late["misses"][1]))
         elif isinstance(region, str):
             lines = engine.expect_lines()
-            messages.append("error: a pool can fill and the run cannot be resynchronised: "
-                            + region)
+            messages.append("error: a pool or the descriptor queue can fill and the run cannot "
+                            "be resynchronised: " + region)
             for lane, events, cycle in engine.pool_overflow():
                 messages.append("error: lane %d can hold %d events in cycle %d, above its "
                                 "%d-entry pool" % (lane, events, cycle, POOL_DEPTH))
+            desc = engine.desc_overflow()
+            if desc is not None:
+                messages.append("error: the descriptor queue can hold %d steps in cycle %d" % desc)
             return lines, 4, messages
         engine.region = region
         if region is not None and not region.get("release"):
-            messages.append("pool stall possible from cycle %d, GSN %d to %d and %d windows "
-                            "checked in part, drained at %d" % (
-                                region["onset"], region["first"], region["last"] - 1,
+            cause = "pool stall" if engine.pool_overflow() else "full descriptor queue"
+            messages.append("%s possible from cycle %d, GSN %d to %d and %d windows checked in "
+                            "part, drained at %d" % (
+                                cause, region["onset"], region["first"], region["last"] - 1,
                                 len(region["windows"]), region["drained"]))
         lines = engine.expect_lines()
     messages += ["warning: " + text for text in engine.warnings]

@@ -862,3 +862,66 @@ def test_eos_at_step_boundary():
     _, result = run(stim, t0 + 4000)
     assert [step[2] for step in result["steps"]] == [0, 1]
     assert record_field(result["records"][0], 62, 1) == 1
+
+
+# ==========================================================================
+# FULL DESCRIPTOR QUEUE
+# ==========================================================================
+def release_drop_stimulus(delay_a, steps_a=24, period_a=187, steps_b=64, drained=True):
+    """Window A at RELEASE_DELAY delay_a, then window B at P = 72 and RELEASE_DELAY 160, with
+    one hit per step, at the small size. B's steps wait for A's last release."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(steps_a, period_a, 10, delay_a), channels=8)
+    stim.window_start(t0, 0)
+    stim.writes(t0 + 10, [(ADDR_WIN_LENGTH, steps_b), (ADDR_STEP_PERIOD, PERIOD),
+                          (ADDR_RELEASE_DELAY, 160), (ADDR_COMMIT, 1)])
+    start_b = t0 + steps_a * period_a
+    stim.window_start(start_b, 1)
+    for step in range(steps_a):
+        stim.hit(t0 + step * period_a + 2, 0, hit_word(0, step % 8, step, 90))
+    for step in range(steps_b):
+        stim.hit(start_b + step * PERIOD + 2, 1, hit_word(1, step % 8, step, 90))
+    end = start_b + steps_b * PERIOD + delay_a + 2000
+    if drained:
+        stim.read(end, 0x130, steps_a + steps_b)
+        stim.window_start(end + 100, 2)
+        stim.hit(end + 105, 0, hit_word(2, 3, 0, 90))
+        end += 100 + steps_b * PERIOD + 2000
+    return stim, end
+
+
+def test_descriptor_queue_within_depth(tmp_path):
+    stim, end = release_drop_stimulus(22 * PERIOD, period_a=PERIOD, drained=False)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    assert not any(line.startswith("SKIP") for line in lines)
+    assert "CNT RELEASE_MISS 0" in lines and "CNT STEPS 88" in lines
+
+
+def test_descriptor_queue_full_resynchronised(tmp_path, capsys):
+    stim, end = release_drop_stimulus(4095)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    held, cycle = engine.desc_overflow()
+    assert held == 32 and not engine.pool_overflow()
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    assert "full descriptor queue possible" in capsys.readouterr().err
+    lines = (tmp_path / "expect.log").read_text().splitlines()
+    skip = next(line.split() for line in lines if line.startswith("SKIP "))
+    first, last = int(skip[1]), int(skip[2])
+    assert engine.steps[first].run_start >= engine.hold_onset() > engine.steps[first - 1].run_start
+    assert last == 24 + 64 - 1
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == list(range(first)) + list(range(88, 88 + 64))
+    names = [line.split()[1] for line in lines if line.startswith("CNT ")]
+    assert "BINNED+SHED" in names and "RELEASE_MISS" not in names and "STEPS" in names
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert [len(record) for record in records] == [4, 4, 3]
+
+
+def test_descriptor_queue_full_needs_drained_read(tmp_path, capsys):
+    stim, end = release_drop_stimulus(4095, drained=False)
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 4
+    assert "descriptor queue can hold 32 steps" in capsys.readouterr().err
