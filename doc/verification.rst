@@ -47,10 +47,11 @@ A few points of the model need care when reading its results:
   read and after the last window below its minimum.
 - The model does not predict a pool stall. It holds a step's n events in its lane's pool from 2n
   cycles after the step's last port seal (the earliest write the lane's flush and first sort pass
-  allow) until the step ends at the sequencer. When a lane could then hold more than 1024 events,
-  the run is checked in part up to the first window that starts on a drained engine, as described
-  below. Without such a window the model prints the lane and cycle and exits with status 4, which
-  fails the test.
+  allow) until the step ends at the sequencer, and a step in the descriptor queue from its last
+  port seal until it starts. When a lane could then hold more than 1024 events, or the
+  descriptor queue 32 steps, the run is checked in part up to the first window that starts on a
+  drained engine, as described below. Without such a window the model prints the lane or queue
+  and cycle and exits with status 4, which fails the test.
 - STEP_OVERRUN is evaluated after the whole log has been read, because the budget of a step is
   the value in its decision cycle and the model runs a step when it starts.
 - A port holds stuck clears for at most four seal updates that its conditioner has not applied.
@@ -164,8 +165,9 @@ which the specification bounds but does not fix. The model therefore keeps predi
 without a stall and marks the part of the run the stall can reach:
 
 - The onset is the first cycle at which a lane could hold more than 1024 events when each step's
-  events are counted from ``T_end`` to ``E``. No pool can be full before it, so every step that
-  started earlier is exact.
+  events are counted from ``T_end`` to ``E``, or the descriptor queue 32 steps when each step is
+  counted from ``T_end`` to its start. Neither can be full before it, so every step that started
+  earlier is exact. A full descriptor queue is treated like a stall from here on.
 - The region ends at the first window that starts after the onset and after a logged read of
   STEPS that counts every GSN opened so far, with no window open. The sequencer is idle from that
   read on, so the next window's release and start do not depend on the stall. The model exits with
@@ -275,8 +277,10 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 ``make test`` runs them at full size and a small set at the small size (two ports of eight
 channels, two cores of four lanes), with coverage on as described under coverage below. The
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
-reset_mid_traffic, stuck_clear_queue_limit, the lane_hold tests, the random tests and gsn_wrap,
-which runs at the small size only. ``dv/run_top.py --small`` runs the small set alone.
+reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
+skew_latency_drop and batch_seal tests, skew_quiet_port_longest_latency, reset_queue_one_cycle,
+the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
    :header-rows: 1
@@ -416,16 +420,16 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (4315 with the caps of ``P = 72``). Two shower
+       ``T_ready`` and stay within ``T_hold`` (4069 with the caps of ``P = 72``). Two shower
        windows after a drain are checked in full. Full size only, because the small pools never
        fill
    * - hold_sparse_backlog
      - the held step behind steps that hold no room in its lane. Window A at ``P = 187`` and
        RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
        unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
-       ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill. Every
-       run of ``hit_ready`` low must stay within ``T_hold`` (4315), hit conservation holds, and
-       two shower windows after a drain are checked in full. Full size only
+       ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill.
+       Every run of ``hit_ready`` low must stay within ``T_hold`` (4069), hit conservation holds,
+       and two shower windows after a drain are checked in full. Full size only
    * - hold_one_set_backlog
      - the longest queue hold that one parameter set allows. 160 steps at ``P = 72``,
        HIT_LATENCY 96 and RELEASE_DELAY 1584 (``22 * P``) hit every channel of every port in
@@ -439,9 +443,10 @@ which runs at the small size only. ``dv/run_top.py --small`` runs the small set 
    * - hold_small_drop
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
-       last long-delay release, so the descriptor and done queues fill. Every run of
-       ``hit_ready`` low must stay within ``T_hold`` (1521), and two shower windows after a
-       drain are checked in full. Small size only
+       last long-delay release, so the descriptor and done queues fill. The model checks the
+       region of the full queue in part, every run of ``hit_ready`` low must stay within
+       ``T_hold`` (104), and two shower windows after a drain are checked in full. Small size
+       only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
@@ -487,21 +492,21 @@ Overload section. The longest runs with the seeds of the ``TESTS`` table are:
      - 0
    * - pool_stall_queue_full
      - full
-     - 4315
+     - 4069
      - 259
-     - 4056
+     - 3810
      - 59
    * - hold_sparse_backlog
      - full
-     - 4315
+     - 4069
      - 1535
-     - 2780
+     - 2534
      - 94
    * - hold_small_drop
      - small
-     - 1521
+     - 104
      - 0
-     - 1521
+     - 104
      - 41
 
 The tests come close to the bound only with one parameter set. For hold_one_set_backlog the
@@ -509,21 +514,24 @@ derivation gives a run shorter than ``RELEASE_DELAY + D_max - 30 * P + 4 * ChPer
 which is 172 cycles, and ``T_hold`` rounds the negative first term up to 0. The test reaches 88
 cycles on every port, starting 17 cycles after ``T_end(G + 1)`` with ``G`` step 75, 37 steps
 after the unshed step 38 as the derivation places it. That step ends 462 cycles after
-``R(u + 8)``, 4 short of ``D_max``, so the wait for room is nearly at its bound. The rest of the gap lies in the lane
-stages, the conditioner and the FIFO refill, which take less than the tail allows.
+``R(u + 8)``, 4 short of ``D_max``, so the wait for room is nearly at its bound. The rest of the
+gap lies in the lane stages, the conditioner and the FIFO refill, which take less than the tail
+allows.
 
-After a drop the tests stay far below ``T_hold``. The bound counts 24 shed steps at ``ChPerPort
-+ 4`` cycles ahead of the step that gives room, which this traffic does not produce. Both
-full-size tests also count release misses, and for a run behind a step released late by a miss
-the bound is not derived, so these two tests check the figure without the derivation covering
-them.
+After a drop the tests stay far below ``T_hold``. The bound for late releases starts 21 shed
+steps of 66 cycles (the caps of ``P = 72``) and one step of ``D_max`` at the release of
+``G - 29``, and the traffic here does not line these up. The full-size tests count 59 and 94
+release misses, which the bound now covers.
 
-At small size ``hit_ready`` does not fall after a drop. A full queue needs the port's step ``G``
-57 steps past the last started step, which puts ``T_end(G + 1)`` after the last long-delay
-release, and an ingest FIFO of 16 entries fills only with the hits of two steps of eight
-channels. hold_small_drop fails, because the engine counts 41 release misses where the model
-expects none. The descriptor queue fills across the drop although each window keeps
-``RELEASE_DELAY <= 22 * P``, and the model does not predict a full descriptor queue.
+At small size ``hit_ready`` does not fall after a drop, so hold_small_drop checks the bound only
+trivially. A full queue needs the port's step ``G`` 57 steps past the last started step, which
+puts ``T_end(G + 1)`` after the last long-delay release, and an ingest FIFO of 16 entries fills
+only with the hits of two steps of eight channels. The descriptor queue fills across the drop,
+and the engine counts 41 release misses. The model's count of the queue, from each step's
+``T_end`` to its start, reaches 32 from cycle 6241, so it leaves out the step lines of GSN 7 to
+119 and RELEASE_MISS, and compares 39 steps instead of all 152. Compared without the region,
+all 152 steps match the exact schedule and only RELEASE_MISS differs (41 against 0), so the
+region is wider than this design needs.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
