@@ -7,6 +7,7 @@ rtl/sva/cb_hit_port_chk.sv
 rtl/sva/cb_hit_ingest_chk.sv
 rtl/sva/cb_hit_conditioner_chk.sv
 rtl/sva/cb_out_chk.sv
+rtl/sva/cb_readout_chk.sv
 rtl/sva/cb_seq_chk.sv
 rtl/sva/cb_core_chk.sv
 rtl/sva/cb_bin_conservation_chk.sv

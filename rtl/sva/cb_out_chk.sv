@@ -1,4 +1,4 @@
-// Assertions on the readout set and the output: stream protocol, FIFO and trigger order.
+// Assertions on the output: stream protocol, record FIFO and trigger order.
 module cb_out_chk
   import cb_pkg::*;
 #(
@@ -21,10 +21,6 @@ module cb_out_chk
     input logic                                fifo_written,
     input logic                                fifo_dropped,
     input logic                                push,
-    input logic                                ro_valid,
-    input logic               [       PqW-1:0] ro_pq_idx,
-    input logic                                row_valid,
-    input logic               [       PqW-1:0] row_pq_idx,
           cb_decision_if.trig                  dec,
           cb_axis_if.mgr                       axis,
           cb_cfg_if.trig                       cfg
@@ -181,19 +177,6 @@ module cb_out_chk
       ref_count != '0 |-> (now - ref_arrival[ref_read]) <= TimeW'(MaxWait));
 
   // ==========================================================================
-  // READOUT PARAMETER SET
-  // ==========================================================================
-  // The readout takes the set's fields in the cycle before the decision cycle and decides on
-  // them one cycle after it, so the set index must not move in between
-  a_ro_set_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ro_valid |-> $stable(ro_pq_idx));
-
-  a_ro_set_at_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> row_pq_idx == $past(
-      ro_pq_idx, 2
-  ));
-
-  // ==========================================================================
   // DECISIONS AND RECORDS
   // ==========================================================================
   a_decisions_apart :
@@ -228,8 +211,6 @@ module cb_out_chk
 
 endmodule
 
-// The readout is a sibling of the trigger unit under the same parent, so its signals are
-// reached upwards through the instance name u_readout.
 bind cb_trigger_out cb_out_chk u_out_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -247,10 +228,6 @@ bind cb_trigger_out cb_out_chk u_out_chk (
     .fifo_written(u_fifo.written),
     .fifo_dropped(u_fifo.dropped),
     .push        (push),
-    .ro_valid    (u_readout.mon_ro_valid),
-    .ro_pq_idx   (u_readout.ro.pq_idx),
-    .row_valid   (u_readout.row_valid_q),
-    .row_pq_idx  (u_readout.row_pq_idx_q),
     .dec         (dec),
     .axis        (axis),
     .cfg         (cfg)
