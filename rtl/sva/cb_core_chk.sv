@@ -104,6 +104,8 @@ module cb_core_chk
   assert property (tbl_ack[Target] |=> !tbl_ack[Target]);
   a_write_needs_pause :
   assert property (tbl_ack[Target] && tbl_we |-> paused);
+  // A neuron command owns the parameter store from the cycle after its acceptance. With the
+  // slot copies below, this leaves a compare the store and the slot select of its layer.
   a_table_not_at_compare :
   assert property (tbl_own |-> !fire_valid);
 
@@ -157,11 +159,6 @@ module cb_core_chk
   assert property (param_slot == {Groups{tbl_own ? tbl_slot : layer_slot}});
   a_recurrent_copies :
   assert property (rec_sel == {Groups{HostsL2 && cmp_layer == LayerL2}});
-
-  // A neuron command takes the parameter store in the cycle after its acceptance, so a compare
-  // of this core must find the store free and its slot select on the compare layer
-  a_store_free_at_compare :
-  assert property (fire_hosted |-> !tbl_own && param_slot == {Groups{layer_slot}});
 
 endmodule
 
