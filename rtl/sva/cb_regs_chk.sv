@@ -191,7 +191,9 @@ module cb_regs_chk
   logic [IrqW-1:0] irq_event;
   logic            irq_clear;
 
-  // The budget is the value of the decision cycle, which is the cycle of step_done
+  // The event lines restate irq_set of cb_counters from the unit sources on purpose, so a wrong
+  // source in the design is not copied into the check. The budget is the value of the decision
+  // cycle, which is the cycle of step_done.
   always_comb begin
     irq_event                 = '0;
     irq_event[IrqDed]         = |ded || |scrub_ded;
