@@ -290,12 +290,45 @@ Pooling, events and release
 
 The pooling map sends each channel to one input (0 to 255) when its mapped bit is set. At most
 four channels feed one input, and any channel may feed any input. Pooling lane ``k`` owns inputs
-``64k`` to ``64k + 63`` and keeps one partial table per source port, so it takes one sample per
-port per cycle. When a lane has the seal tokens of all four ports for a step it merges the
-partial tables (value ``min(255, sum)``, hits summed) and writes the step's events to its pool in
-descending value, with equal values in ascending input index. An input with no sample produces no
-event. Every GSN gets a step descriptor, an empty step included. Each lane's pool holds 1024
-events.
+``64k`` to ``64k + 63``. It keeps two partial tables per source port, one for the steps with an
+even GSN and one for those with an odd GSN, and takes one sample per port per cycle into the
+table of the sample's step. A port can therefore fill the table of step ``g + 1`` while the table
+of ``g`` waits for its flush, and its samples of ``g + 2`` wait until ``g`` has been flushed.
+
+A step then passes through three stages of the lane, and each stage works on one step at a time.
+With ``n`` the step's number of events in the lane (at most ``ChPerPort``), they are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 30 12
+
+   * - Stage
+     - Work
+     - Waits for
+     - Cycles per step
+   * - flush
+     - merges the step's partial tables in ascending input index (value ``min(255, sum)``, hits
+       summed) into one of two event lists
+     - the seal tokens of all ports and a free event list
+     - at most ``n + 4``
+   * - low pass
+     - sorts an event list on the low four value bits into one of two sorted buffers
+     - a free sorted buffer
+     - ``n + 3``
+   * - high pass
+     - sorts a sorted buffer on the high four value bits into the pool and puts the step in the
+       lane's four-entry done queue
+     - room for ``n`` events in the pool and a free place in the done queue
+     - ``n + 3``
+
+Both passes are stable and put high values first, so the pool holds a step's events in
+descending value, with equal values in ascending input index. The flush frees the step's partial
+tables, the low pass its event list and the high pass its sorted buffer, each when it is done. The
+flush of step ``g`` therefore waits for the low pass of ``g - 2``, and the low pass of ``g`` for
+the high pass of ``g - 2``. Each lane's pool holds 1024 events, and a step's events are freed when
+the step ends. The binner writes a step's descriptor once every lane has the step in its done
+queue, and takes it from all done queues in that cycle. An input with no sample produces no
+event. Every GSN gets a step descriptor, an empty step included.
 
 Each port's samples and seal tokens reach the lanes in order through a sample queue of its own,
 which holds 1028 entries at full size and 132 at small size. A port seals each step with at most
@@ -306,8 +339,8 @@ STEP_PERIOD, so outside a queue hold (see Overload) the queue takes every sample
 of a port never wait because another port has not yet sealed an older step. An empty queue adds
 no cycle to the lane pipeline.
 
-The sort stage of a lane takes up to 68 cycles for a dense step. STEP_PERIOD is therefore at
-least 72, because a shorter period would let the lanes fall behind the steps.
+A dense step takes up to 68 cycles in the flush at full size. STEP_PERIOD is therefore at least
+72, because a shorter period would let the lanes fall behind the steps.
 
 Step ``g`` is released at
 
@@ -332,9 +365,8 @@ The last seal token of a port for step ``g`` reaches the binner at most ``ChPerP
 after ``Tseal(g)``, plus three cycles and the port's samples of each earlier step that the same
 timer seal covers. An idle lane then takes ``3 * ChPerPort + 13`` cycles from the last seal token
 to the queued descriptor. A lower HIT_LATENCY lets one timer seal cover many steps, and a lane
-works through them at up to ``ChPerPort + 4`` cycles per step in each stage while every step
-lasts at least 72 cycles. The ``3 * n(V)`` term is the part of that difference that the rule
-credits.
+works through them at the stage lengths above while every step lasts at least 72 cycles. The
+``3 * n(V)`` term is the part of that difference that the rule credits.
 
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
@@ -425,7 +457,9 @@ queue is full until the first later cycle in which the queue is empty while neit
 hold therefore outlasts POOL_STALL by the cycles that the queue needs to drain. Only a held queue
 can fill, and a port drops ``hit_ready`` behind a hold only once its queue is full. A port with a
 sample on every channel adds ``ChPerPort + 1`` entries per step, so an empty queue needs 16 such
-steps to fill at full size, and a hold that ends within 16 step periods never drops ``hit_ready``.
+steps to fill at full size. A hold that starts with the port's queue empty and ends within 16 step
+periods therefore never drops ``hit_ready``. Outside a hold the queue can already hold 975
+entries, so a hold that starts then can drop ``hit_ready`` within its first step period.
 
 A run of ``hit_ready`` low that starts in a queue hold is bounded from the port's own steps, not
 from the held step, so the bound does not depend on what the port or the other ports carry. Let
@@ -441,15 +475,16 @@ timer seal of ``G + 1``. Then:
 3. A step takes at most ``ChPerPort + 1`` queue entries. Once step ``G - 15`` has left the
    queue, steps ``G - 14`` to ``G`` need at most 975 of its 1028 entries, and the flush of ``G``
    is no longer held.
-4. ``G - 15`` leaves the queue when every lane has flushed ``G - 17``, because a lane keeps two
-   partial tables per port. That flush needs the low pass of ``G - 19`` and the high pass of
-   ``G - 21`` to be done, because a lane has two event lists and two sorted buffers.
+4. ``G - 15`` leaves the queue when every lane has flushed ``G - 17``, because ``G - 15`` uses
+   the partial tables of ``G - 17``. That flush waits for the low pass of ``G - 19``, which
+   waits for the high pass of ``G - 21`` (see Pooling, events and release).
 5. The high pass of ``G - 21`` has room once every step up to ``G - 37`` has ended. The pool
-   then holds at most the 15 steps ``G - 36`` to ``G - 22``, 960 events, and the descriptor and
-   done queues hold no more than these steps.
+   then holds at most the 15 steps ``G - 36`` to ``G - 22``, 960 events, and the descriptor
+   queue holds no more than these steps. The lane's done queue has a free place once every lane
+   has run the high pass of ``G - 25``, which had room from the end of ``G - 41``.
 6. After that end the lane runs its high pass, low pass and flush, the queue passes on
-   ``G - 15`` and the conditioner finishes its flush and seals. This takes at most
-   ``4 * ChPerPort + 26`` cycles, with at most ``ChPerPort + 4`` cycles per step in each stage.
+   ``G - 15`` and the conditioner finishes its flush and seals. With the stage lengths of the
+   lane this takes at most ``4 * ChPerPort + 26`` cycles.
 
 Without a room wait the queue takes every sample (see Pooling, events and release), so only the
 wait of item 5 can hold the flush of ``G``. A run is therefore shorter than ``E(G - 37) + 4 *
@@ -662,8 +697,8 @@ other pending trigger issues at its due cycle, at most 1023 cycles after its ste
 cycle after the trigger before it, whose step ended at least 72 cycles earlier. Such a chain
 cannot start at a trigger issued in its arrival cycle, because arrivals are at least 18 cycles
 apart. Following it back to a trigger issued at its due cycle shows that every trigger pending in
-cycle ``t`` ended its step between ``t - 1023`` and ``t - 21``. Step ends are at least 72 cycles apart (the
-shortest STEP_PERIOD), so these 1003 cycles hold at most 14 of them.
+cycle ``t`` ended its step between ``t - 1023`` and ``t - 21``. Step ends are at least 72 cycles
+apart (the shortest STEP_PERIOD), so these 1003 cycles hold at most 14 of them.
 
 The trigger queue has 14 entries. It keeps a guard for a bound that fails: a decision that
 arrives while 14 are pending is dropped, counted in TRIG_DROPPED, sets interrupt status
@@ -729,8 +764,9 @@ one wait state in the read multiplexer and returns the register, counter and sta
 first access cycle. By the rule at the top of this document, a read whose first access cycle is
 ``c`` therefore sees every change of STATUS, MASK_STATUS and STUCK_STATUS of the cycles up to
 ``c - 1``, its setup cycle included, and none of cycle ``c`` or later. An interrupt status bit is
-set in a fixed cycle after its event (see Interrupt status below), and a read whose first access
-cycle is ``c`` sees the bit when its set cycle is ``c`` or earlier.
+set in the set cycle that Interrupt status below gives for its event, and a read whose first
+access cycle is ``c`` sees the bit when that cycle is ``c`` or earlier. The scrubber's events have
+no defined set cycle.
 
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an
