@@ -84,8 +84,8 @@ first access cycle ``c``, one cycle earlier, and handles it ahead of the other l
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
 bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
 so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers,
-the table staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped and
-unaligned addresses, whose read data is not compared.
+the table staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped
+and unaligned addresses, whose read data is not compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
 is compared against a range. The upper end counts the events that the model places before
@@ -202,9 +202,10 @@ Every top-level test runs twice around the model (``dv/run_top.py``):
 2. The model turns ``stim.log`` into ``expect.log``.
 3. Pass 2 reruns the same test, and the scoreboard compares every STEP, MEM, SPK and RO line from
    the bound monitor, every record in order, every trigger by exact cycle, every register read
-   the test made and the counters read over APB at the end. Hit conservation is checked at the end of every test, and a cycle
-   watchdog ends a hung test as a failure. A test that resets the engine in mid-run is compared
-   segment by segment, with the records, triggers, hooks and reads that each segment observed.
+   the test made and the counters read over APB at the end. Hit conservation is checked at the end
+   of every test, and a cycle watchdog ends a hung test as a failure. A test that resets the engine
+   in mid-run is compared segment by segment, with the records, triggers, hooks and reads that each
+   segment observed.
 
 Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
 Lines starting with ``#`` are comments, and a generated file names its generator in its first
@@ -768,7 +769,7 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - cb_noise_conditioner
      - the masked hits carried by every seal token
    * - cb_binner_chk
-     - cb_time_binner
+     - cb_bin_front
      - sample and descriptor handshakes, order, release and the queue hold
    * - cb_bin_queue_chk
      - cb_sample_queue
@@ -780,7 +781,7 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - cb_desc_queue
      - FIFO bounds, GSN order and the release schedule
    * - cb_bin_conservation_chk
-     - cb_time_binner
+     - cb_bin_front
      - hit conservation from the sample streams to the descriptors
    * - cb_seq_chk
      - cb_step_sequencer
@@ -789,10 +790,12 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - cb_core_slice
      - weight pipeline, error pulses, macro sharing, table handshake, scrub write-back, recurrent
        carry, select copies and the parameter store at a compare
+   * - cb_readout_chk
+     - cb_readout
+     - the parameter set index around the decision cycle
    * - cb_out_chk
      - cb_trigger_out
-     - the readout's parameter set, stream protocol, record FIFO, trigger queue and pin,
-       decisions and records
+     - stream protocol, record FIFO, trigger queue and pin, decisions and records
    * - cb_regs_chk
      - cb_regs
      - APB protocol, parameter queue, table access, init window and interrupt status
@@ -819,13 +822,14 @@ The interrupt status and parameter set assertions are:
    * - ``a_sec_from_read``, ``a_ded_from_read``, ``a_parity_from_compare``
      - a core's SEC and DED pulses come exactly three cycles after its datapath read, and its
        parity pulse one cycle after its compare
-   * - ``a_ro_set_stable``, ``a_ro_set_at_row``
-     - the readout's parameter set index does not change from the cycle in which the readout
-       takes the set's fields (the cycle before the decision cycle) to its decision row (the
-       cycle after the decision cycle)
-   * - ``a_store_free_at_compare``
-     - in a compare of the core, no neuron table command owns the parameter store and the store's
-       slot select is that of the compare layer
+   * - ``a_ro_set_stable``
+     - the readout's parameter set index in the decision cycle equals that of the cycle before,
+       in which the readout takes the set's fields. The row registers take the index in the
+       decision cycle, so the record carries the set that was decided with.
+   * - ``a_table_not_at_compare``, ``a_param_slot_copies``
+     - no neuron table command owns the parameter store in a compare cycle, and without a command
+       every slot select copy of the store follows the compare layer. Together they give a
+       compare of the core the store with the slot select of its layer.
 
 Together these fix the set cycles of the interface specification for the datapath DED and SEC,
 PARITY and OVERRUN. The event lines of the other sources sit at their reference cycles by the
@@ -1039,8 +1043,9 @@ running any test:
 - The top-level tests run through ``dv/run_top.py --both --coverage``. It builds the full and the
   small model side by side from ``dv/coverage/cb_snn_cov.f``, which adds every bound checker of
   ``rtl/cb_snn_sva.f``. The tests of a size join one pool of ``JOBS`` as soon as its model is
-  built, the longest watchdogs first. The concurrent assertions therefore run in every top-level test, and a failing one fails
-  its test. Pass 1 of a test writes its coverage to ``/dev/null``, so every test counts once.
+  built, the longest watchdogs first. The concurrent assertions therefore run in every top-level
+  test, and a failing one fails its test. Pass 1 of a test writes its coverage to ``/dev/null``, so
+  every test counts once.
 - The unit testbenches run through ``dv/run_unit.py --coverage DIR``. It sets ``COV_DIR`` for each
   unit, whose Makefile or ``run.sh`` then builds a coverage variant in a folder of its own and
   writes one data file per size. The unit coverage builds are compiled without optimization,
