@@ -90,7 +90,8 @@ Second review
    * - A pooling lane taking one sample per cycle falls behind when 192 channels pool into 48
        inputs of one lane.
      - high
-     - One partial table per source port in each lane, so a lane takes four samples per cycle.
+     - Partial tables per source port in each lane (two per port, one for each GSN parity), so
+       a lane takes four samples per cycle.
        The sort passes are pipelined across steps.
      - ``lane_intake_four_ports``
    * - After a reset of the engine alone a private tag toggle stays inverted against the front
@@ -187,8 +188,12 @@ holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entrie
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 3691) let the oldest
 step in the held lane's pool start at its release. They were replaced by 3352 and 5758, which
-count the steps ahead that hold no room in the lane, and then by 282 and 4387, which count back
-from the step that the port's conditioner flushes and so need no premise on the port's traffic.
+count the steps ahead that hold no room in the lane. The bounds now in the Overload section of
+the specification count back from the step that the port's conditioner flushes, so they need no
+premise on the port's traffic. They give 282 at full size with one parameter set and
+``RELEASE_DELAY <= 22 * P``, and 4174 for RELEASE_DELAY 4095 followed by steps of ``P = 72``.
+The second form counts from the state of the lanes at the start of the run, so it holds with
+release misses and below the RELEASE_DELAY minimum as well.
 The cases below failed for the proposal as first written. The fix column gives the change made.
 
 .. list-table::
@@ -265,8 +270,8 @@ The cases below failed for the proposal as first written. The fix column gives t
        dense steps of ``P = 72``, measuring the longest ``hit_ready`` low run against
        ``T_hold``. ``pool_stall_overload`` measures every run against ``T_hold`` and
        ``hold_one_set_backlog`` drops ``hit_ready`` with one parameter set at ``P = 72``.
-       Binner unit testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks its
-       restart and the hold assertion.
+       Binner unit testbench (``queue_full_pool_stall``) fills a queue behind a held lane and checks
+       its restart and the hold assertion.
    * - ``T_hold`` let the first step that a held port's queue passes on free the rest of the
        conditioner's flush, which needs a sample on every channel of that step. A port whose
        queued head steps hold little more than their seal tokens frees a few entries per step,
@@ -275,8 +280,9 @@ The cases below failed for the proposal as first written. The fix column gives t
      - medium
      - ``T_hold`` is counted back from the step ``G`` whose flush holds the conditioner. The
        queue is full only while ``G - 15`` is in it, so the wait ends with the end of ``G - 37``
-       whatever the queued steps hold. The bound after a drop of RELEASE_DELAY still takes
-       ``G - 29`` as released on schedule.
+       whatever the queued steps hold. The bound after a drop of RELEASE_DELAY counts from the
+       state of the lanes at the first cycle of the run and takes ``G - 29`` as released by
+       ``max(t, T_end(G - 29) + W)``, so it needs no release on schedule.
      - ``hold_sparse_backlog``, ``hold_one_set_backlog``, ``hold_small_drop``
    * - A macro read issued in a one-cycle reset returns after it. The reset clears the
        pointers, the row count, the head's valid bits and its step count, but not the reads in
