@@ -301,20 +301,19 @@ Parameter changes
 ~~~~~~~~~~~~~~~~~
 
 The queue has no parameters of its own and needs no drain when HIT_LATENCY or P change, but the
-release schedule is affected. Before the queues, a port that ran ahead was held at ``hit_ready`` and the
-lanes never carried more work than their two tables. With the queues, a window with HIT_LATENCY
-1023 and one early port leaves up to 15 dense steps queued when it ends. If the next window has
-a lower HIT_LATENCY, the timer seals the old window's last step together with the first steps of
-the new one, and the lane then works through the backlog at up to ``ChPerPort + 4`` cycles per
-step while each step lasts at least 72. Two dense steps sealed by one timer event fail the same
-way without any queue. We considered holding a port whose queue runs further ahead than the next
-window's RELEASE_DELAY covers, but that brings back the wait that the queue removes and still
-misses the second case. The specification therefore takes the minimum RELEASE_DELAY from
-``HL_eff``, the largest HIT_LATENCY of the window and of the earlier windows less three cycles
-for each step in between. The credit is three rather than four cycles per step to keep a cycle
-of margin against the handoffs between the flush and the sort passes. The reference model
-checks the rule, and when it is broken every hit still ends exactly once and each late step is
-counted in RELEASE_MISS.
+release schedule is affected. Before the queues, a port that ran ahead was held at ``hit_ready`` and
+the lanes never carried more work than their two tables. With the queues, a window with HIT_LATENCY
+1023 and one early port leaves up to 15 dense steps queued when it ends. If the next window has a
+lower HIT_LATENCY, the timer seals the old window's last step together with the first steps of the
+new one, and the lane then works through the backlog at up to ``ChPerPort + 4`` cycles per step
+while each step lasts at least 72. Two dense steps sealed by one timer event fail the same way
+without any queue. We considered holding a port whose queue runs further ahead than the next
+window's RELEASE_DELAY covers, but that brings back the wait that the queue removes and still misses
+the second case. The specification therefore takes the minimum RELEASE_DELAY from ``HL_eff``, the
+largest HIT_LATENCY of the window and of the earlier windows less three cycles for each step in
+between. The credit is three rather than four cycles per step to keep a cycle of margin against the
+handoffs between the flush and the sort passes. The reference model checks the rule, and when it is
+broken every hit still ends exactly once and each late step is counted in RELEASE_MISS.
 
 Overload
 ~~~~~~~~
