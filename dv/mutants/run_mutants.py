@@ -99,6 +99,7 @@ UNITS = {
             "rtl/out/cb_readout.sv",
             "rtl/out/cb_trigger_out.sv",
             "rtl/sva/cb_out_chk.sv",
+            "rtl/sva/cb_readout_chk.sv",
             "dv/unit/out/cb_out_tb.sv",
         ],
         "flags": X_FLAGS,

@@ -16,7 +16,8 @@ RTL := \
   rtl/out/cb_record_fifo.sv \
   rtl/out/cb_readout.sv \
   rtl/out/cb_trigger_out.sv \
-  rtl/sva/cb_out_chk.sv
+  rtl/sva/cb_out_chk.sv \
+  rtl/sva/cb_readout_chk.sv
 
 TB := dv/unit/out/cb_out_tb.sv
 
