@@ -353,14 +353,8 @@
 
     // Shed caps only at P = 72
     task pool_bring_up(int len, int step_period);
-      if (step_period == SkewPeriod) begin
-        short_period_bring_up(len, step_period, PoolLatency, PoolDelay);
-      end else begin
-        hit_latency   = PoolLatency;
-        release_delay = PoolDelay;
-        wait_init();
-        bring_up(len, step_period);
-      end
+      short_period_bring_up(len, step_period, PoolLatency, PoolDelay,
+                            .caps(step_period == SkewPeriod));
       pool_settings();
     endtask
 

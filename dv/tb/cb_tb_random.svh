@@ -49,7 +49,7 @@
       int latency = hit_latency;
       if (random_latency_max - 3 > latency) latency = random_latency_max - 3;
       if (hit_latency > random_latency_max) random_latency_max = hit_latency;
-      return latency + 4 * ch_per_port + 32 + int'($urandom_range(96));
+      return release_minimum(latency) + int'($urandom_range(96));
     endfunction
 
     // Noise of the digitizers, redrawn after every reset

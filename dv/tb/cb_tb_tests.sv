@@ -1615,14 +1615,14 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // CORNER CASES
     // ========================================================================
-    // Opens a window of the programmed LENGTH at the next free cycle; the caller queues its hits
-    function int open_window(output int t0);
+    // Opens a window at the next free cycle and leaves its hits to the caller
+    function int open_window(output int t0, input int steps = length);
       t0 = next_window;
       if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
       win_t0.push_back(t0);
       win_period.push_back(period);
-      win_last.push_back(length - 1);
-      next_window = t0 + length * period;
+      win_last.push_back(steps - 1);
+      next_window = t0 + steps * period;
       if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
       return timing.window_start(t0);
     endfunction
@@ -2551,10 +2551,22 @@ package cb_tb_tests_pkg;
     endtask
 
     // Caps that keep 18 + caps below the period
+    function int short_inputs_cap();
+      return num_channels() / 2 < 30 ? num_channels() / 2 : 30;
+    endfunction
+
+    function int short_spikes1_cap();
+      return num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12;
+    endfunction
+
+    function int short_spikes2_cap();
+      return num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6;
+    endfunction
+
     task short_period_caps();
-      apb.set(RegShedInputs, num_channels() / 2 < 30 ? num_channels() / 2 : 30);
-      apb.set(RegShedSpikes1, num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12);
-      apb.set(RegShedSpikes2, num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6);
+      apb.set(RegShedInputs, short_inputs_cap());
+      apb.set(RegShedSpikes1, short_spikes1_cap());
+      apb.set(RegShedSpikes2, short_spikes2_cap());
     endtask
 
     function int queue_window(int delay, output int t0);
@@ -2564,11 +2576,11 @@ package cb_tb_tests_pkg;
 
     // Shed caps, then bring-up
     task short_period_bring_up(int len, int step_period, int latency, int delay,
-                               bit quiet_layer1 = 0, bit mask_off = 0);
+                               bit quiet_layer1 = 0, bit mask_off = 0, bit caps = 1);
       hit_latency   = latency;
       release_delay = delay;
       wait_init();
-      short_period_caps();
+      if (caps) short_period_caps();
       if (quiet_layer1) silent_layer1();
       if (mask_off) apb.set(RegMaskCfg, 0);
       bring_up(len, step_period);
