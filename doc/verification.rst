@@ -448,16 +448,18 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        Long stretches of shed steps follow each unshed step. When the backlog falls back to
        seven steps, the next unshed step ends close to ``D_max`` after ``R(u + 8)`` with the pools
        full, and the sample queues fill behind it. Every run of ``hit_ready`` low must stay
-       within ``T_hold`` (282), RELEASE_MISS must stay 0 while POOL_STALL is above zero, every
-       unshed step must end less than ``D_max`` after ``R(u + 8)``, and two shower windows after
-       a drain are checked in full. Full size only
+       within ``T_hold`` (282) and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
+       stay 0 while POOL_STALL is above zero, every unshed step must end less than ``D_max``
+       after ``R(u + 8)``, and two shower windows after a drain are checked in full. Full size
+       only
    * - hold_small_drop
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
-       last long-delay release, so the descriptor and done queues fill. The model checks the
-       region of the full queue in part, every run of ``hit_ready`` low must stay within
-       ``T_hold`` (104), and two shower windows after a drain are checked in full. Small size
-       only
+       last long-delay release, so the descriptor and done queues fill. ``hit_ready`` never
+       falls in this test, so its ``T_hold`` check (104) passes trivially. RELEASE_MISS must be
+       above zero, STEPS must count every step after a drain, every window must deliver its
+       record with no record or trigger dropped, and the model checks the region of the full
+       queue in part. Two shower windows after the drain are checked in full. Small size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small

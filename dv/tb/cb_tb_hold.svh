@@ -37,12 +37,8 @@
       return head + 4 * ch_per_port + 26;
     endfunction
 
-    // Sum of the caps that short_period_caps writes
     function int short_caps_sum();
-      int inputs = num_channels() / 2 < 30 ? num_channels() / 2 : 30;
-      int spikes1 = num_cores * core_lanes / 2 < 12 ? num_cores * core_lanes / 2 : 12;
-      int spikes2 = num_cores * core_lanes / 4 < 6 ? num_cores * core_lanes / 4 : 6;
-      return inputs + spikes1 + spikes2;
+      return short_inputs_cap() + short_spikes1_cap() + short_spikes2_cap();
     endfunction
 
     // Every channel of every port hit in cycles 1 to ChPerPort of each step, so each port seals a
@@ -90,14 +86,9 @@
     task test_hold_sparse_backlog();
       int t0;
       int tag;
-      bit [31:0] steps;
-      hit_latency   = QueueLowLatency;
-      release_delay = QueueStallDelay;
       weight_set = WeightStrong;
-      wait_init();
-      short_period_caps();
-      apb.set(RegMaskCfg, 0);
-      bring_up(HoldSparseSteps + HoldDenseSteps, HoldSparsePeriod);
+      short_period_bring_up(HoldSparseSteps + HoldDenseSteps, HoldSparsePeriod, QueueLowLatency,
+                            QueueStallDelay, .mask_off(1));
       queue_delay.delete();
 
       tag = queue_window(release_delay, t0);
@@ -119,26 +110,9 @@
       shower.noise_permille = 0;
       pattern = PatShower;
       void'(window());
-      wait_window_started();
-      set_front_end(HoldQuietSteps, QueuePeriod, QueueLowLatency,
-                    release_minimum(QueueLowLatency));
-      commit();
-      pattern = PatQuiet;
-      void'(window());
-      void'(window());
-
-      drain();
-      apb.get(counter_addr("STEPS"), steps);
-      check(steps == HoldSparseSteps + HoldDenseSteps + HoldFastSteps + 2 * HoldQuietSteps,
-            $sformatf("STEPS %0d after the stall", steps));
-
-      pattern = PatShower;
-      shower.kind = ShowerNarrow;
-      shower.peak = 220;
-      shower.noise_permille = 20;
-      set_front_end(16, 96, QueueLowLatency, release_minimum(QueueLowLatency));
-      commit();
-      showers(2);
+      hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
+                              HoldSparseSteps + HoldDenseSteps + HoldFastSteps +
+                              2 * HoldQuietSteps);
 
       measure_ready = 1;
       ready_limit = hold_bound(QueueStallDelay, QueuePeriod, short_caps_sum(), 1);
@@ -153,13 +127,9 @@
     task test_hold_one_set_backlog();
       int t0;
       int tag;
-      hit_latency   = QueueLowLatency;
-      release_delay = HoldOneSetDelay;
       weight_set = WeightStrong;
-      wait_init();
-      short_period_caps();
-      apb.set(RegMaskCfg, 0);
-      bring_up(HoldOneSetSteps, QueuePeriod);
+      short_period_bring_up(HoldOneSetSteps, QueuePeriod, QueueLowLatency, HoldOneSetDelay,
+                            .mask_off(1));
 
       tag = open_window(t0);
       dense_port_hits(tag, t0, HoldOneSetSteps);
@@ -174,15 +144,15 @@
     // steps at P = 72 behind them wait for the last of those releases. The descriptor queue and
     // the done queues fill, and the lanes then take one step for each long-delay step that
     // starts, one per 187 cycles, while the ports seal one every 72.
+    // At small size hit_ready never falls in this test, so the T_hold check passes trivially.
+    // What it does check is that the steps whose descriptors meet the full queue count
+    // RELEASE_MISS, that every step and record comes out without a drop, and that the results
+    // outside the region of the full queue match the model.
     task test_hold_small_drop();
       int t0;
       int tag;
-      hit_latency   = QueueLowLatency;
-      release_delay = QueueStallDelay;
-      wait_init();
-      short_period_caps();
-      apb.set(RegMaskCfg, 0);
-      bring_up(HoldDropSteps, QueueStallPeriod);
+      short_period_bring_up(HoldDropSteps, QueueStallPeriod, QueueLowLatency, QueueStallDelay,
+                            .mask_off(1));
 
       tag = open_window(t0);
       dense_port_hits(tag, t0, HoldDropSteps);
@@ -197,17 +167,16 @@
 
       measure_ready = 1;
       ready_limit = hold_bound(QueueStallDelay, QueuePeriod, short_caps_sum(), 1);
+      expect_nonzero = '{"RELEASE_MISS"};
     endtask
 
-    // Every run of hit_ready low against T_hold, with the gap to the bound
+    // Runs of hit_ready low and their gap to T_hold for the log, then records and drops
     function int hold_run_summary();
       int longest = 0;
       int longest_port = 0;
       int longest_first = 0;
-      int over = 0;
       int above_ready = 0;
       foreach (ready_run_cycles[i]) begin
-        if (ready_run_cycles[i] > ready_limit) over++;
         if (ready_run_cycles[i] > ch_per_port + 8) begin
           above_ready++;
           $display("HOLD run of %0d cycles on port %0d from cycle %0d", ready_run_cycles[i],
@@ -225,7 +194,6 @@
                ready_limit, ready_limit - longest);
       $display("HOLD RELEASE_MISS %0d POOL_STALL %0d SHED_STEPS %0d", obs_cnt["RELEASE_MISS"],
                obs_cnt["POOL_STALL"], obs_cnt["SHED_STEPS"]);
-      check(over == 0, $sformatf("%0d hit_ready low runs above T_hold %0d", over, ready_limit));
       check(obs_rec.size() == win_t0.size(), $sformatf(
             "%0d records, expected %0d", obs_rec.size(), win_t0.size()));
       check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
@@ -254,23 +222,26 @@
     // The end of an unshed step u against R(u + 8), which the bound takes as at most D_max
     function void one_set_end_checks();
       int longest = hold_run_summary();
-      int unshed_late = 0;
+      int unshed = 0;
       int lateness = -1 << 30;
       int worst_gsn = -1;
       foreach (hooks.step_gsn[i]) begin
         int gsn = hooks.step_gsn[i];
+        int late;
         if (gsn < 2 || gsn + 8 >= HoldOneSetSteps || hooks.step_shed[i]) continue;
-        unshed_late++;
-        if (hooks.step_start[i] + hooks.step_cycles[i] - (win_t0[0] + (gsn + 9) * QueuePeriod +
-                                                          HoldOneSetDelay) > lateness) begin
-          lateness = hooks.step_start[i] + hooks.step_cycles[i] -
-              (win_t0[0] + (gsn + 9) * QueuePeriod + HoldOneSetDelay);
+        unshed++;
+        late = hooks.step_start[i] + hooks.step_cycles[i] -
+            (win_t0[0] + (gsn + 9) * QueuePeriod + HoldOneSetDelay);
+        if (late > lateness) begin
+          lateness = late;
           worst_gsn = gsn;
         end
       end
       $display("HOLD %0d unshed steps after the backlog formed, latest E(u) - R(u + 8) %0d",
-               unshed_late, lateness);
+               unshed, lateness);
       $display("HOLD at GSN %0d", worst_gsn);
+      check(longest > ch_per_port + 8, $sformatf(
+            "hit_ready low for at most %0d cycles, no sample queue filled", longest));
       check(obs_cnt["RELEASE_MISS"] == 0, $sformatf(
             "RELEASE_MISS %0d after a hold with one parameter set", obs_cnt["RELEASE_MISS"]));
       check(lateness < step_max(), $sformatf(

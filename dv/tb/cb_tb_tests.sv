@@ -3081,18 +3081,16 @@ package cb_tb_tests_pkg;
         queue_end_checks();
         "pool_stall_queue_full": begin
           int longest = 0;
+          void'(hold_run_summary());
+
+          // The longest run here includes a run still open at the end
           for (int p = 0; p < num_ports; p++) begin
             if (ready_low_max[p] > longest) longest = ready_low_max[p];
           end
-          $display("QUEUE longest hit_ready low run %0d cycles, T_hold %0d, T_ready %0d", longest,
-                   ready_limit, ch_per_port + 8);
           check(longest > ch_per_port + 8, $sformatf(
                 "hit_ready low for at most %0d cycles, no sample queue filled", longest));
           check(obs_rec.size() == QueueStallWindows + 2, $sformatf(
                 "%0d records, expected %0d", obs_rec.size(), QueueStallWindows + 2));
-          check(obs_cnt["TRIG_DROPPED"] == 0 && obs_cnt["RECORDS_DROPPED"] == 0, $sformatf(
-                "TRIG_DROPPED %0d RECORDS_DROPPED %0d", obs_cnt["TRIG_DROPPED"],
-                obs_cnt["RECORDS_DROPPED"]));
         end
         "hold_sparse_backlog": hold_end_checks();
         "hold_one_set_backlog": one_set_end_checks();
