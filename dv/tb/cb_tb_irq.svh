@@ -17,9 +17,7 @@
 
     logic irq_at[int];  // irq pin by cycle
     int irq_gsn;  // GSN of the next window's first step
-    int model_start[int];
-    int model_cycles[int];
-    bit model_loaded;
+    cb_scoreboard model_board;  // expected lines, read once in pass 2
 
     task watch_irq();
       forever begin
@@ -28,20 +26,13 @@
       end
     endtask
 
-    // ------------------------------------------------------------------------
-    // Helpers
-    // ------------------------------------------------------------------------
+    // ========================================================================
+    // INTERRUPT HELPERS
+    // ========================================================================
     task irq_open(int steps, output int t0, output int tag, output int gsn);
-      t0 = next_window;
-      if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
-      tag = timing.window_start(t0);
+      tag = open_window(t0, steps);
       gsn = irq_gsn;
       irq_gsn += steps;
-      win_t0.push_back(t0);
-      win_period.push_back(period);
-      win_last.push_back(steps - 1);
-      next_window = t0 + steps * period;
-      if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
     endtask
 
     function void irq_hit(int tag, int channel, int step, int amp, int cycle);
@@ -127,43 +118,37 @@
       expect_irq(clear_cycle + 1, quiet_until, 0, what);
     endtask
 
-    function void load_model_steps();
-      int fd;
-      string line;
-      string tokens[$];
-      model_loaded = 1;
-      fd = $fopen(expect_path, "r");
-      if (fd == 0) begin
-        tb_error($sformatf("cannot open %s", expect_path));
-        return;
+    // S and D of the model's step. STEP lines are kept on a netlist run as well, because the
+    // reference cycles of these tests come from them.
+    function bit model_step(int gsn, output int start, output int cycles);
+      string key = $sformatf("STEP %0d", gsn);
+      if (model_board == null) begin
+        model_board = new();
+        model_board.ports_only = 0;
+        if (!model_board.load(expect_path)) tb_error($sformatf("cannot open %s", expect_path));
       end
-      while ($fgets(line, fd)) begin
-        split(line, tokens);
-        if (tokens.size() == 10 && tokens[0] == "STEP") begin
-          model_start[tokens[1].atoi()]  = tokens[4].atoi();
-          model_cycles[tokens[1].atoi()] = tokens[5].atoi();
-        end
-      end
-      $fclose(fd);
+      if (!model_board.exp_lines.exists(key)) return 0;
+      return $sscanf(model_board.exp_lines[key], "%d %d", start, cycles) == 2;
     endfunction
 
     // The reference step times come from the window starts and the step formulas. In pass 2
     // they must also agree with the model.
     function void model_agrees(int gsn, int start, int cycles, string what);
+      int model_start;
+      int model_cycles;
       if (pass != 2) return;
-      if (!model_loaded) load_model_steps();
-      if (!model_start.exists(gsn)) begin
+      if (!model_step(gsn, model_start, model_cycles)) begin
         tb_error($sformatf("%s: the model has no step %0d", what, gsn));
         return;
       end
-      check(model_start[gsn] == start && model_cycles[gsn] == cycles, $sformatf(
+      check(model_start == start && model_cycles == cycles, $sformatf(
             "%s: step %0d taken as S %0d D %0d, the model has S %0d D %0d", what, gsn, start,
-            cycles, model_start[gsn], model_cycles[gsn]));
+            cycles, model_start, model_cycles));
     endfunction
 
-    // ------------------------------------------------------------------------
-    // Sources
-    // ------------------------------------------------------------------------
+    // ========================================================================
+    // INTERRUPT SOURCES
+    // ========================================================================
     task irq_refused();
       int from;
       int t0;
@@ -406,10 +391,11 @@
       check(vif.trigger === 1'b1, "DEGRADED: no trigger for the dense window");
       if (pass == 2) begin
         int last = gsn + IrqDenseLength - 1;
-        if (!model_loaded) load_model_steps();
-        check(model_start.exists(last) && model_start[last] + model_cycles[last] + 3 == push,
-              $sformatf("%s: trigger in cycle %0d, not in E + 3 of the model's step %0d", what,
-                        push, last));
+        int model_start;
+        int model_cycles;
+        bit found = model_step(last, model_start, model_cycles);
+        check(found && model_start + model_cycles + 3 == push, $sformatf(
+              "%s: trigger in cycle %0d, not in E + 3 of the model's step %0d", what, push, last));
       end
       expect_status(push + 2, IrqDegraded, 1, what);
       write_at(push + 2 + IrqClearDelay, RegIrqStatus, 1 << IrqDegraded);
@@ -450,7 +436,8 @@
     endtask
 
     // RELEASE_DELAY below its minimum makes step 0 late. With the sequencer idle it starts in
-    // R', so S = I - 3 - D from the trigger pin, with D = 20 for two inputs.
+    // R', so S = I - 3 - D from the trigger pin, with D = 20 for two inputs. The model leaves
+    // this step out (SKIP), so S and D are held against the sequencer's own step report instead.
     task irq_release_miss();
       int from;
       int t0;
@@ -460,6 +447,7 @@
       int issue;
       int start;
       int set_cycle;
+      int report;
       int read_cycle[$];
       bit read_bit[$];
       bit [31:0] data;
@@ -482,6 +470,13 @@
       start = issue - 3 - 20;
       set_cycle = start + 1;
       $display("RELEASE_MISS R %0d, S %0d from the trigger in %0d", release_cycle, start, issue);
+      report = step_index(gsn);
+      check(report >= 0, $sformatf("%s: the sequencer reported no step %0d", what, gsn));
+      if (report >= 0) begin
+        check(hooks.step_start[report] == start && hooks.step_cycles[report] == 20, $sformatf(
+              "%s: step %0d taken as S %0d D 20, the sequencer reports S %0d D %0d", what, gsn,
+              start, hooks.step_start[report], hooks.step_cycles[report]));
+      end
       check(start > release_cycle, $sformatf(
             "RELEASE_MISS: step started in %0d, released in %0d", start, release_cycle));
       foreach (read_cycle[i]) begin
@@ -499,9 +494,9 @@
       end
     endtask
 
-    // ------------------------------------------------------------------------
-    // Tests
-    // ------------------------------------------------------------------------
+    // ========================================================================
+    // INTERRUPT TESTS
+    // ========================================================================
     // Each source in turn with only its bit enabled. The weight and membrane errors, the shed
     // step and the scrubber need the full-size flip probes and backlog, so they run at full
     // size only. TRIG_DROP cannot be provoked within the specification's limits.

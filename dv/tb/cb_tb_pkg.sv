@@ -802,6 +802,7 @@ package cb_tb_pkg;
     string label = "";  // segment name in messages
     int cut = -1;  // results after this cycle are not compared
     int limits;  // stuck clears the model found at the slot limit
+    bit ports_only = $test$plusargs("ports_only");  // netlist run, no hooks
 
     // Results the model cannot predict, checked by the test itself
     bit [63:0] rec_ignore[int];  // record bits, by record number
@@ -850,8 +851,6 @@ package cb_tb_pkg;
       string line;
       string tokens[$];
       int current = final_index;
-      // A netlist run has no hooks, so only port results are compared
-      bit ports_only = $test$plusargs("ports_only");
       fd = $fopen(path, "r");
       if (fd == 0) begin
         fail($sformatf("no expect file %s", path));
