@@ -485,11 +485,12 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        grid shifted by one cycle each time, to find ``u``. A fourth reads IRQ_STATUS around
        ``u + 4``, and every window must raise ``irq`` in ``u + 4``. RELEASE_MISS runs
        RELEASE_DELAY 100 and takes ``R' = S`` from the trigger, with IRQ_STATUS read every three
-       cycles across it. DEGRADED takes ``E + 3`` of a window with a shed step from its trigger.
-       DED, SEC, PARITY, DEGRADED and the scrubber run at full size only, because they need the
-       full-size flip probes or a backlog. The scrubber's SEC and DED have no defined cycle and
-       are only checked to set. TRIG_DROP is not provoked, because it cannot act within the
-       limits. Full and small size
+       cycles across it. The model leaves that step out, so its S and D are compared with the
+       sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
+       from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
+       because they need the full-size flip probes or a backlog. The scrubber's SEC and DED have
+       no defined cycle and are only checked to set. TRIG_DROP is not provoked, because it cannot
+       act within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
