@@ -449,16 +449,18 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        Long stretches of shed steps follow each unshed step. When the backlog falls back to
        seven steps, the next unshed step ends close to ``D_max`` after ``R(u + 8)`` with the pools
        full, and the sample queues fill behind it. Every run of ``hit_ready`` low must stay
-       within ``T_hold`` (282), RELEASE_MISS must stay 0 while POOL_STALL is above zero, every
-       unshed step must end less than ``D_max`` after ``R(u + 8)``, and two shower windows after
-       a drain are checked in full. Full size only
+       within ``T_hold`` (282) and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
+       stay 0 while POOL_STALL is above zero, every unshed step must end less than ``D_max``
+       after ``R(u + 8)``, and two shower windows after a drain are checked in full. Full size
+       only
    * - hold_small_drop
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
-       last long-delay release, so the descriptor and done queues fill. The model checks the
-       region of the full queue in part, every run of ``hit_ready`` low must stay within
-       ``T_hold`` (104), and two shower windows after a drain are checked in full. Small size
-       only
+       last long-delay release, so the descriptor and done queues fill. ``hit_ready`` never
+       falls in this test, so its ``T_hold`` check (104) passes trivially. RELEASE_MISS must be
+       above zero, STEPS must count every step after a drain, every window must deliver its
+       record with no record or trigger dropped, and the model checks the region of the full
+       queue in part. Two shower windows after the drain are checked in full. Small size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
@@ -484,11 +486,12 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        grid shifted by one cycle each time, to find ``u``. A fourth reads IRQ_STATUS around
        ``u + 4``, and every window must raise ``irq`` in ``u + 4``. RELEASE_MISS runs
        RELEASE_DELAY 100 and takes ``R' = S`` from the trigger, with IRQ_STATUS read every three
-       cycles across it. DEGRADED takes ``E + 3`` of a window with a shed step from its trigger.
-       DED, SEC, PARITY, DEGRADED and the scrubber run at full size only, because they need the
-       full-size flip probes or a backlog. The scrubber's SEC and DED have no defined cycle and
-       are only checked to set. TRIG_DROP is not provoked, because it cannot act within the
-       limits. Full and small size
+       cycles across it. The model leaves that step out, so its S and D are compared with the
+       sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
+       from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
+       because they need the full-size flip probes or a backlog. The scrubber's SEC and DED have
+       no defined cycle and are only checked to set. TRIG_DROP is not provoked, because it cannot
+       act within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
