@@ -341,8 +341,8 @@ become:
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
    * - starting in a queue hold
-     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4174 when
-       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 104 at small size after the
+     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4996 when
+       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 226 at small size after the
        same drop
 
 Both earlier forms of ``T_hold`` counted from the held step. They let the first step that the
@@ -363,9 +363,12 @@ every step up to ``G - 26`` is complete and every step before ``G - 58`` has end
 step is released when it completes, so every step up to ``G - 29`` is released by the later of
 the run's start and ``T_end(G - 29) + W``, and from then on at most 21 shed steps run after the
 step in progress. The bound no longer needs any release on schedule. It is still loose, because
-it starts the shed steps only at that release and counts each at its cap, and it gives 4174 for
-the drop to ``P = 72``. At small size the same count leaves only ``G - 57`` to run before
-``G - 56`` starts, so the bound is ``D_max`` plus the tail, 104 cycles.
+it starts the shed steps only at that release and counts each at its cap, and it gives 4996 for
+the drop to ``P = 72``, of which 822 cycles allow for the tail of ``G - 16`` still queued while
+the conditioner writes ``G``. At small size the same count leaves only ``G - 57`` to run before
+``G - 56`` starts, so the bound is ``D_max``, the tail and the older head step, 226 cycles. A
+queue head more than one step older needs sparse queued steps and adds up to 822 cycles per
+step (122 at small size). We have not bounded the number of such steps by the parameters.
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last

@@ -190,8 +190,11 @@ four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 369
 step in the held lane's pool start at its release. They were replaced by 3352 and 5758, which
 count the steps ahead that hold no room in the lane. The bounds now in the Overload section of
 the specification count back from the step that the port's conditioner flushes, so they need no
-premise on the port's traffic. They give 282 at full size with one parameter set and
-``RELEASE_DELAY <= 22 * P``, and 4174 for RELEASE_DELAY 4095 followed by steps of ``P = 72``.
+premise on the port's traffic with one parameter set. They give 282 at full size with one
+parameter set and ``RELEASE_DELAY <= 22 * P``, and 4996 for RELEASE_DELAY 4095 followed by steps
+of ``P = 72``. After a drop, a queue head more than one step older than the specification counts
+needs sparse queued steps and adds up to 822 cycles per step, and their number is not bounded by
+the parameters alone.
 The second form counts from the state of the lanes at the start of the run, so it holds with
 release misses and below the RELEASE_DELAY minimum as well.
 The cases below failed for the proposal as first written. The fix column gives the change made.

@@ -511,9 +511,10 @@ below the RELEASE_DELAY minimum, steps can miss their release, and we count from
 the lanes at the first cycle ``t`` of the run instead:
 
 1. While the run lasts, ``G - 15`` has not left the port's queue (item 3). When every queued
-   step has a sample on every channel, 16 steps do not fit in 1028 entries, so ``G - 15`` is
-   the head and ``G - 16`` has left. Every lane has then flushed ``G - 18`` and run the high
-   pass of ``G - 22`` (item 4).
+   step has a sample on every channel, 16 whole steps do not fit in 1028 entries, but the tail
+   of ``G - 16`` can still be queued while the conditioner has written only part of ``G``. We
+   count from ``G - 16`` having left, so that every lane has flushed ``G - 18`` and run the high
+   pass of ``G - 22`` (item 4), and add one older head step as described below.
 2. The done queues hold at most four steps, so every step up to ``G - 26`` is complete. A
    complete step is released by its completion or by its scheduled release, whichever is later,
    so every step up to ``G - 29`` is released by ``T_a = max(t, T_end(G - 29) + W)``, where ``W``
@@ -528,15 +529,15 @@ the lanes at the first cycle ``t`` of the run instead:
 
 With ``t >= T_end(G + 1)`` this gives
 
-``T_hold = max(0, W - P_30) + D_max + 21 * D_shed + 4 * ChPerPort + 26``
+``T_hold = max(0, W - P_30) + D_max + 21 * D_shed + 4 * ChPerPort + 26 + T_head``
 
-for every hold, with or without release misses and below the RELEASE_DELAY minimum as well. The
+with ``T_head = D_max + 5 * ChPerPort + 36`` for the one older head step, for every hold, with or without release misses and below the RELEASE_DELAY minimum as well. The
 bound is loose. It starts the shed steps only at ``T_a`` and counts the step in progress at
 ``D_max``.
 
-A head ``k`` steps older than ``G - 15`` is possible only with sparse steps in the queue. Each
-such step adds one step to run and one to pass through the lanes, and adds at most ``D_max + 5 *
-ChPerPort + 36`` cycles to ``T_hold``.
+A head more than one step older than ``G - 15`` is possible only with sparse steps in the queue.
+Each further step adds one step to run and one to pass through the lanes, and adds at most
+``T_head`` cycles to ``T_hold``.
 
 At small size at most 37 steps hold pool entries, 296 events, so the pool never fills and only a
 full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9,
@@ -549,9 +550,9 @@ pass of ``G - 21``, that every step before ``G - 57`` has ended and that every s
 ``G - 25`` is complete. ``G - 57`` therefore starts by ``max(t, T_end(G - 56) + W)`` and
 ``G - 56`` within ``D_max`` after that, so
 
-``T_hold = max(0, W - P_57) + D_max + 4 * ChPerPort + 26``
+``T_hold = max(0, W - P_57) + D_max + 4 * ChPerPort + 26 + T_head``
 
-with ``P_57`` taken like ``P_30``. Because ``W <= 4095 < 57 * 72``, the first term is always 0.
+with ``P_57`` taken like ``P_30`` and ``T_head`` for the older head step as at full size. Because ``W <= 4095 < 57 * 72``, the first term is always 0.
 
 .. list-table::
    :header-rows: 1
@@ -563,13 +564,13 @@ with ``P_57`` taken like ``P_30``. Because ``W <= 4095 < 57 * 72``, the first te
        ``RELEASE_DELAY <= 22 * P``
      - ``max(0, RELEASE_DELAY + 466 - 30 * P) + 282``, which is 282
    * - full size, any other case
-     - ``max(0, W - P_30) + 466 + 21 * D_shed + 282``
+     - ``max(0, W - P_30) + 466 + 21 * D_shed + 282 + 822``
    * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72`` (``D_shed = 71``)
-     - 4174
+     - 4996
    * - small size, one parameter set with ``RELEASE_DELAY <= 22 * P``
      - no hold
    * - small size, any other case
-     - 104
+     - 226
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest

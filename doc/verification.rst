@@ -432,7 +432,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (4069 with the caps of ``P = 72``). Two shower
+       ``T_ready`` and stay within ``T_hold`` (4891 with the caps of ``P = 72``). Two shower
        windows after a drain are checked in full. Full size only, because the small pools never
        fill
    * - hold_sparse_backlog
@@ -440,7 +440,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
        unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
        ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill.
-       Every run of ``hit_ready`` low must stay within ``T_hold`` (4069), hit conservation holds,
+       Every run of ``hit_ready`` low must stay within ``T_hold`` (4891), hit conservation holds,
        and two shower windows after a drain are checked in full. Full size only
    * - hold_one_set_backlog
      - the longest queue hold that one parameter set allows. 160 steps at ``P = 72``,
@@ -457,7 +457,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
        last long-delay release, so the descriptor and done queues fill. ``hit_ready`` never
-       falls in this test, so its ``T_hold`` check (104) passes trivially. RELEASE_MISS must be
+       falls in this test, so its ``T_hold`` check (226) passes trivially. RELEASE_MISS must be
        above zero, STEPS must count every step after a drain, every window must deliver its
        record with no record or trigger dropped, and the model checks the region of the full
        queue in part. Two shower windows after the drain are checked in full. Small size only
@@ -532,21 +532,21 @@ Overload section. The longest runs with the seeds of the ``TESTS`` table are:
      - 0
    * - pool_stall_queue_full
      - full
-     - 4069
+     - 4891
      - 259
-     - 3810
+     - 4632
      - 59
    * - hold_sparse_backlog
      - full
-     - 4069
+     - 4891
      - 1535
-     - 2534
+     - 3356
      - 94
    * - hold_small_drop
      - small
-     - 104
+     - 226
      - 0
-     - 104
+     - 226
      - 41
 
 The tests come close to the bound only with one parameter set. For hold_one_set_backlog the

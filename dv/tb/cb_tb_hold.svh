@@ -32,8 +32,10 @@
         return (head > 0 ? head : 0) + 4 * ch_per_port + 26;
       end
 
+      // One older queue head, the tail of a step still queued while the next is written
       head = (head > 0 ? head : 0) + step_max();
       if (pool_fills) head += HoldShedSteps * shed_cycles;
+      head += step_max() + 5 * ch_per_port + 36;
       return head + 4 * ch_per_port + 26;
     endfunction
 
