@@ -237,6 +237,10 @@ def outputs(path):
 
 
 def select(args, small):
+    # With --both, a named test runs at each size that make test runs it at
+    if args.test and args.both:
+        sized = SMALL_TESTS if small else [t[0] for t in TESTS if t[0] not in SMALL_ONLY]
+        return [t for t in TESTS if t[0] in args.test and t[0] in sized]
     if args.test:
         return [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
     if small:
@@ -271,6 +275,10 @@ def main():
         small_only = sorted(set(args.test) & set(SMALL_ONLY)) if sizes == [False] else []
         if small_only:
             print("runs at the small size only, add --small:", " ".join(small_only))
+            return 2
+        sizes = [small for small in sizes if select(args, small)]
+        if not sizes:
+            print("no size runs the named tests")
             return 2
     if args.list:
         for small in sizes:
