@@ -1244,9 +1244,9 @@ Changes against the architecture
 - Sample queues. Each port feeds the lanes through an in-order queue of 1028 entries (132 at
   small size), so a port that seals its steps early does not wait for a port sealed by the
   timer. RELEASE_DELAY must then also cover an earlier window's longer HIT_LATENCY.
-- Per-port partial tables. Each pooling lane keeps one partial table per source port, so it takes
-  one sample per port per cycle and its pipeline latency stays at ``3 * ChPerPort + 13``
-  cycles.
+- Per-port partial tables. Each pooling lane keeps two partial tables per source port, one per
+  GSN parity, so it takes one sample per port per cycle and its pipeline latency stays at
+  ``3 * ChPerPort + 13`` cycles.
 - Commit bit. Shadows are taken into a parameter entry only after COMMIT, so a window that starts
   in the middle of a multi-register update never runs on a mixed set.
 - Paused condition. Paused also requires every opened window's record and the end of init, so a

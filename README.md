@@ -14,7 +14,7 @@ SystemVerilog for one 96 MHz clock on IHP SG13G2.
                                                   v
                       4x4 crossbar, by input index / 64
                                                   v
-               pooling lane (4 partial tables, radix sort) --> event pool (x4)
+               pooling lane (partial tables per port, radix sort) --> event pool (x4)
  window_start, window_tag, eos --> window timer    |   step descriptors, release schedule
                                                   v
              step sequencer <-- 4-way merge of the lanes, descending value
@@ -39,7 +39,7 @@ SystemVerilog for one 96 MHz clock on IHP SG13G2.
   sliding 64-step window, automatic masking with hysteresis and timed release, stuck-channel
   detection.
 - Any channel to any input (at most four per input) through a 4x4 crossbar and pooling lanes with
-  one partial table per port. Events are sorted by value with a two-pass stable radix sort.
+  two partial tables per port. Events are sorted by value with a two-pass stable radix sort.
 - A sample queue per port ahead of the crossbar, so a port whose hits seal steps early is never
   held because another port is quiet or late. `hit_ready` falls only for the conditioner's own
   bound outside overload.
