@@ -821,7 +821,8 @@ def test_irq_record_and_drop_after_push():
     assert irq_bit(reads, push[8] + 2, 8) == 0
 
 
-def test_irq_weight_errors_after_bus_cycle():
+def weight_error_stimulus():
+    """Three weight bit flips ahead of a window with one input event."""
     stim = StimWriter()
     cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
                                 (ADDR_TBL_CMD, 1)])
@@ -831,6 +832,11 @@ def test_irq_weight_errors_after_bus_cycle():
     stim.flip(cycle - 3, 1, 100, 3)
     stim.window_start(cycle, 0)
     stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    return stim, cycle
+
+
+def test_irq_weight_errors_after_bus_cycle():
+    stim, cycle = weight_error_stimulus()
     bus = cycle + PERIOD + 400 + 3
     read_irq(stim, [bus + 4, bus + 5])
     _, result = run(stim, cycle + 3000)
@@ -893,15 +899,7 @@ def chain_weights(stim, cycle):
 
 
 def test_double_and_single_bit_errors():
-    stim = StimWriter()
-    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 3), (ADDR_TBL_DATA, 0x10),
-                                (ADDR_TBL_CMD, 1)])
-    cycle = configure(stim, frame=(2, PERIOD, 10, 400), cycle=cycle)
-    stim.flip(cycle - 5, 0, 3, 3)
-    stim.flip(cycle - 4, 0, 60, 3)
-    stim.flip(cycle - 3, 1, 100, 3)
-    stim.window_start(cycle, 0)
-    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim, cycle = weight_error_stimulus()
     _, result = run(stim, cycle + 3000)
     counters = result["counters"]
     assert counters["DED"] == 1 and counters["SEC_CORRECTED"] == 1
