@@ -1204,8 +1204,8 @@ The default tests are ``reset_mid_traffic`` and ``random_traffic_reset``. At the
 twelve hits of ``reset_mid_traffic`` are all rejected, so the random run with resets is added to
 carry hits through the binner and the cores to records.
 
-Results on the small netlist of this revision (397,702 cells, among them 42,629 flops and two
-SRAM macros), from one ``make gls`` on the shared machine under heavy load:
+Results on the small netlist of this revision (379,254 cells), from one ``make gls`` on the
+shared machine under heavy load:
 
 .. list-table::
    :header-rows: 1
@@ -1214,34 +1214,22 @@ SRAM macros), from one ``make gls`` on the shared machine under heavy load:
    * - Step
      - Result
    * - synthesis
-     - 26 minutes, 1.2 GB peak
+     - 21 minutes, 1.2 GB peak
    * - cell translation
-     - pass, 69 cells, 599,848 output bits compared
+     - pass
    * - Verilator build
-     - 4.3 minutes, largest process 2.5 GB, 58 MB of C++ in 143 files
+     - 7.5 minutes, largest process 2.4 GB
    * - reset_mid_traffic seed 93
-     - pass, 8,400 cycles per pass in about 4 s, 110 items compared (29 counters, 77 register
-       reads, 2 records, 2 triggers)
+     - pass, 124 items compared, no mismatch
    * - random_traffic_reset seed 211
-     - pass, 15,100 cycles per pass in 9 to 10 s, 860 hits accepted and 266 binned, 163 items
-       compared (29 counters, 123 register reads, 11 records)
+     - pass, 163 items compared, no mismatch
    * - reset from X
      - pass
-   * - whole run
-     - 6.5 minutes, largest process 3.4 GB
 
-The stimulus logs of both tests equal those of the RTL runs at the small size.
-
-The build was developed on the full-size netlist of the previous revision (1.06 million cells
-from the hierarchical synthesis), so the following figures are not results of this revision.
-Flattening took 31 s and 0.8 GB, the translation 36 s. The Verilator build took 16.8 minutes
-with a largest process of 7.0 GB, about 13 minutes of it in Verilator, and gave 268 MB of C++
-with a 27 MB class header. ``reset_mid_traffic`` passed with 48,200 cycles per pass at about 100
-cycles per second (521 s and 469 s), 1,230 hits accepted, 1,061 binned and 113 items compared.
-A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at this size. Under
-the 10 GB address-space limit of that run, Icarus ran out of memory compiling the reset check.
+A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at the full size.
 On the full-size netlist of this revision (``make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic``
-with the netlist of ``make synth``) all three checks passed. The Verilator build took 14.4
-minutes with a largest process of 7.0 GB, each pass of ``reset_mid_traffic`` about 320 s for
-455 us of simulated time with 138 items compared and no mismatch, and the whole run 29.5 minutes
-with a largest process of 9.9 GB, most of it in the Icarus reset check.
+with the netlist of ``make synth``, 6.6 million lines) the Verilator build took 25 minutes with a
+largest process of 6.7 GB on the loaded machine. ``reset_mid_traffic`` passed both passes (556 s
+and 435 s for 455 us of simulated time) with 138 items compared and no mismatch.
+The cell translation check and the reset from X in Icarus passed as well, and the whole run took
+about 50 minutes.

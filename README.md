@@ -92,8 +92,9 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or a report it cannot read |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` took 30 minutes on a clean checkout on an 8-core machine that ran two layouts and a
-full synthesis beside it.
+`.ci/run` took 41 minutes on a clean checkout on an 8-core machine with `JOBS=4`, beside up to
+six layouts and a full synthesis. It ran 94 full-size and 34 small-size top-level tests, 10,501
+unit checks, 7 proofs and 38 planted faults.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -115,11 +116,11 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | RTL line coverage | 90% | 100.0% (998 of 998, unit and top-level tests) | `make test`, `make coverage` |
 | RTL branch coverage | 90% | 99.7% (890 of 893) | `make test`, `make coverage` |
 | Test-plan cover points | all | 54 of 54 | `make test`, `make coverage` |
-| Planted faults killed | 30 rows, at most 2 waived | 31 killed, 1 proved equivalent, 0 waived (32 rows) | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at the small size on this revision (`reset_mid_traffic`, `random_traffic_reset`, reset from X in Icarus). The full-size run (`reset_mid_traffic`) passed on the previous revision and was not repeated | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| Planted faults killed | 30 rows, at most 2 waived | 37 killed, 1 proved equivalent, 0 waived (38 rows) | `make mutants` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass on this revision at both sizes. The full-size netlist passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. The small netlist passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 (step bound, window reset, scrubber exclusion and hit conservation from the samples through the sample queues into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21; through the descriptor queue alone at 4 entries, depth 6) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +0.97 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: no partition finished with final figures. The registers finished detailed routing with no violation and were in antenna repair at landing, readout and output was in detailed routing, core slice 0 reached the clock tree with +0.57 ns setup and +0.20 ns hold | `make pnr` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +0.84 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer finished (setup +0.24 ns, hold +0.03 ns, no DRC violation or antenna net), and so did hit ingest 0 (setup +2.31 ns, hold +0.05 ns, no DRC violation or antenna net). Registers, readout and output and pooling lane 0 were in detailed routing at landing, core slice 0 and the noise conditioner were stopped before routing finished, and the binner front end failed global routing | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -135,18 +136,19 @@ buffers are counted in the cells.
 | Partition | Cells | Buffers | Flip-flops | Standard-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
 | hit ingest 0 (one of four) | 7,603 | 1,365 | 1,957 | 0.19 mm² | 0 | 0 |
-| noise conditioner 0 (one of four) | 64,171 | 16,267 | 7,903 | 1.01 mm² | 1 | 0.05 mm² |
-| binner without its lanes | 29,548 | 3,898 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
-| pooling lane 0 (one of four) | 19,223 | 2,779 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
+| noise conditioner 0 (one of four) | 65,265 | 16,788 | 7,903 | 1.03 mm² | 1 | 0.05 mm² |
+| binner front end (`cb_bin_front`) | 28,517 | 3,786 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
+| pooling lane 0 (one of four) | 19,346 | 2,789 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
 | sequencer | 7,705 | 971 | 1,004 | 0.12 mm² | 0 | 0 |
-| core slice 0 (one of eight) | 89,831 | 42,163 | 4,534 | 1.15 mm² | 3 | 0.35 mm² |
-| readout and output | 20,744 | 2,616 | 2,063 | 0.31 mm² | 0 | 0 |
-| registers | 29,949 | 4,229 | 5,604 | 0.58 mm² | 0 | 0 |
-| whole design | 1,023,858 | 316,875 | 100,202 | 15.13 mm² | 94 | 7.29 mm² |
+| core slice 0 (one of eight) | 88,382 | 41,460 | 4,534 | 1.13 mm² | 3 | 0.35 mm² |
+| readout and output | 20,856 | 2,648 | 2,063 | 0.31 mm² | 0 | 0 |
+| registers | 29,315 | 4,084 | 5,605 | 0.57 mm² | 0 | 0 |
+| whole design | 1,018,459 | 314,879 | 100,203 | 15.05 mm² | 94 | 7.29 mm² |
 
-The sample queues added four 2P 1024x32 macros (1.06 mm²). The descriptor queue's two FIFOs moved
-from about 11,800 flip-flops into ten 2P 64x32 and 64x22 macros (0.50 mm²). The previous revision
-had 1,061,957 cells, 107,724 flip-flops, 15.79 mm² of cells and 80 macros with 5.73 mm².
+The binner partition is now the module `cb_bin_front` (window timer, sample queues, crossbar and
+descriptor queue), which the time binner instantiates beside its four lanes. The previous
+revision had 1,023,858 cells, 100,202 flip-flops and 15.13 mm² of cells with the same macros. The
+one new flip-flop compares the step length with STEP_BUDGET in the decision cycle.
 
 `make sta` times the synthesized netlist at 10.4 ns, slow corner (1.08 V, 125 C) for setup and
 fast corner (1.32 V, -40 C) for hold. Reset paths are left out before placement, because the
@@ -156,19 +158,20 @@ of a layout can meet it.
 
 | Figure | Value | Run |
 |---|---|---|
-| worst setup slack, slow corner | +0.97 ns (registers), every other partition +2.17 ns or better | `make sta` |
+| worst setup slack, slow corner | +0.84 ns (registers), +1.38 ns (core slices), every other partition +2.17 ns or better | `make sta` |
 | setup TNS, slow corner | 0 | `make sta` |
 | worst hold slack at flops and outputs, fast corner | +0.02 ns | `make sta` |
 | worst hold slack at SRAM macro inputs, fast corner | -0.35 ns, left to layout | `make sta` |
 
-The previous revision gave -2.51 ns in the neuron cores, from the compare-layer register
-(fanout of several hundred) through the parameter store read and the reset subtraction into the
-decay unit. Each lane now registers its threshold and decay at the compare, and every group of
-four lanes has its own copies of the slot and layer selects. The pooling lanes register the
-event pool's read data (7.5 ns clock to output at the slow corner), and the sequencer's merge
-takes an entry from the port in the cycle it lands, so the step time is unchanged. The readout
-registers the step's parameter set ahead of the decision and splits the decision over two
-cycles inside the unchanged trigger and record timing.
+The core slices' worst setup slack went from above +2.17 ns to +1.38 ns in this synthesis with
+no change to their RTL, and the cause was not analysed. An earlier revision gave -2.51 ns in the
+neuron cores, from the compare-layer register (fanout of several hundred) through the parameter
+store read and the reset subtraction into the decay unit. Each lane now registers its threshold
+and decay at the compare, and every group of four lanes has its own copies of the slot and layer
+selects. The pooling lanes register the event pool's read data (7.5 ns clock to output at the
+slow corner), and the sequencer's merge takes an entry from the port in the cycle it lands, so
+the step time is unchanged. The readout registers the step's parameter set ahead of the decision
+and splits the decision over two cycles inside the unchanged trigger and record timing.
 
 ### Layout
 
@@ -184,47 +187,62 @@ partition went from 63% to 77% at the earlier size). Detailed routing starts wit
 thousands of violations on IHP SG13G2, as the flow's own designs for this platform do, and
 removes most of them from its third to fifth iteration.
 
+Each run was made on a copy of main at the revision given, and the partition's RTL, its wrapper
+and the flow settings are unchanged from that revision to this one. The runs shared the machine
+with each other, a full synthesis, the gate-level runs and `.ci/run`, so their times say little.
+
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| registers | 44,633 at global routing | 1.21 mm² | 61.3% at global routing | +0.18 ns at global routing, worst over both corners | +0.20 ns at global routing, worst over both corners | 0 after detailed routing, then antenna repair | 2 left in the third antenna repair | `make pnr-regs`, detailed routing finished with no violation, in antenna repair when this revision landed |
-| readout and output | 27,194 after the clock tree | 0.55 mm² | 66.8% after the clock tree | +0.93 ns after the clock tree | +0.20 ns after the clock tree | unfinished | unfinished | `make pnr-out`, in detailed routing when this revision landed (8,552 violations in its third iteration) |
-| core slice 0 | 64,188 after the clock tree | 2.46 mm² | 48.0% after the clock tree | +0.57 ns after the clock tree | +0.20 ns after the clock tree | not routed | not routed | `make pnr-core`, stopped in global routing to free the slot, because it could not finish routing before this revision landed |
-| hit ingest 0, noise conditioner 0, binner without lanes, pooling lane 0, sequencer | | | | | | | | not run on this revision (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`) |
+| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 55ffc02, finished, met |
+| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on f2ba157, finished, met |
+| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 23,998 violations after the first iteration, 14,082 at 80% of the second | unfinished | `make pnr-regs` on f2ba157, in detailed routing when this revision landed |
+| readout and output | 27,207 at global routing | 0.55 mm² | 66.8% at global routing | +0.74 ns at global routing | +0.20 ns at global routing | 10,162 violations at 80% of the first iteration | unfinished | `make pnr-out` on f2ba157, in detailed routing when this revision landed |
+| pooling lane 0 | 26,391 at global routing | 1.77 mm² | 69.2% at global routing | +0.61 ns at global routing | +0.02 ns at global routing | 4,106 violations at 60% of the first iteration | unfinished | `make pnr-lane` on f2ba157, in detailed routing when this revision landed |
+| core slice 0 | 64,282 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 32,964 violations in the second iteration | not routed | `make pnr-core` on 55ffc02, stopped in detailed routing, because it could not finish before this revision landed |
+| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, stopped in the router's pin access, because it could not finish before this revision landed |
+| binner front end | 43,780 after the clock tree | 2.89 mm² | 79.2% after the clock tree | -2.48 ns after the clock tree | +0.20 ns after the clock tree | global routing failed | not routed | `make pnr-binner` on f2ba157, first run of the resized die, global routing ended with congestion (122 overflowing edges) |
 
-`make pnr-report` reports only the finished runs and fails on the others. The figures at global
-routing come from the flow's `5_1_grt.json` and those after the clock tree from `4_1_cts.json`.
-5,558 of the registers' cells, 4,114 of the core slice's and 2,168 of readout and output's are
-hold buffers. In readout and output the worst hold paths end at outputs at the fast corner,
-where the tree inside the partition (0.51 ns) is shorter than the 0.9 ns that the port
-constraints assume. Where the core slice's hold buffers sit was not analysed.
+`make pnr-report` reports only the finished runs and fails on the others. Figures at global
+routing come from the flow's `5_1_grt.json` and those after the clock tree from `4_1_cts.json`,
+worst over both corners. In the noise conditioner the worst path at global routing runs from the
+input `ing_gsn` to the output `ing_ready`, which depends on it combinationally, so it carries
+the 40% budget outside the unit at both ends. In the binner front end the worst path after the
+clock tree is of the same kind, from the input `window_tag` through the window timer to the
+output `win_refused`. In the full-design `make sta` the conditioner's worst slack is +2.45 ns
+and the binner's +2.17 ns. 6,274 of the binner front end's cells are hold buffers. Its die was
+resized for the fourteen macros (1680 by 1805 um, sample queue macros on the left edge and
+descriptor queue macros on the right), and its 1,839 pins were kept to the top and bottom edges.
+The logic strip between the macro columns is about 230 um wide. Where global routing overflowed
+was not analysed.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- Not every partition is laid out. The registers finished detailed routing with no violation
-  (22,518 violations after the first iteration, none after the sixth) and were still in the
-  flow's antenna repair when this revision landed, so no final per-corner figure exists. Readout
-  and output was in detailed routing, and core slice 0 was stopped in global routing after its
-  clock tree (+0.57 ns setup, +0.20 ns hold), because it could not have finished routing before
-  the landing. The hit ingest, noise conditioner, binner, pooling lane and sequencer partitions
-  were not run on this revision. The noise conditioner has 59,377 cells at floorplan and no
-  interface inside to split at, so it is expected to take over two hours to route. The binner
-  partition's die was sized for the descriptor queue's ten macros before the four sample queue
-  macros were added, and it has not been placed since. Release 1.0 waits for every partition.
+- Not every partition is laid out, so release 1.0 is not declared. The sequencer and hit ingest
+  0 finished with no violation and positive slack at both corners. The registers, readout and
+  output and pooling lane 0 were in detailed routing when this revision landed. Core slice 0
+  reached the second detailed routing iteration (32,964 violations) and the noise conditioner
+  the router's pin access, and both were stopped because neither could finish before the
+  landing on a machine shared by eight layouts. The first run of the resized binner front end failed in
+  global routing with 122 overflowing edges. A second attempt needs pins on more edges or a wider
+  logic strip between its macro columns.
+- Inputs that reach outputs combinationally inside a partition take the SDC's 40% budget at both
+  ends. The noise conditioner shows -0.15 ns at global routing on `ing_gsn` to `ing_ready`, and
+  the binner front end -2.48 ns after its clock tree on `window_tag` to `win_refused`, where the
+  full-design `make sta` has +2.45 ns and +2.17 ns for these units. Such paths need budgets of
+  their own in the SDC.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
-  the tree inside a unit is shorter (0.51 ns in readout and output), so the flow still adds hold
-  buffers behind the outputs there (2,168 in the readout and output layout).
+  the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
+  the flow adds hold buffers behind the outputs there.
 - The SDC gives every port the same 40% budget outside the unit. The path from the descriptor
   queue's head through the sequencer's pop to the pool read address and enable of the lanes is
-  combinational across three units in one cycle and has no budget of its own. It is timed only
-  in the full-design `make sta`, and no layout of the sequencer, the lanes or the binner was run
-  in this revision.
-- The full-size netlist run (`make gls GLS_SIZE=full`) was last made on the previous revision
-  and not repeated after the neuron core, sequencer merge, binner, readout and output RTL
-  changed. It takes about 30 minutes and 10 GB, so only one test is run there. Netlist runs
-  compare records, triggers, register reads and counters, not the internal step lines, because
-  the bound monitors need the RTL hierarchy.
+  combinational across three units in one cycle and has no budget of its own. It is timed as
+  one path only in the full-design `make sta`.
+- Netlist runs compare records, triggers, register reads and counters, not the internal step
+  lines, because the bound monitors need the RTL hierarchy. At the full size only
+  `reset_mid_traffic` is run, because a pass is limited to 900 s and the build takes about 25
+  minutes and 7 GB.
 - Hit conservation through the binner is proved by induction from the samples through the
   sample queues into the descriptor queue, but from the descriptor queue to the popped
   descriptor only to depth 21, which covers steps of at most two events per lane. No engine
@@ -234,15 +252,24 @@ Each line is a failing test, a missed target or a weakness found while building 
   depth 6 only (`queue_conservation`). The bounded `bin_release` proof does not reach a sample
   queue's macro rows, so only the unbounded `bin_conservation` covers them. The property also
   runs as concurrent SVA in every simulation.
-- The stage 3 bound on `hit_ready` low (`T_hold`, 1864 cycles at full size with one parameter
-  set, 3691 across a parameter change) assumes that the end of one step frees enough pool room.
-  With sparse steps ahead of the held step each further step adds up to 466 cycles.
-  `pool_stall_queue_full` reaches 259 cycles. `pool_stall_overload` no longer drops `hit_ready`,
-  because the sample queues absorb its holds.
-- The three-cycle credit per step in the `HL_eff` release minimum and the two restart cycles in
-  `T_hold` are derived from the stage lengths. The queue peak of 975 entries is not reached by a
-  test (858 at full size and 117 of 117 at small size in the binner unit test
+- The stage 3 bound `T_hold` is now counted back from the step whose flush blocks the port's
+  conditioner. With one parameter set it holds for any traffic (282 cycles at full size). After
+  a drop of RELEASE_DELAY between windows it is 4996 cycles at full size (RELEASE_DELAY 4095
+  followed by `P = 72`) and 226 at small size, counting a sample queue head at most one step
+  older than the derivation's own. A head further back needs sparse queued steps and adds up to
+  822 cycles per step (122 at small size), and the specification does not bound the number of
+  such steps by the parameters alone. Three rounds of derivation left this case open. The tests
+  reach 88 of 282 cycles with one parameter set (`hold_one_set_backlog`) and 1535 of 4891 after
+  a drop (`hold_sparse_backlog`, with the caps of `P = 72`). `hit_ready` never falls in
+  `hold_small_drop`, so its `T_hold` check passes without testing anything, and the model
+  compares only 39 of its 152 steps because the descriptor queue can fill there.
+- The three-cycle credit per step in the `HL_eff` release minimum and the tail of `T_hold`
+  (`4 * ChPerPort + 26`) are derived from the stage lengths, and the tail's sample queue and
+  conditioner share was not checked against the RTL. The queue peak of 975 entries is not
+  reached by a test (858 at full size and 117 of 117 at small size in the binner unit test
   `queue_quiet_port_full_depth`).
+- `hit_ready` never falls in the three `lane_hold_*` tests nor in the sample queue tests other
+  than `pool_stall_queue_full`, so their `hit_ready` limits pass without testing anything.
 - `skew_latency_drop_below` runs below the `HL_eff` minimum and checks RELEASE_MISS only within
   the model's range (38 seen, 0 to 40 allowed), because the specification forces no miss for that
   traffic. It never requires a miss.
@@ -253,20 +280,24 @@ Each line is a failing test, a missed target or a weakness found while building 
 - The `hit_ready` checks of the top-level tests take `k` of `T_ready` as the largest GSN gap among
   the port's last 24 passing hits, an upper bound, because the ingest FIFO head is not visible at
   the pins.
-- Interrupt status bits are specified to show their event within two cycles, not at one exact
-  cycle, because only WIN_REFUSED was pinned by a test (`read_edges`).
-- The model does not predict a pool stall or a release below the `HL_eff` minimum. Through either
-  it checks only what they cannot change, and everything again after the engine has drained. The
-  values that the model does not predict are listed in `doc/verification.rst` with the test that
-  checks each.
+- The model does not predict a pool stall, a full descriptor queue or a release below the
+  `HL_eff` minimum. Through any of them it checks only what they cannot change, and everything
+  again after the engine has drained. The values that the model does not predict are listed in
+  `doc/verification.rst` with the test that checks each.
+- The scrubber's SEC and DED interrupt events have no specified cycle, because the scrubber walks
+  the rows only in free datapath cycles, so `irq_set_cycles` checks only that they set. TRIG_DROP
+  cannot be provoked within the specification's limits and is checked only to stay clear. The
+  release-miss step of `irq_set_cycles` lies below the `HL_eff` minimum, where the model skips
+  it, so its start is taken from the trigger pin and checked against the sequencer's own step
+  report through a hook, not against the model. DED, SEC, PARITY and DEGRADED are checked at
+  full size only.
 - The reset tests compare the traffic before a reset with the model only for steps that ended
   at least 12 cycles before it, a margin taken from the testbench's hooks rather than from the
   specification. No counter is compared for the part before the reset.
-- No assertion checks that the readout's parameter-set index is stable before the decision row
-  at the top level, and none that a neuron table access never holds a core's parameter store in
-  a compare cycle (table accesses come only while paused).
-- No planted fault lies in `cb_decay_unit.sv`, `cb_sample_queue.sv`, `cb_xbar.sv`,
-  `cb_desc_queue.sv`, `cb_argmax.sv` or `cb_trigger_queue.sv`, which changed in this revision.
-  The table is only added to by later draws over all units.
+- The planted-fault operator `stick` writes `'0` whatever the type of the net, so it can draw a
+  row that does not build on an enumerated register (m45, retired).
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
+- The model charges a membrane flip that is injected between a step's start and its layer's
+  compare to the next step, where the specification has that step's compare read it. This was
+  found by reading the model and is neither fixed nor covered by a test.
