@@ -224,9 +224,9 @@ Each line is a failing test, a missed target or a weakness found while building 
   output and pooling lane 0 were in detailed routing when this revision landed. Core slice 0
   reached the second detailed routing iteration (32,964 violations) and the noise conditioner
   the router's pin access, and both were stopped because neither could finish before the
-  landing on a machine shared by eight layouts. The first run of the resized binner front end failed in
-  global routing with 122 overflowing edges. A second attempt needs pins on more edges or a wider
-  logic strip between its macro columns.
+  landing on a machine shared by eight layouts. The first run of the resized binner front end
+  failed in global routing with 122 overflowing edges. A second attempt needs pins on more edges
+  or a wider logic strip between its macro columns.
 - Inputs that reach outputs combinationally inside a partition take the SDC's 40% budget at both
   ends. The noise conditioner shows -0.15 ns at global routing on `ing_gsn` to `ing_ready`, and
   the binner front end -2.48 ns after its clock tree on `window_tag` to `win_refused`, where the
