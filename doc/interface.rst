@@ -531,8 +531,9 @@ With ``t >= T_end(G + 1)`` this gives
 
 ``T_hold = max(0, W - P_30) + D_max + 21 * D_shed + 4 * ChPerPort + 26 + T_head``
 
-with ``T_head = D_max + 5 * ChPerPort + 36`` for the one older head step, for every hold, with or without release misses and below the RELEASE_DELAY minimum as well. The
-bound is loose. It starts the shed steps only at ``T_a`` and counts the step in progress at
+with ``T_head = D_max + 5 * ChPerPort + 36`` for the one older head step. It holds for every
+hold, with or without release misses and below the RELEASE_DELAY minimum as well. The bound is
+loose. It starts the shed steps only at ``T_a`` and counts the step in progress at
 ``D_max``.
 
 A head more than one step older than ``G - 15`` is possible only with sparse steps in the queue.
@@ -552,7 +553,8 @@ pass of ``G - 21``, that every step before ``G - 57`` has ended and that every s
 
 ``T_hold = max(0, W - P_57) + D_max + 4 * ChPerPort + 26 + T_head``
 
-with ``P_57`` taken like ``P_30`` and ``T_head`` for the older head step as at full size. Because ``W <= 4095 < 57 * 72``, the first term is always 0.
+with ``P_57`` taken like ``P_30`` and ``T_head`` for the older head step as at full size.
+Because ``W <= 4095 < 57 * 72``, the first term is always 0.
 
 .. list-table::
    :header-rows: 1
