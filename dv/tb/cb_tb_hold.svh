@@ -17,8 +17,8 @@
     endfunction
 
     // T_hold of the Overload section, counted back from the step G that the conditioner flushes.
-    // The queues fill only with steps that hit every channel, so the queue head is G - 15
-    // (G - 14 at small size) and no sparse step adds to the bound.
+    // The queues fill only with steps that hit every channel, so the queue head is at most one
+    // step older than G - 15 (G - 14 at small size) and no sparse step adds to the bound.
     function int hold_bound(int delay, int short_period, int shed_caps, bit bunched);
       int shed_cycles = 18 + shed_caps < step_max() ? 18 + shed_caps : step_max();
       int entries = (ch_per_port < ChPerPortFull ? 128 : 1024) + 4;
