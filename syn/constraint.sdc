@@ -40,3 +40,64 @@ set_output_delay -min [expr {0.3 - $clk_tree_latency}] -network_latency_included
 # DRIVE AND LOAD
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_in
 set_load 0.01 [all_outputs]
+
+# CROSSING PATHS
+# A path that runs from an input to an output of a partition in one cycle would get only the
+# 20 percent between the two budgets above. Its ports are instead given the time at which the
+# signal crosses them, as a fraction of the period after the edge. The driving partition's
+# output delay and the receiving partition's input delay are both taken from that time, so the
+# partitions on the path share one period. Minimum delays stay as above.
+set crossings {
+  cb_noise_conditioner_flat {
+    ing_gsn         input  0.15
+    ing_ready       output 0.4
+  }
+  cb_binner_flat {
+    desc_valid      output 0.4
+    desc_head       output 0.4
+    done_valid      input  0.2
+    done_ready      output 0.7
+    lane_data       output 0.3
+    lane_ready      input  0.45
+    lane_valid      output 0.7
+    lane_stall      input  0.6
+    cfg_ws_accept   output 0.75
+    cfg_ws_refuse   output 0.9
+    win_opened      output 0.9
+    win_refused     output 0.9
+    release_miss    output 0.9
+    pool_stall      output 0.9
+  }
+  cb_pool_lane_flat {
+    pool_rd_en      input  0.6
+    pool_rd_addr    input  0.6
+    done_valid      output 0.2
+    done_ready      input  0.7
+    in_data         input  0.3
+    in_ready        output 0.45
+    in_valid        input  0.7
+  }
+}
+
+# The sequencer keeps its 40 percent budgets, so the descriptor head leaves the binner by 0.4
+# and the pool read reaches the lane at 0.6 of the period. The ingest drives ing_gsn straight
+# from its head register, and the registers take the binner's status outputs into flip-flops at
+# the port. cfg_ws_refuse has no reader outside the assertions. The window start decision and
+# the register unit's queue allocation behind cfg_ws_accept are split in proportion to their
+# synthesized delays.
+set design [current_design]
+if {[dict exists $crossings $design]} {
+  foreach {name direction fraction} [dict get $crossings $design] {
+    set ports [get_ports -quiet -filter "direction == $direction" $name]
+    if {[llength $ports] == 0} {
+      error "constraint.sdc: $design has no $direction port $name"
+    }
+    if {$direction eq "input"} {
+      set_input_delay -max [expr {$clk_tree_latency + $clk_period * $fraction}] \
+        -network_latency_included -clock core_clock $ports
+    } else {
+      set_output_delay -max [expr {$clk_period * (1 - $fraction) - $clk_tree_latency}] \
+        -network_latency_included -clock core_clock $ports
+    }
+  }
+}
