@@ -719,6 +719,7 @@ package cb_tb_tests_pkg;
         "gsn_wrap": test_gsn_wrap();
         "skew_latency_drop": test_skew_latency_drop(0);
         "skew_latency_drop_below": test_skew_latency_drop(1);
+        "skew_latency_rise_miss": test_skew_latency_rise_miss();
         "skew_quiet_port_longest_latency": test_skew_quiet_port();
         "batch_seal_dense_steps": test_batch_seal();
         "batch_seal_latency_zero": test_batch_seal_latency_zero();
@@ -3095,9 +3096,61 @@ package cb_tb_tests_pkg;
         "hold_sparse_backlog": hold_end_checks();
         "hold_one_set_backlog": one_set_end_checks();
         "hold_small_drop": small_drop_end_checks();
+        "skew_latency_rise_miss": rise_miss_end_checks();
         default: ;
       endcase
     endtask
+
+    // ========================================================================
+    // RELEASE MISS BELOW THE MINIMUM
+    // ========================================================================
+    // Window B raises HIT_LATENCY from 96 to 1023 and keeps the RELEASE_DELAY of 96. The quiet
+    // ports are sealed by the timer only, at T_end + 1023, so no step of B is complete at its
+    // release, and each later release is taken from a completion that comes before the next seal.
+    task test_skew_latency_rise_miss();
+      int t0;
+      int tag;
+      queue_bring_up(SkewLengthA, QueueLowLatency, tag, t0);
+
+      queue_next_window(SkewLengthB, QueueLongestLatency, release_minimum(QueueLowLatency),
+                        tag, t0);
+      early_port_hits(tag, t0, SkewLengthB, SkewLengthA);
+      measure_ready = 1;
+      ready_limit = ready_bound(1);
+      expect_nonzero = '{"BINNED", "RELEASE_MISS"};
+    endtask
+
+    // Every step of B misses, and none starts before its timer seal
+    function void rise_miss_end_checks();
+      int first_gsn;
+      int seen = 0;
+      int early = 0;
+      queue_end_checks();
+      if (win_t0.size() != 2) begin
+        check(0, $sformatf("%0d windows opened, expected 2", win_t0.size()));
+        return;
+      end
+
+      first_gsn = win_last[0] + 1;
+      foreach (hooks.step_gsn[i]) begin
+        int step = hooks.step_gsn[i] - first_gsn;
+        int seal = win_t0[1] + (step + 1) * win_period[1] + QueueLongestLatency;
+        if (step < 0 || step >= SkewLengthB) continue;
+        seen++;
+        if (hooks.step_start[i] <= seal) begin
+          early++;
+          $display("RISE step %0d of window B started in cycle %0d, sealed in %0d", step,
+                   hooks.step_start[i], seal);
+        end
+      end
+      $display("RISE %0d steps of window B run, RELEASE_MISS %0d, expected %0d", seen,
+               obs_cnt["RELEASE_MISS"], SkewLengthB);
+      check(seen == SkewLengthB, $sformatf("%0d of %0d steps of window B ran", seen,
+                                           SkewLengthB));
+      check(early == 0, $sformatf("%0d steps of window B started by their timer seal", early));
+      check(obs_cnt["RELEASE_MISS"] == SkewLengthB, $sformatf(
+            "RELEASE_MISS %0d, expected %0d", obs_cnt["RELEASE_MISS"], SkewLengthB));
+    endfunction
 
     `include "cb_tb_random.svh"
     `include "cb_tb_intake.svh"
