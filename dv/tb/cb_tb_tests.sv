@@ -3077,9 +3077,13 @@ package cb_tb_tests_pkg;
         end
         "pool_read_back_to_back": check_back_to_back(3);
         "pool_read_wrap": check_pool_wrap(obs_lines);
-        "skew_latency_drop", "skew_latency_drop_below", "skew_quiet_port_longest_latency",
-            "batch_seal_dense_steps", "batch_seal_latency_zero", "reset_queue_one_cycle":
+        "skew_latency_drop", "skew_quiet_port_longest_latency", "batch_seal_dense_steps",
+            "batch_seal_latency_zero", "reset_queue_one_cycle":
         queue_end_checks();
+        "skew_latency_drop_below": begin
+          queue_end_checks();
+          drop_below_end_checks();
+        end
         "pool_stall_queue_full": begin
           int longest = 0;
           void'(hold_run_summary());
@@ -3119,6 +3123,46 @@ package cb_tb_tests_pkg;
       ready_limit = ready_bound(1);
       expect_nonzero = '{"BINNED", "RELEASE_MISS"};
     endtask
+
+    // Lower bound on the release misses of skew_latency_drop_below. The quiet ports seal the last
+    // step of A and the first steps of B in one timer seal, and lane 0 then runs their low and
+    // high passes one step at a time, each n + 3 cycles with n the channels that port 0 hits. A
+    // release R(g) is at most the later of R of the last step of A, T_end(g) + RELEASE_DELAY and
+    // the completion of step g - 1, so a step whose high pass ends after the first two misses.
+    function int forced_drop_misses();
+      int pass = skew_channels() + 3;
+      int release_a = win_t0[0] + (win_last[0] + 1) * win_period[0] + queue_delay[0];
+      int seal = 0;
+      int low = 0;
+      int high = 0;
+      int forced = 0;
+      for (int w = 0; w < 2; w++) begin
+        int latency = w == 0 ? QueueLongestLatency : QueueLowLatency;
+        for (int s = 0; s <= win_last[w]; s++) begin
+          int t_end = win_t0[w] + (s + 1) * win_period[w];
+          if (t_end + latency > seal) seal = t_end + latency;
+          low = (seal + 1 > low ? seal + 1 : low) + pass;
+          high = (low > high ? low : high) + pass;
+          if (w == 1 && high > release_a && high > t_end + queue_delay[1]) forced++;
+        end
+      end
+      return forced;
+    endfunction
+
+    function void drop_below_end_checks();
+      int forced;
+      if (win_t0.size() != 2 || queue_delay.size() != 2) begin
+        check(0, $sformatf("%0d windows opened, expected 2", win_t0.size()));
+        return;
+      end
+      forced = forced_drop_misses();
+      $display("QUEUE at least %0d release misses forced by the lane passes, RELEASE_MISS %0d",
+               forced, obs_cnt["RELEASE_MISS"]);
+      check(forced > 0, "the stimulus forces no release miss");
+      check(obs_cnt["RELEASE_MISS"] >= forced, $sformatf(
+            "RELEASE_MISS %0d, but the lane passes force at least %0d", obs_cnt["RELEASE_MISS"],
+            forced));
+    endfunction
 
     // Every step of B misses, and none starts before its timer seal
     function void rise_miss_end_checks();
