@@ -11,6 +11,8 @@
     localparam int HoldDropSteps = 24;
     localparam int HoldDropFastSteps = 64;
     localparam int HoldShedSteps = 21;  // G - 57 to G - 37
+    localparam int HoldPileRounds = 2;
+    localparam int HoldPileAmp = 8;  // pedestal 8 and threshold 6, so 9 to 14 end below it
 
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
@@ -142,14 +144,30 @@
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
 
+    // Each channel once above its threshold, then HoldPileRounds more times below it, from the
+    // first cycle a step takes hits. The extra hits fill the ingest FIFO within one step and
+    // leave every sample value as it is.
+    function void piled_port_hits(int tag, int t0, int steps);
+      for (int s = 0; s < steps; s++) begin
+        int first = t0 + s * period + (s == 0 ? 1 : 0);
+        for (int p = 0; p < num_ports; p++) begin
+          for (int round = 0; round <= HoldPileRounds; round++) begin
+            for (int ch = 0; ch < ch_per_port; ch++) begin
+              int channel = p * ch_per_port + ch;
+              int amp = round == 0 ? 200 - (s + ch) % 7 : HoldPileAmp + round;
+              dig[p].push(first + round * ch_per_port + ch, hit_word(tag, channel, s, amp));
+            end
+          end
+        end
+      end
+    endfunction
+
     // RELEASE_DELAY 4095 at P = 187 keeps about 21 dense steps waiting for release, and the dense
     // steps at P = 72 behind them wait for the last of those releases. The descriptor queue and
     // the done queues fill, and the lanes then take one step for each long-delay step that
-    // starts, one per 187 cycles, while the ports seal one every 72.
-    // At small size hit_ready never falls in this test, so the T_hold check passes trivially.
-    // What it does check is that the steps whose descriptors meet the full queue count
-    // RELEASE_MISS, that every step and record comes out without a drop, and that the results
-    // outside the region of the full queue match the model.
+    // starts, one per 187 cycles, while the ports seal one every 72. At the last long-delay
+    // release the sample queues are full and the conditioners wait in the flush of the step
+    // before the one in progress, so the piled hits of the next step fill the ingest FIFOs.
     task test_hold_small_drop();
       int t0;
       int tag;
@@ -163,7 +181,7 @@
                     release_minimum(QueueLowLatency));
       commit();
       tag = open_window(t0);
-      dense_port_hits(tag, t0, HoldDropFastSteps);
+      piled_port_hits(tag, t0, HoldDropFastSteps);
       hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
                               HoldDropSteps + HoldDropFastSteps + 2 * HoldQuietSteps);
 
@@ -250,6 +268,12 @@
             "step %0d ended %0d cycles after R(u + 8)", worst_gsn, lateness));
     endfunction
 
+    // The piled hits meet full sample queues just after the last long-delay release. A run longer
+    // than T_ready is required, so that the T_hold limit measures a real hold.
     function void small_drop_end_checks();
-      void'(hold_run_summary());
+      int longest = hold_run_summary();
+      int last_release = win_t0[0] + HoldDropSteps * QueueStallPeriod + QueueStallDelay;
+      $display("HOLD last long-delay release in cycle %0d", last_release);
+      check(longest > ch_per_port + 8, $sformatf(
+            "hit_ready low for at most %0d cycles, no sample queue filled", longest));
     endfunction
