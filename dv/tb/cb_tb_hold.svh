@@ -268,12 +268,32 @@
             "step %0d ended %0d cycles after R(u + 8)", worst_gsn, lateness));
     endfunction
 
+    // Release misses that the full descriptor queue forces. Up to the last long-delay release the
+    // queue holds that step and steps 0 to 30 of the fast window, so step k >= 32 enters it no
+    // earlier than the start of step k - 32, and every step runs for at least 18 cycles. R(k) is
+    // at most the later of that release, T_end(k) + RELEASE_DELAY and the entry of step k - 1.
+    function int forced_queue_misses(int last_release);
+      int forced = 0;
+      for (int k = DescDepth; k < HoldDropFastSteps; k++) begin
+        int entry = last_release + 18 * (k - DescDepth + 1);
+        int t_end = win_t0[1] + (k + 1) * QueuePeriod;
+        if (entry > t_end + release_minimum(QueueLowLatency)) forced++;
+      end
+      return forced;
+    endfunction
+
     // The piled hits meet full sample queues just after the last long-delay release. A run longer
     // than T_ready is required, so that the T_hold limit measures a real hold.
     function void small_drop_end_checks();
       int longest = hold_run_summary();
       int last_release = win_t0[0] + HoldDropSteps * QueueStallPeriod + QueueStallDelay;
-      $display("HOLD last long-delay release in cycle %0d", last_release);
+      int forced = forced_queue_misses(last_release);
+      $display("HOLD last long-delay release in cycle %0d, at least %0d release misses forced",
+               last_release, forced);
       check(longest > ch_per_port + 8, $sformatf(
             "hit_ready low for at most %0d cycles, no sample queue filled", longest));
+      check(forced > 0, "the full descriptor queue forces no release miss");
+      check(obs_cnt["RELEASE_MISS"] >= forced, $sformatf(
+            "RELEASE_MISS %0d, but the full descriptor queue forces at least %0d",
+            obs_cnt["RELEASE_MISS"], forced));
     endfunction
