@@ -3108,9 +3108,10 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // RELEASE MISS BELOW THE MINIMUM
     // ========================================================================
-    // Window B raises HIT_LATENCY from 96 to 1023 and keeps the RELEASE_DELAY of 96. The quiet
-    // ports are sealed by the timer only, at T_end + 1023, so no step of B is complete at its
-    // release, and each later release is taken from a completion that comes before the next seal.
+    // Window B raises HIT_LATENCY from 96 to 1023 and keeps RELEASE_DELAY at the minimum for
+    // 96. The quiet ports are sealed by the timer only, at T_end + 1023, so no step of B is
+    // complete at its release, and each later release is taken from a completion that comes
+    // before the next seal.
     task test_skew_latency_rise_miss();
       int t0;
       int tag;
