@@ -290,8 +290,9 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 channels, two cores of four lanes), with coverage on as described under coverage below. The
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
-skew_latency_drop and batch_seal tests, skew_quiet_port_longest_latency, reset_queue_one_cycle,
-the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
+reset_queue_one_cycle, the random tests, gsn_wrap and hold_small_drop. The last two run at the
+small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -420,7 +421,14 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
      - a window at HIT_LATENCY 1023 with port 0 early in every step, then a window at
        HIT_LATENCY 96. With RELEASE_DELAY at the ``HL_eff`` minimum (1308) every result is
        compared exactly and RELEASE_MISS must be 0. Below it (384) the test checks conservation
-       and RELEASE_MISS within the model's range. Full and small size
+       and RELEASE_MISS within the model's range, and RELEASE_MISS must reach the misses that the
+       lane passes force (see below). Full and small size
+   * - skew_latency_rise_miss
+     - a window at HIT_LATENCY 96 and RELEASE_DELAY 384 with port 0 early in every step, then 40
+       steps at HIT_LATENCY 1023 that keep RELEASE_DELAY 384. The quiet ports are sealed only at
+       ``T_end + 1023``, after every release of the second window, so RELEASE_MISS must be
+       exactly 40 and no step of that window may start by its timer seal. Conservation and the
+       model's range are checked as for skew_latency_drop_below. Full and small size
    * - skew_quiet_port_longest_latency
      - port 0 hits all its channels in each of 20 steps at HIT_LATENCY 1023 while the other
        ports are quiet, so its sample queue holds about 14 steps. Full and small size
@@ -456,11 +464,13 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
    * - hold_small_drop
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
-       last long-delay release, so the descriptor and done queues fill. ``hit_ready`` never
-       falls in this test, so its ``T_hold`` check (226) passes trivially. RELEASE_MISS must be
-       above zero, STEPS must count every step after a drain, every window must deliver its
-       record with no record or trigger dropped, and the model checks the region of the full
-       queue in part. Two shower windows after the drain are checked in full. Small size only
+       last long-delay release, so the descriptor and done queues fill. In the fast window every
+       channel gets one hit above its threshold and two below it in the first 24 cycles of each
+       step. ``hit_ready`` must fall for longer than ``T_ready`` (16) and stay within ``T_hold``
+       (226). RELEASE_MISS must reach the 30 misses that the full queue forces (see below), STEPS
+       must count every step after a drain, every window must deliver its record with no record
+       or trigger dropped, and the model checks the region of the full queue in part. Two shower
+       windows after the drain are checked in full. Small size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
@@ -545,8 +555,8 @@ Overload section. The longest runs with the seeds of the ``TESTS`` table are:
    * - hold_small_drop
      - small
      - 226
-     - 0
-     - 226
+     - 19
+     - 207
      - 41
 
 The tests come close to the bound only with one parameter set. For hold_one_set_backlog the
@@ -563,15 +573,52 @@ steps of 66 cycles (the caps of ``P = 72``) and one step of ``D_max`` at the rel
 ``G - 29``, and the traffic here does not line these up. The full-size tests count 59 and 94
 release misses, which the bound now covers.
 
-At small size ``hit_ready`` does not fall after a drop, so hold_small_drop checks the bound only
-trivially. A full queue needs the port's step ``G`` 57 steps past the last started step, which
-puts ``T_end(G + 1)`` after the last long-delay release, and an ingest FIFO of 16 entries fills
-only with the hits of two steps of eight channels. The descriptor queue fills across the drop,
-and the engine counts 41 release misses. The model's count of the queue, from each step's
-``T_end`` to its start, reaches 32 from cycle 6241, so it leaves out the step lines of GSN 7 to
-119 and RELEASE_MISS, and compares 39 steps instead of all 152. Compared without the region,
-all 152 steps match the exact schedule and only RELEASE_MISS differs (41 against 0), so the
-region is wider than this design needs.
+At small size the sample queue of a port holds back the flush of its step ``G`` only until step
+``G - 56`` has started and the lanes have passed that start on, which the specification bounds
+by a tail of ``4 * ChPerPort + 26`` cycles. A run can start only once step ``G + 2`` is in
+progress. With RELEASE_DELAY at most 4095, ``P`` at least 72 and ``D_max`` (46) below ``P``, the
+step in progress is at most 58 steps past the last started one, so a run can only start inside
+the tail. In hold_small_drop, ``G - 56`` is the last long-delay step, released in cycle 9256,
+and ``G + 2`` starts in cycle 9265. Eight hits, one per channel, do not fill the 16-entry ingest
+FIFO before the tail ends, and with that stimulus ``hit_ready`` never fell. The test therefore
+adds two hits below the threshold per channel and step, which fill the FIFO without changing a
+sample value. Both ports then hold ``hit_ready`` low for 19 cycles from cycle 9281, and the run
+ends 44 cycles after the release. It lies 3 cycles above ``T_ready``, and its length depends on
+the actual tail, for which the specification gives only the upper bound.
+
+The descriptor queue fills across the drop, and the engine counts 41 release misses. At least 30 of
+them are forced. Up to the last long-delay release the queue holds that step and steps 0 to 30 of
+the fast window, so a later step ``k`` enters it no earlier than the start of step ``k - 32``, and
+every step runs for at least 18 cycles. Steps 32 to 61 therefore enter after their release, and the
+test requires at least that count. The model's count of the queue, from each step's ``T_end`` to
+its start, reaches 32 from cycle 6241, so it leaves out the step lines of GSN 7 to 119 and
+RELEASE_MISS, and compares 39 steps instead of all 152. With one hit per channel and step and
+compared without the region, all 152 steps matched the exact schedule and only RELEASE_MISS
+differed (41 against 0), so the region is wider than this design needs.
+
+Release misses below the minimum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Below the RELEASE_DELAY minimum the model expects RELEASE_MISS only within a range, and its lower
+end counts only steps released no later than their last seal. Two tests require misses that
+the specification forces.
+
+skew_latency_rise_miss raises HIT_LATENCY to 1023 and keeps RELEASE_DELAY 384 (160 at small
+size). A step of that window is complete only after the timer seals it on the quiet ports at
+``T_end + 1023``. Its scheduled release is the later of ``T_end + RELEASE_DELAY`` and the
+previous step's actual release, and the previous step completes before this one, so every step
+of the window misses. RELEASE_MISS must be exactly 40 at both sizes.
+
+skew_latency_drop_below keeps the traffic of skew_latency_drop with RELEASE_DELAY 384 (160).
+The quiet ports seal the last step of the first window and steps 0 to 11 of the second in one
+timer seal. Lane 0 then runs their low and high passes one step at a time, and each pass takes
+``n + 3`` cycles with ``n`` the 48 (6) channels that port 0 hits. A release is at most the later
+of the first window's last release, ``T_end + RELEASE_DELAY`` and the previous step's
+completion, so a step whose high pass ends after the first two cannot be complete at its
+release. The testbench makes this count from the window cycles and requires at least that
+many misses. It gives 32 at full size (steps 3 to 34), where the engine counts 38, and 8 at small
+size (steps 5 to 12), where it counts 12. The model's range starts at 0 for this test, because
+its lower end does not use the lane passes.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
