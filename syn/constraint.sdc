@@ -42,11 +42,10 @@ set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_in
 set_load 0.01 [all_outputs]
 
 # CROSSING PATHS
-# A path that runs from an input to an output of a partition in one cycle would get only the
-# 20 percent between the two budgets above. Its ports are instead given the time at which the
-# signal crosses them, as a fraction of the period after the edge. The driving partition's
-# output delay and the receiving partition's input delay are both taken from that time, so the
-# partitions on the path share one period. Minimum delays stay as above.
+# An input that reaches an output in the same cycle would get only the 20 percent between the
+# two budgets above. Such ports are given the time at which the signal crosses them instead, as
+# a fraction of the period after the edge, and both the driver's output delay and the
+# receiver's input delay are taken from it. Minimum delays stay as above.
 set crossings {
   cb_noise_conditioner_flat {
     ing_gsn         input  0.15
@@ -79,18 +78,16 @@ set crossings {
   }
 }
 
-# The sequencer keeps its 40 percent budgets, so the descriptor head leaves the binner by 0.4
-# and the pool read reaches the lane at 0.6 of the period. The ingest drives ing_gsn straight
-# from its head register, and the registers take the binner's status outputs into flip-flops at
-# the port. cfg_ws_refuse has no reader outside the assertions. The window start decision and
-# the register unit's queue allocation behind cfg_ws_accept are split in proportion to their
-# synthesized delays.
-set design [current_design]
-if {[dict exists $crossings $design]} {
-  foreach {name direction fraction} [dict get $crossings $design] {
+# The sequencer, ingest and registers keep their own budgets. The ingest drives ing_gsn from a
+# flip-flop, the registers capture the status outputs at the port, and cfg_ws_refuse is read
+# only by assertions. cfg_ws_accept splits the window start decision and the register queue
+# allocation in proportion to their synthesized delays.
+set partition [current_design]
+if {[dict exists $crossings $partition]} {
+  foreach {name direction fraction} [dict get $crossings $partition] {
     set ports [get_ports -quiet -filter "direction == $direction" $name]
     if {[llength $ports] == 0} {
-      error "constraint.sdc: $design has no $direction port $name"
+      error "constraint.sdc: $partition has no $direction port $name"
     }
     if {$direction eq "input"} {
       set_input_delay -max [expr {$clk_tree_latency + $clk_period * $fraction}] \
