@@ -166,6 +166,155 @@ At the sequencer's pool read ports, logic on both sides of the unit boundary sha
   in the pop cycle, so the descriptor queue's head read, the sequencer's select and the pool
   macro's address setup share one cycle. Registering them would add a cycle to every step.
 
+Port budgets
+~~~~~~~~~~~~
+
+Every partition is timed with ``syn/constraint.sdc``. A data port leaves 40% of the 10.4 ns
+period to the logic outside the partition, on top of the 0.9 ns tree latency, and the setup
+uncertainty is 0.2 ns. A path from an input to an output of the same partition is then left
+with 20% of the period less the uncertainty, although in the block it shares the cycle only with
+the logic on either side of the partition.
+
+The ports on such a path are instead given the time at which the signal crosses them, as a
+fraction of the period after the clock edge. The driving partition's output delay and the
+receiving partition's input delay are both derived from that time, so the partitions on the path
+fit in one period together. Only the maximum delays change. The crossing times are listed per
+design name, so the sequencer, hit ingest, core slice, registers, readout and output and the
+full block read the file with the same result as before. We checked this with ``write_sdc``
+before and after the change on the synthesized registers and readout and on port-only models of
+the other four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Ports (driver to receiver)
+     - Crossing time
+     - Reason
+   * - ``ing_gsn``, ingest to conditioner
+     - 0.15
+     - The ingest drives it straight from its head register.
+   * - ``ing_ready``, conditioner to ingest
+     - 0.4
+     - The ingest keeps its own input budget.
+   * - ``desc_valid``, ``desc_head``, binner to sequencer
+     - 0.4
+     - The sequencer keeps its input budget.
+   * - ``pool_rd_en``, ``pool_rd_addr``, sequencer to lane
+     - 0.6
+     - The sequencer keeps its output budget.
+   * - ``lane_data`` to ``in_data``, binner to lane
+     - 0.3
+     - Start of the lane handshake, from binner flip-flops.
+   * - ``in_ready`` to ``lane_ready``, lane to binner
+     - 0.45
+     - The lane's ready depends on the sample it is offered.
+   * - ``lane_valid`` to ``in_valid``, binner to lane
+     - 0.7
+     - The binner's valid depends on the lane's ready.
+   * - ``done_valid``, lane to binner
+     - 0.2
+     - Driven from a lane flip-flop.
+   * - ``done_ready``, binner to lane
+     - 0.7
+     - Depends on the lanes' ``done_valid``.
+   * - ``pool_stall`` to ``lane_stall``, lane to binner
+     - 0.6
+     - The lane keeps its output budget.
+   * - ``win_opened``, ``win_refused``, ``release_miss``, ``pool_stall``, ``cfg_ws_refuse``,
+       binner to registers
+     - 0.9
+     - The registers take the status bits into flip-flops at the port. ``cfg_ws_refuse`` is
+       read only by the assertions.
+   * - ``cfg_ws_accept``, binner to registers
+     - 0.75
+     - Split between the window start decision and the parameter queue, see below.
+
+The pop path runs through three partitions. The binner has 40% of the period, less the
+uncertainty, to bring the descriptor head out, the sequencer keeps its 20% for the pop select,
+and the lane has 40% from its port to the pool macro's address and enable pins.
+
+``syn/port_paths.tcl`` lists every input-to-output pair of a synthesized partition and the worst
+slack between each port and the flip-flops and macros. The slacks below come from the flow's
+synthesis netlists, at the slow corner for setup and the fast corner for hold, without wires, so
+they only indicate what a layout will see. Hold is unchanged because the minimum delays are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 24 13 13 12
+
+   * - Partition
+     - Input
+     - Output
+     - Setup before
+     - Setup after
+     - Hold
+   * - cond
+     - ``ing_gsn``
+     - ``ing_ready``
+     - +0.693 ns
+     - +1.213 ns
+     - +0.735 ns
+   * - binner
+     - ``window_tag``
+     - ``cfg_ws_accept``
+     - -1.966 ns
+     - -0.406 ns
+     - +1.072 ns
+   * - binner
+     - ``window_tag``
+     - ``win_refused``, ``win_opened``, ``cfg_ws_refuse``
+     - -2.257 ns
+     - +0.863 ns
+     - +1.091 ns
+   * - binner
+     - ``window_start``, ``cfg_ws_pause``, ``cfg_ws_pq_full``
+     - the same four outputs
+     - -0.248 ns
+     - +1.505 ns
+     - +0.604 ns
+   * - binner
+     - ``done_valid``
+     - ``done_ready``, ``release_miss``
+     - -0.110 ns
+     - +3.010 ns
+     - +1.088 ns
+   * - binner
+     - ``lane_ready``
+     - ``lane_valid``
+     - +0.687 ns
+     - +1.207 ns
+     - +0.718 ns
+   * - binner
+     - ``lane_stall``
+     - ``pool_stall``
+     - +1.529 ns
+     - +2.569 ns
+     - +0.559 ns
+   * - lane
+     - ``in_data``
+     - ``in_ready``
+     - +1.391 ns
+     - +0.871 ns
+     - +0.636 ns
+
+The path from ``window_tag`` to ``cfg_ws_accept`` does not fit. ``window_tag`` is a block input
+and keeps the 40% budget. From there the window start decision takes 3.85 ns in the binner's
+netlist, and the parameter queue takes 2.73 ns with setup from ``ws_accept`` in the registers'
+netlist. Together they need 0.54 ns more than the 6.04 ns that are left. The crossing at 0.75
+splits the shortfall about evenly. The binner misses by 0.41 ns, and the registers' netlist needs
+0.33 ns more than the 2.4 ns left to it, although their own layout runs with the 40% input
+budget and is not held to that. The full-design ``make sta`` has no port on this path and its
+worst slack is +0.84 ns, so the whole path is judged there. Why the full netlist is faster here
+than the two partition netlists was not analysed. Closing the gap in the partitions needs a
+change to the window timer's tag lookup or to the parameter queue's allocation.
+
+Two crossing times rest on the RTL of a partition whose layout is finished or running, not on
+its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.56 ns after the edge, and
+the registers must take the status bits from their port into flip-flops within 0.84 ns. The
+ingest drives ``ing_gsn`` from a flip-flop, and the registers' netlist needs 0.32 ns for the
+status bits, but neither layout was timed against these times.
+
 Sample queues ahead of the pooling lanes
 ----------------------------------------
 
