@@ -118,6 +118,8 @@
     localparam int SkewQuietFirst = 6;  // GSN of the quiet port's first silent step
     localparam int SkewQuietSteps = 48;
     localparam int SkewMargin = 100;  // latest arrival before the timer seal of a late port
+    localparam int SkewGapStep = 1;  // port 0's full step before its gap, in every window
+    localparam int SkewMaxGap = 5;
 
     int skew_prompt_high[NumPortsFull];  // arrival delay after the hit's own cycle, per port
     int skew_late_percent[NumPortsFull];  // share of hits with a late delay
@@ -126,6 +128,8 @@
     int skew_quiet_port = -1;
     int skew_quiet_first;
     int skew_quiet_last;
+    bit skew_full[int];  // GSNs in which port 0 first hits every channel
+    bit skew_skip[int];  // GSNs in which port 0 sends none of its hits
 
     // Each hit gets its own cycle in the step and a delay drawn for its port. A port's words
     // keep their order, so a word never leaves before the one queued ahead of it.
@@ -151,6 +155,7 @@
           arrival.push_back(start + offset + delay);
         end
         arrival.sort();
+        if (p == 0 && skew_skip.exists(gsn)) continue;
         foreach (words[i]) dig[p].push(arrival[i], words[i]);
       end
     endfunction
@@ -172,9 +177,21 @@
         end else begin
           shower.step_hits(s, length, hits);
         end
+        if (skew_full.exists(first_gsn + s)) begin
+          port_rounds(0, tag, s, first_gsn + s, t0 + s * period + 1);
+        end
         skew_queue(hits, tag, first_gsn + s, t0 + s * period);
       end
       return first_gsn + length;
+    endfunction
+
+    // Port 0 hits every channel of full_gsn, skips the steps after it and hits every channel
+    // again from the first cycle of full_gsn + gap. That hit seals the full step and the empty
+    // ones at once, so the rest of the burst fills the FIFO.
+    function void skew_gap(int full_gsn, int gap);
+      skew_full[full_gsn] = 1;
+      for (int g = full_gsn + 1; g < full_gsn + gap; g++) skew_skip[g] = 1;
+      skew_full[full_gsn+gap] = 1;
     endfunction
 
     // HIT_LATENCY 1023 and P = 72. The last port has no hit from GSN 6 to 53, across three
@@ -194,8 +211,10 @@
         skew_prompt_high[p] = 2;
         skew_late_percent[p] = 0;
       end
+      for (int w = 0; w < SkewWindows; w++) skew_gap(w * length + SkewGapStep, 2 + w % 4);
       for (int w = 0; w < SkewWindows; w++) gsn = skew_window(gsn);
       check_ready_bound = 1;
+      ready_fall_port = 0;
       expect_nonzero = '{"BINNED", "TRIGGERS"};
     endtask
 
@@ -207,6 +226,7 @@
       int gsn = 0;
       int windows = 6 + int'($urandom_range(4));
       int minimum;
+      int gap;
       int rule = int'($urandom_range(3));
       bit spike_mode = $urandom_range(1);
       hit_latency = 300 + int'($urandom_range(SkewLatency - 300));
@@ -247,10 +267,16 @@
                hit_latency, release_delay);
       $display("SKEW trig_latency %0d rule %0d%s", trig_latency, rule,
                spike_mode ? " spike mode" : "");
+      // The full step of port 0 must still be sealed by its burst, not by the timer
+      gap = (hit_latency - 2) / period + 1;
+      if (gap > SkewMaxGap) gap = SkewMaxGap;
+      if (gap > length - 1 - SkewGapStep) gap = length - 1 - SkewGapStep;
+      for (int w = 0; w < windows && gap >= 2; w++) skew_gap(w * length + SkewGapStep, gap);
       for (int w = 0; w < windows; w++) begin
         gsn = skew_window(gsn, $urandom_range(3) == 0 ? int'($urandom_range(length - 1)) : -1);
       end
       check_ready_bound = 1;
+      ready_fall_port = 0;
       expect_nonzero = '{"BINNED"};
     endtask
 

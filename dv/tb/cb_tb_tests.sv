@@ -65,6 +65,7 @@ package cb_tb_tests_pkg;
     int ready_run_first[$];
     int ready_run_cycles[$];
     bit check_ready_bound;  // every run must stay within T_ready of its own k
+    int ready_fall_port = -1;  // port whose hit_ready the stimulus must drop
 
     // Results the model does not predict
     bit [63:0] rec_ignore[int];
@@ -2461,26 +2462,25 @@ package cb_tb_tests_pkg;
     localparam int HoldLongestDelay = HoldLongestLatency + 4 * ChPerPortFull + 32;
     localparam int HoldHitsPerStep = 32;  // port 0, twice its FIFO
     localparam int HoldRoundStep = 7;  // amplitude step between pile-up rounds
+    localparam int HoldBurstStep = 5;  // first step after port 0's gap
+    localparam int HoldMaxGap = 4;
 
     // Port 0 hits every channel from the first cycle of each step, one hit per cycle, so it
-    // seals each step at its end. Port 1 seals only by the timer and flushes a full step behind
+    // seals each step at its end. It skips the steps just before HoldBurstStep, so the first
+    // hit of that step seals a full step and the empty ones behind it while the rest of its
+    // burst waits in the FIFO. Port 1 seals only by the timer and flushes a full step behind
     // it, once in step 0 (late_every_step = 0) or in every step. The other ports stay idle.
     task test_lane_hold(int step_period, int latency, int delay, bit late_every_step);
       int t0;
       int tag;
+      int gap;
       short_period_bring_up(HoldLength, step_period, latency, delay);
       tag = open_window(t0);
+      gap = hold_gap();
 
-      // At the small size four rounds of pile-up give port 0 more hits per step than its FIFO
-      // holds, as one round does at full size.
       for (int s = 0; s < length; s++) begin
-        int start = t0 + s * period + (s == 0);
-        for (int round = 0; round < hold_rounds(); round++) begin
-          for (int ch = 0; ch < ch_per_port; ch++) begin
-            dig[0].push(start + round * ch_per_port + ch,
-                        hit_word(tag, ch, s, hold_amp(ch, s) - HoldRoundStep * round));
-          end
-        end
+        if (s > HoldBurstStep - gap && s < HoldBurstStep) continue;
+        port_rounds(0, tag, s, s, t0 + s * period + (s == 0));
       end
 
       // Late hits of port 1 end four cycles before the timer seal of their step
@@ -2494,9 +2494,29 @@ package cb_tb_tests_pkg;
       end
 
       measure_ready = 1;
-      ready_limit = ch_per_port + 8;
+      ready_limit = ready_bound(gap);
       check_ready_bound = 1;
+      ready_fall_port = 0;
     endtask
+
+    // Steps from port 0's last full step to its burst. The full step must still be sealed by
+    // port 0 itself, so the burst starts before its timer seal.
+    function int hold_gap();
+      int gap = (hit_latency - 1) / period + 1;
+      return gap < HoldMaxGap ? gap : HoldMaxGap;
+    endfunction
+
+    // Pile-up rounds of every channel of one port, one hit per cycle from start. At the small
+    // size four rounds give more hits than the FIFO holds, as one round does at full size.
+    function void port_rounds(int port, int tag, int step, int amp_step, int start);
+      for (int round = 0; round < hold_rounds(); round++) begin
+        for (int ch = 0; ch < ch_per_port; ch++) begin
+          int channel = port * ch_per_port + ch;
+          dig[port].push(start + round * ch_per_port + ch, hit_word(
+                         tag, channel, step, hold_amp(channel, amp_step) - HoldRoundStep * round));
+        end
+      end
+    endfunction
 
     function int hold_rounds();
       return (HoldHitsPerStep + ch_per_port - 1) / ch_per_port;
@@ -2517,6 +2537,7 @@ package cb_tb_tests_pkg;
     localparam int SkewLengthA = 16;
     localparam int SkewLengthB = 40;
     localparam int SkewQuietLength = 20;
+    localparam int SkewQuietGap = 5;  // steps from port 0's last full step to its burst
     localparam int BatchLengthA = 4;
     localparam int BatchLengthB = 8;
     localparam int BatchLatencyB = QueueLongestLatency - 3 * QueuePeriod;  // seals B2 with A3
@@ -2632,13 +2653,24 @@ package cb_tb_tests_pkg;
     endtask
 
     // Port 0 hits every channel of 20 steps at HIT_LATENCY 1023 while the other ports stay
-    // quiet, so its sample queue holds the samples of about 14 steps
+    // quiet, so its sample queue holds the samples of about 14 steps. Port 0 then skips the
+    // steps before the last one, whose burst waits behind the flush of step 14 and the tokens
+    // of the empty steps.
     task test_skew_quiet_port();
       int t0;
       int tag;
-      queue_bring_up(SkewQuietLength, QueueLongestLatency, tag, t0, ch_per_port);
+      queue_bring_up(SkewQuietLength, QueueLongestLatency, tag, t0, 0);
+      for (int s = 0; s < length - SkewQuietGap; s++) begin
+        for (int ch = 0; ch < ch_per_port; ch++) begin
+          dig[0].push(t0 + s * period + 1 + ch, hit_word(tag, ch, s, hold_amp(ch, s)));
+        end
+      end
+      port_rounds(0, tag, length - 1, length - 1, t0 + (length - 1) * period + 1);
+
       measure_ready = 1;
-      ready_limit = ready_bound(1);
+      ready_limit = ready_bound(SkewQuietGap);
+      check_ready_bound = 1;
+      ready_fall_port = 0;
       expect_nonzero = '{"BINNED"};
     endtask
 
@@ -2676,8 +2708,15 @@ package cb_tb_tests_pkg;
                              hit_word(tag_b, channel, k - 1, hold_amp(channel, k)));
         end
       end
+
+      // Port 1 sends every channel of B7 from the seal on, so the burst waits behind the flush
+      // of its last full step, the tokens up to GSN 6 and those of B3 to B6
+      port_rounds(1, tag_b, BatchLengthB - 1, BatchLengthB - 1, seal);
+
       measure_ready = 1;
-      ready_limit = ready_bound(BatchLengthA + 3);
+      ready_limit = ready_bound(BatchLengthB);
+      check_ready_bound = 1;
+      ready_fall_port = 1;
       expect_nonzero = '{"BINNED"};
     endtask
 
@@ -2687,6 +2726,8 @@ package cb_tb_tests_pkg;
     task test_batch_seal_latency_zero();
       int t0;
       int tag;
+      int seal;
+      int burst_step;
       queue_bring_up(BatchLengthA, QueueLongestLatency, tag, t0, 0);
       for (int ch = 0; ch < ch_per_port; ch++) begin
         int channel = ch_per_port + ch;
@@ -2694,10 +2735,23 @@ package cb_tb_tests_pkg;
                     hit_word(tag, channel, BatchLengthA - 1, hold_amp(channel, 0)));
       end
 
+      seal = t0 + BatchLengthA * period + QueueLongestLatency;
+
       queue_next_window(SkewLengthA, 0, release_minimum(QueueLongestLatency - 3), tag, t0);
       early_port_hits(tag, t0, SkewLengthA, BatchLengthA, ch_per_port);
+
+      // Port 1 sends every channel of the step in progress at the seal, which waits behind the
+      // flush of A3 and the tokens of B0 to B13. B14 is sealed 57 cycles after the seal, so the
+      // hits that wait longer are rejected as late.
+      burst_step = (seal - t0) / period;
+      check(burst_step == SkewLengthA - 2, $sformatf(
+            "B%0d is in progress at the seal", burst_step));
+      port_rounds(1, tag, burst_step, burst_step, seal);
+
       measure_ready = 1;
-      ready_limit = ready_bound(BatchLengthA + 1);
+      ready_limit = ready_bound(burst_step + 1);
+      check_ready_bound = 1;
+      ready_fall_port = 1;
       expect_nonzero = '{"BINNED"};
     endtask
 
@@ -2795,6 +2849,21 @@ package cb_tb_tests_pkg;
         end
       end
       return late;
+    endfunction
+
+    // The stimulus of the test must drop hit_ready on ready_fall_port at least once
+    function void check_ready_fall();
+      int runs = 0;
+      int longest = 0;
+      if (ready_fall_port < 0) return;
+      foreach (ready_run_port[r]) begin
+        if (ready_run_port[r] != ready_fall_port) continue;
+        runs++;
+        if (ready_run_cycles[r] > longest) longest = ready_run_cycles[r];
+      end
+      $display("FALL port %0d: %0d runs of hit_ready low, longest %0d cycles", ready_fall_port,
+               runs, longest);
+      check(runs > 0, $sformatf("hit_ready[%0d] never fell", ready_fall_port));
     endfunction
 
     function void queue_end_checks();
@@ -3067,18 +3136,23 @@ package cb_tb_tests_pkg;
                      ready_low_max[p], ready_limit);
           end
           check(obs_cnt["POOL_STALL"] == 0, $sformatf("POOL_STALL %0d", obs_cnt["POOL_STALL"]));
+          check_ready_fall();
         end
         "port_skew_quiet", "port_skew_random": begin
           check(obs_cnt["POOL_STALL"] == 0 && obs_cnt["WIN_REFUSED"] == 0, $sformatf(
                 "POOL_STALL %0d WIN_REFUSED %0d", obs_cnt["POOL_STALL"], obs_cnt["WIN_REFUSED"]));
           check(obs_rec.size() == win_t0.size(), $sformatf(
                 "%0d records for %0d windows", obs_rec.size(), win_t0.size()));
+          check_ready_fall();
         end
         "pool_read_back_to_back": check_back_to_back(3);
         "pool_read_wrap": check_pool_wrap(obs_lines);
-        "skew_latency_drop", "skew_latency_drop_below", "skew_quiet_port_longest_latency",
-            "batch_seal_dense_steps", "batch_seal_latency_zero", "reset_queue_one_cycle":
-        queue_end_checks();
+        "skew_latency_drop", "skew_latency_drop_below": queue_end_checks();
+        "skew_quiet_port_longest_latency", "batch_seal_dense_steps", "batch_seal_latency_zero",
+            "reset_queue_one_cycle": begin
+          queue_end_checks();
+          check_ready_fall();
+        end
         "pool_stall_queue_full": begin
           int longest = 0;
           void'(hold_run_summary());
