@@ -2547,6 +2547,7 @@ package cb_tb_tests_pkg;
     localparam int QueueStallSteps = 16 + 32 + 16 + 16;
     localparam int QueueResetLength = 24;
     localparam int QueueResetStep = 20;
+    localparam int QueueResetBurst = 5;  // port 0's burst after a gap of three steps
 
     int queue_delay[$];  // RELEASE_DELAY of each window
 
@@ -2797,12 +2798,23 @@ package cb_tb_tests_pkg;
     endtask
 
     // The engine is reset for one cycle while port 0's sample queue holds about 14 steps and
-    // drains as the timer seals them. Ports 0 and 1 then hit every step of a window at the
-    // default front end.
+    // drains as the timer seals them. Port 0 skips steps 2 to 4 and hits every channel of step
+    // 5 from its first cycle, well before the steps that the queue holds at the reset. Ports 0
+    // and 1 then hit every step of a window at the default front end.
     task test_reset_queue_one_cycle();
       int t0;
       int tag;
-      queue_bring_up(QueueResetLength, QueueLongestLatency, tag, t0);
+      queue_bring_up(QueueResetLength, QueueLongestLatency, tag, t0, 0);
+      for (int s = 0; s < length; s++) begin
+        if (s > QueueResetBurst - HoldMaxGap && s < QueueResetBurst) continue;
+        if (s == QueueResetBurst) begin
+          port_rounds(0, tag, s, s, t0 + s * period + 1);
+          continue;
+        end
+        for (int ch = 0; ch < skew_channels(); ch++) begin
+          dig[0].push(t0 + s * period + 1 + ch, hit_word(tag, ch, s, hold_amp(ch, s)));
+        end
+      end
       wait_until(t0 + QueueResetStep * period + period / 2);
       do_reset(1);
       stim_end = 0;
@@ -2821,7 +2833,8 @@ package cb_tb_tests_pkg;
         end
       end
       measure_ready = 1;
-      ready_limit = ready_bound(1);
+      ready_limit = ready_bound(HoldMaxGap);
+      ready_fall_port = 0;
       expect_nonzero = '{"BINNED"};
     endtask
 
