@@ -384,30 +384,45 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        ``T_hold`` (282 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. With one parameter set
        at this period the sample queues cannot fill, so no run of ``hit_ready`` low is expected,
-       and the hold causes no release miss.
+       and the hold causes no release miss. The ``T_hold`` check therefore cannot fail here. A
+       burst at a step boundary would drop ``hit_ready`` only for the FIFO's ``T_ready``, far
+       below ``T_hold``, so the stimulus is left as it is. hold_one_set_backlog fills the queues
+       with one parameter set.
    * - lane_hold_late_port, lane_hold_longest_latency, lane_hold_short_period
      - a port that seals its steps early behind a port sealed by the timer. Port 0 hits every
-       channel from the first cycle of each of 8 steps, one hit per cycle, and ports 2 and 3
-       stay idle. At the small size port 0 hits every channel four times per step, so a step
-       holds more hits than the 16-entry FIFO. The shed caps are lowered so that a COMMIT at
+       channel from the first cycle of its steps, one hit per cycle, and ports 2 and 3 stay idle.
+       At the small size port 0 hits every channel four times per step, so a step holds more hits
+       than the 16-entry FIFO. Port 0 sends nothing in the ``k - 1`` steps before step 5, so the
+       first hit of step 5 seals a full step and the empty ones at once and the rest of its burst
+       fills the FIFO. ``k`` is the largest gap up to 4 that lets port 0 seal the full step before
+       its timer seal, 2 in lane_hold_short_period and 4 in the other two. At full size the
+       delayed burst makes the hits of steps 6 and 7 arrive back to back, and port 0 drops
+       ``hit_ready`` for 6 cycles in each. The shed caps are lowered so that a COMMIT at
        ``P = 72`` is accepted. lane_hold_late_port runs HIT_LATENCY 300, RELEASE_DELAY 600 and
-       ``P = 96`` with port 1 hitting every channel in step 0 only, and
-       lane_hold_longest_latency does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311 and
-       ``P = 72``. lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at
-       ``P = 72``, and port 1 hits every channel of every step in the last ``ChPerPort + 4``
-       cycles before its timer seal. Records, triggers and counters are compared with the
-       model, POOL_STALL must stay 0, and every run of ``hit_ready`` low must stay within
-       ``T_ready``. Full and small size
+       ``P = 96`` with port 1 hitting every channel in step 0 only, and lane_hold_longest_latency
+       does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311 and ``P = 72``.
+       lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at ``P = 72``, and
+       port 1 hits every channel of every step in the last ``ChPerPort + 4`` cycles before its
+       timer seal. Records, triggers and counters are compared with the model, POOL_STALL must
+       stay 0, every run of ``hit_ready`` low must stay within ``T_ready`` of its own ``k``, and
+       port 0 must drop ``hit_ready`` at least once. Full and small size
    * - port_skew_quiet, port_skew_random
      - ports of different real latencies. port_skew_quiet runs HIT_LATENCY 1023, ``P = 72`` and
-       RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to
-       53 while the others carry showers and noise. port_skew_random (seeds 146, 147, 161) draws
-       HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with
-       its own delay, from prompt to 100 to 164 cycles before the timer seal. Both check every
-       result against the model, POOL_STALL and WIN_REFUSED at 0, and every run of ``hit_ready``
-       low within ``T_ready``. The testbench takes ``k`` as the largest GSN gap among the port's
-       last 24 passing hits, an upper bound, because the FIFO head is not visible at the pins.
-       Full and small size
+       RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to 53
+       while the others carry showers and noise. port_skew_random (seeds 146, 147, 161) draws
+       HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with its
+       own delay, from prompt to 100 to 164 cycles before the timer seal. In every window port 0
+       hits every channel of step 1 (four times at the small size), sends nothing in the next
+       ``k - 1`` steps and hits every channel again from the first cycle of step ``1 + k``, so
+       that burst waits behind the flush of the full step. ``k`` runs from 2 to 5 over the windows
+       of port_skew_quiet. port_skew_random takes the largest ``k`` up to 5 that its HIT_LATENCY
+       and window length allow, which is 5 with all three seeds. Both check every result against
+       the model, POOL_STALL and WIN_REFUSED at 0, every run of ``hit_ready`` low within
+       ``T_ready``, and at least one run on port 0. At full size port 0's full steps put the
+       sequencer into shed mode, which the model predicts. SHED is 162 in port_skew_quiet and 404,
+       1201 and 393 with seeds 146, 147 and 161, against 0, 0, 816 and 44 without the full steps.
+       The testbench takes ``k`` as the largest GSN gap among the port's last 24 passing hits, an
+       upper bound, because the FIFO head is not visible at the pins. Full and small size
    * - pool_read_back_to_back, pool_read_wrap
      - the registered pool read. Windows alternate between the minimum RELEASE_DELAY and six
        periods more, so the first six steps of each short window start in the cycle the step
@@ -422,13 +437,22 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        compared exactly and RELEASE_MISS must be 0. Below it (384) the test checks conservation
        and RELEASE_MISS within the model's range. Full and small size
    * - skew_quiet_port_longest_latency
-     - port 0 hits all its channels in each of 20 steps at HIT_LATENCY 1023 while the other
-       ports are quiet, so its sample queue holds about 14 steps. Full and small size
+     - port 0 hits all its channels in steps 0 to 14 of 20 at HIT_LATENCY 1023 while the other
+       ports are quiet, so its sample queue holds about 14 steps. It then skips four steps and
+       hits every channel of step 19 from its first cycle (four times at the small size), so
+       the burst waits behind the flush of step 14 and four seal tokens. Every run of
+       ``hit_ready`` low must stay within ``T_ready`` (``k = 5``), and port 0 must drop
+       ``hit_ready`` at least once. Full and small size
    * - batch_seal_dense_steps, batch_seal_latency_zero
      - one timer seal covering several steps across a window boundary. HIT_LATENCY 1023 then
        807 seals four steps at once, each with late hits on every channel of one port mapped
        into lane 0. HIT_LATENCY 1023 then 0 seals 15 steps at once. Both windows run at their
-       ``HL_eff`` minimum and are compared exactly. Full and small size
+       ``HL_eff`` minimum and are compared exactly. From the seal cycle port 1 sends every
+       channel of a later step of B (four times at the small size), B7 in
+       batch_seal_dense_steps and B14 in batch_seal_latency_zero, so the burst waits behind the
+       flush and tokens of the timer seal. B14 is sealed 57 cycles after that seal, so its hits
+       that wait longer are rejected as late. Port 1 must drop ``hit_ready`` at least once, and
+       every run must stay within ``T_ready`` of its own ``k``. Full and small size
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
@@ -463,8 +487,10 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        queue in part. Two shower windows after the drain are checked in full. Small size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
-       about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
-       size
+       about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
+       its channels (6 at the small size) in every step but skips steps 2 to 4 and hits every
+       channel of step 5 from its first cycle, so ``hit_ready`` must fall at least once, within
+       ``T_ready`` for ``k = 4``. Full and small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four
@@ -501,6 +527,144 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
+
+Ingest FIFO runs
+~~~~~~~~~~~~~~~~
+
+Outside a queue hold ``hit_ready`` falls only when the ingest FIFO fills while the conditioner
+seals steps. The lane hold, port skew, quiet port, batch seal and reset queue tests force this
+with a burst at a step boundary, require at least one run on the burst port and check every run
+against ``T_ready`` of its own ``k``. The figures below are for the burst port with the seeds of
+the ``TESTS`` table. For port_skew_random the three seeds give the same ``k`` and longest run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 14 16 16
+
+   * - Test
+     - Size
+     - ``k``
+     - ``T_ready``
+     - Longest run
+     - Runs
+   * - lane_hold_late_port
+     - full
+     - 4
+     - 78
+     - 64
+     - 3
+   * - lane_hold_late_port
+     - small
+     - 4
+     - 22
+     - 8
+     - 1
+   * - lane_hold_longest_latency
+     - full
+     - 4
+     - 78
+     - 64
+     - 3
+   * - lane_hold_longest_latency
+     - small
+     - 4
+     - 22
+     - 8
+     - 1
+   * - lane_hold_short_period
+     - full
+     - 2
+     - 72
+     - 58
+     - 3
+   * - lane_hold_short_period
+     - small
+     - 2
+     - 16
+     - 2
+     - 1
+   * - port_skew_quiet
+     - full
+     - 5
+     - 81
+     - 67
+     - 5
+   * - port_skew_quiet
+     - small
+     - 5
+     - 25
+     - 11
+     - 5
+   * - port_skew_random
+     - full
+     - 5
+     - 81
+     - 67
+     - 13, 9, 16
+   * - port_skew_random
+     - small
+     - 5
+     - 25
+     - 11
+     - 8, 8, 10
+   * - skew_quiet_port_longest_latency
+     - full
+     - 5
+     - 81
+     - 67
+     - 1
+   * - skew_quiet_port_longest_latency
+     - small
+     - 5
+     - 25
+     - 11
+     - 1
+   * - batch_seal_dense_steps
+     - full
+     - 8
+     - 90
+     - 76
+     - 1
+   * - batch_seal_dense_steps
+     - small
+     - 6
+     - 28
+     - 28
+     - 1
+   * - batch_seal_latency_zero
+     - full
+     - 15
+     - 111
+     - 97
+     - 1
+   * - batch_seal_latency_zero
+     - small
+     - 15
+     - 55
+     - 41
+     - 1
+   * - reset_queue_one_cycle
+     - full
+     - 4
+     - 78
+     - 48
+     - 5
+   * - reset_queue_one_cycle
+     - small
+     - 4
+     - 22
+     - 6
+     - 1
+
+Each empty step sealed with the full one lengthens the run by 3 cycles, as the ``3 * (k - 2)``
+term allows. Where the full step has a sample on every channel, the runs stay 14 cycles below
+``T_ready`` in every case but one. reset_queue_one_cycle stays 30 cycles below at full size and
+16 at small size, because its full step has samples on three quarters of the channels.
+batch_seal_dense_steps at the small size meets ``T_ready`` exactly (28 cycles). There port 1's
+hits on every channel of GSN 5 end four cycles before its burst of GSN 11, the worst case the
+bound is derived from, so a run one cycle longer fails the test. In batch_seal_latency_zero the
+timer seals B14 57 cycles after the burst starts, so 48 of the 64 burst hits at full size and 16
+of the 32 at small size are rejected as late.
 
 Queue hold
 ~~~~~~~~~~
