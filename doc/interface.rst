@@ -482,79 +482,80 @@ timer seal of ``G + 1``. Then:
    then holds at most the 15 steps ``G - 36`` to ``G - 22``, 960 events, and the descriptor
    queue holds no more than these steps. The lane's done queue has a free place once every lane
    has run the high pass of ``G - 25``, which had room from the end of ``G - 41``.
-6. After that end the lane runs its high pass, low pass and flush, the queue passes on
-   ``G - 15`` and the conditioner finishes its flush and seals. With the stage lengths of the
-   lane this takes at most ``4 * ChPerPort + 26`` cycles.
+6. The end of ``G - 37`` frees its pool room in its decision cycle, so the high pass of
+   ``G - 21`` starts at ``E(G - 37)``. The high pass and the low pass of ``G - 19`` free their
+   buffers ``ChPerPort + 3`` cycles after they start, and the flush of ``G - 17`` frees its
+   partial tables ``ChPerPort + 4`` cycles after it starts. ``G - 15`` then leaves the queue at
+   one entry per cycle, and the conditioner writes into each freed entry two cycles after it was
+   read, so the last sample of ``G`` is written within ``ChPerPort + 2`` cycles, with the seal
+   token taken into the conditioner's output register in the same cycle. The seal of ``G + 1``
+   starts in the next cycle and takes three, the FIFO pops its head when it ends, and
+   ``hit_ready`` rises one cycle later. The tail from ``E(G - 37)`` is therefore at most ``4 *
+   ChPerPort + 17`` cycles.
 
 Without a room wait the queue takes every sample (see Pooling, events and release), so only the
-wait of item 5 can hold the flush of ``G``. A run is therefore shorter than ``E(G - 37) + 4 *
-ChPerPort + 26 - T_end(G + 1)``. Sparse steps in the queue only move ``G`` further from the held
+wait of item 5 can hold the flush of ``G``. A run is therefore at most ``E(G - 37) + 4 * ChPerPort
++ 17 - T_end(G + 1)`` cycles long. Sparse steps in the queue only move ``G`` further from the held
 step, and the bound moves with it.
 
-With one parameter set the releases are at least ``P`` apart and a shed step takes less than
-``P``. A step ``u`` that runs unshed starts before ``R(u + 8)`` and ends within ``D_max = 18 +
-256 + 128 + 64 = 466`` cycles, and the shed steps after it cannot fall further behind, so every
-step ``s`` ends before ``R(s + 8) + D_max``. These bounds on the ends that give room are at
-least ``P`` apart, more than a lane needs per step, so an earlier wait adds nothing to item 6.
-With ``R(G - 29) = T_end(G - 29) + RELEASE_DELAY`` this gives
+It remains to bound ``E(G - 37)``. Let ``W`` be the largest RELEASE_DELAY and ``HL`` the largest
+HIT_LATENCY of the windows involved, and
 
-``T_hold = max(0, RELEASE_DELAY + D_max - P_30) + 4 * ChPerPort + 26``
+``W_eff = max(W, HL + 4 * ChPerPort + 32)``
 
-where ``P_30 = T_end(G + 1) - T_end(G - 29)`` is the real time of 30 step periods, at least
-``30 * P``. With ``RELEASE_DELAY <= 22 * P`` the first term is 0 at every ``P``. Such a hold
-causes no release miss. A held step ``s`` has room before ``R(s - 8) + D_max`` and reaches the
-descriptor queue within ``ChPerPort + 13`` cycles after that, which is before ``R(s) = R(s - 8)
-+ 8 * P`` because ``D_max + ChPerPort + 13 = 543`` is less than ``8 * 72``.
+A step is released by ``T_end(g) + W`` at the latest, and outside a queue hold it is complete
+within the RELEASE_DELAY minimum of ``HL`` (see Pooling, events and release). We also need every
+shed step to take less than the shortest STEP_PERIOD ``P`` of the windows involved, that is
+``18 + caps < P`` for the caps of every window. The COMMIT check gives this for one parameter
+set. ``D_max = 18 + 256 + 128 + 64 = 466`` is the longest step. At full size the two statements
+below then hold for every step, by induction over the steps, because item 1 for ``g`` uses item 2
+for ``g - 16`` and item 2 for ``s`` uses item 1 up to ``s + 8``:
 
-This form needs every release on schedule. After a drop of RELEASE_DELAY between windows, or
-below the RELEASE_DELAY minimum, steps can miss their release, and we count from the state of
-the lanes at the first cycle ``t`` of the run instead:
+1. Step ``g`` is released and complete by ``T_end(g) + W_eff``. In a hold a lane waits only for
+   pool room, which ``g`` has once ``g - 16`` has ended (as in item 5), for a done place, free
+   once ``g - 4`` is complete, or for a descriptor place, free once ``g - 32`` has started. By
+   item 2, ``g - 16`` ends before ``T_end(g - 8) + W_eff + D_max``, and the high pass and the
+   descriptor of ``g`` follow within ``ChPerPort + 4`` cycles. That is before ``T_end(g) +
+   W_eff``, because ``D_max + ChPerPort + 4 = 534`` is less than ``8 * 72``. Every stage of the
+   conditioners and the lanes takes less than ``P`` per step, so the stages keep pace with these
+   bounds, which lie at least ``P`` apart.
+2. Step ``s`` ends before ``T_end(s + 8) + W_eff + D_max``. Let ``u`` be the last step up to
+   ``s`` that runs unshed or starts after the sequencer was idle. An unshed ``u`` starts before
+   ``u + 8`` is both released and complete, and after an idle cycle ``u`` starts as soon as it
+   is released and complete, so ``E(u) < T_end(u + 8) + W_eff + D_max`` by item 1. The steps
+   ``u + 1`` to ``s`` follow back to back in shed mode, each in less than ``P``, while ``T_end``
+   moves on by at least ``P`` per step.
 
-1. While the run lasts, ``G - 15`` has not left the port's queue (item 3). When every queued
-   step has a sample on every channel, 16 whole steps do not fit in 1028 entries, but the tail
-   of ``G - 16`` can still be queued while the conditioner has written only part of ``G``. We
-   count from ``G - 16`` having left, so that every lane has flushed ``G - 18`` and run the high
-   pass of ``G - 22`` (item 4), and add one older head step as described below.
-2. The done queues hold at most four steps, so every step up to ``G - 26`` is complete. A
-   complete step is released by its completion or by its scheduled release, whichever is later,
-   so every step up to ``G - 29`` is released by ``T_a = max(t, T_end(G - 29) + W)``, where ``W``
-   is the largest RELEASE_DELAY of the windows involved.
-3. At most 37 steps hold pool room (the running step, 32 descriptors and four done places), and
-   ``G - 22`` is one of them, so every step before ``G - 58`` has ended.
-4. From ``T_a`` the sequencer never waits. The step in progress ends within ``D_max``, and each
-   of the at most 21 later steps up to ``G - 37`` finds eight later descriptors released and runs
-   shed in at most ``D_shed = min(D_max, 18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2)``
-   cycles, with the largest caps of the windows involved.
-5. The high passes up to ``G - 22`` are already done, so the tail of item 6 is unchanged.
+With ``s = G - 37`` this gives
 
-With ``t >= T_end(G + 1)`` this gives
+``T_hold = max(0, W_eff + D_max - P_30) + 4 * ChPerPort + 17``
 
-``T_hold = max(0, W - P_30) + D_max + 21 * D_shed + 4 * ChPerPort + 26 + T_head``
+where ``P_30 = T_end(G + 1) - T_end(G - 29)`` is the real time of 30 step periods, at least ``30 *
+P``. The bound does not depend on how many sparse steps the port's queue holds or on how far the
+conditioner trails the head of its FIFO, and it holds with or without release misses and below
+the RELEASE_DELAY minimum as well. Its largest value at full size is 2674, for RELEASE_DELAY 4095
+followed by steps of ``P = 72``. With larger caps in a window of longer period, the shed steps of
+that window can fall behind the shorter steps that follow, and no bound is given for that case.
 
-with ``T_head = D_max + 5 * ChPerPort + 36`` for the one older head step. It holds for every
-hold, with or without release misses and below the RELEASE_DELAY minimum as well. The bound is
-loose. It starts the shed steps only at ``T_a`` and counts the step in progress at
-``D_max``.
-
-A head more than one step older than ``G - 15`` is possible only with sparse steps in the queue.
-Each further step adds one step to run and one to pass through the lanes, and adds at most
-``T_head`` cycles to ``T_hold``.
+With one parameter set at or above its RELEASE_DELAY minimum, ``W_eff`` is RELEASE_DELAY, and
+with ``RELEASE_DELAY <= 22 * P`` the first term is 0 at every ``P``. Such a hold causes no release
+miss. A held step ``s`` has room before ``R(s - 8) + D_max`` and reaches the descriptor queue
+within ``ChPerPort + 13`` cycles after that, which is before ``R(s) = R(s - 8) + 8 * P`` because
+``D_max + ChPerPort + 13 = 543`` is less than ``8 * 72``.
 
 At small size at most 37 steps hold pool entries, 296 events, so the pool never fills and only a
-full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9,
-so the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``,
-which has a place in the done queue once ``G - 56`` has started. ``D_max`` is 46 there, below
-every ``P``, so with one parameter set and ``RELEASE_DELAY <= 22 * P`` every step starts at its
-release, the descriptor queue never fills and no hold occurs. Otherwise the steps above, shifted
-by one with 14 steps of 9 entries at the head, give at ``t`` that every lane has run the high
-pass of ``G - 21``, that every step before ``G - 57`` has ended and that every step up to
-``G - 25`` is complete. ``G - 57`` therefore starts by ``max(t, T_end(G - 56) + W)`` and
-``G - 56`` within ``D_max`` after that, so
+full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9, so
+the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``, which
+gets its done place two cycles after ``G - 56`` has started, and the stages of item 6 end the run
+by ``S(G - 56) + 4 * ChPerPort + 19``. Item 1 holds without the room wait. ``D_max`` is 46
+there, below every ``P``, so item 2 holds without shed mode in the form ``E(s) < T_end(s) +
+W_eff + D_max``, and ``S(G - 56)`` is at most ``T_end(G - 56) + W_eff``. Because ``W_eff <=
+4095 < 57 * 72``, every run is bounded by
 
-``T_hold = max(0, W - P_57) + D_max + 4 * ChPerPort + 26 + T_head``
+``T_hold = 4 * ChPerPort + 19``
 
-with ``P_57`` taken like ``P_30`` and ``T_head`` for the older head step as at full size.
-Because ``W <= 4095 < 57 * 72``, the first term is always 0.
+With one parameter set and ``RELEASE_DELAY <= 22 * P`` every step starts at its release, the
+descriptor queue never fills and no hold occurs.
 
 .. list-table::
    :header-rows: 1
@@ -564,15 +565,15 @@ Because ``W <= 4095 < 57 * 72``, the first term is always 0.
      - ``T_hold``
    * - full size, one parameter set at or above its RELEASE_DELAY minimum and with
        ``RELEASE_DELAY <= 22 * P``
-     - ``max(0, RELEASE_DELAY + 466 - 30 * P) + 282``, which is 282
-   * - full size, any other case
-     - ``max(0, W - P_30) + 466 + 21 * D_shed + 282 + 822``
-   * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72`` (``D_shed = 71``)
-     - 4996
+     - 273
+   * - full size, any other case with ``18 + caps`` below every ``P``
+     - ``max(0, W_eff + 466 - P_30) + 273``
+   * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
+     - 2674
    * - small size, one parameter set with ``RELEASE_DELAY <= 22 * P``
      - no hold
    * - small size, any other case
-     - 226
+     - 51
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest
