@@ -482,21 +482,24 @@ timer seal of ``G + 1``. Then:
    then holds at most the 15 steps ``G - 36`` to ``G - 22``, 960 events, and the descriptor
    queue holds no more than these steps. The lane's done queue has a free place once every lane
    has run the high pass of ``G - 25``, which had room from the end of ``G - 41``.
-6. The end of ``G - 37`` frees its pool room in its decision cycle, so the high pass of
-   ``G - 21`` starts at ``E(G - 37)``. The high pass and the low pass of ``G - 19`` free their
-   buffers ``ChPerPort + 3`` cycles after they start, and the flush of ``G - 17`` frees its
-   partial tables ``ChPerPort + 4`` cycles after it starts. ``G - 15`` then leaves the queue at
-   one entry per cycle, and the conditioner writes into each freed entry two cycles after it was
-   read, so the last sample of ``G`` is written within ``ChPerPort + 2`` cycles, with the seal
-   token taken into the conditioner's output register in the same cycle. The seal of ``G + 1``
-   starts in the next cycle and takes three, the FIFO pops its head when it ends, and
-   ``hit_ready`` rises one cycle later. The tail from ``E(G - 37)`` is therefore at most ``4 *
-   ChPerPort + 17`` cycles.
+6. The end of ``G - 37`` frees its pool room in its decision cycle, so the high pass of ``G - 21``
+   starts at ``E(G - 37)`` if the lane is otherwise ready. The high pass and the low pass of ``G -
+   19`` free their buffers ``ChPerPort + 3`` cycles after they start, and the flush of ``G - 17``
+   frees its partial tables ``ChPerPort + 4`` cycles after it starts. ``G - 15`` then leaves the
+   queue at one entry per cycle, and the conditioner writes into each freed entry two cycles after
+   it was read, so the last sample of ``G`` is written within ``ChPerPort + 2`` cycles, with the
+   seal token taken into the conditioner's output register in the same cycle. The seal of ``G + 1``
+   starts in the next cycle and takes three, the FIFO pops its head when it ends, and ``hit_ready``
+   rises one cycle later. The tail from ``E(G - 37)`` is therefore at most ``4 * ChPerPort + 17``
+   cycles.
 
 Without a room wait the queue takes every sample (see Pooling, events and release), so only the
-wait of item 5 can hold the flush of ``G``. A run is therefore at most ``E(G - 37) + 4 * ChPerPort
-+ 17 - T_end(G + 1)`` cycles long. Sparse steps in the queue only move ``G`` further from the held
-step, and the bound moves with it.
+wait of item 5 can hold the flush of ``G``. No stage takes more than ``ChPerPort + 4`` cycles per
+step, less than ``P``, so when the ends that give room lie at least ``P`` apart, every stage is
+free again before the next step's wait ends. The bounds on these ends derived below lie ``P``
+apart, so a run ends within ``4 * ChPerPort + 17`` cycles after the bound on ``E(G - 37)``, and
+it lasts at most that bound plus ``4 * ChPerPort + 17 - T_end(G + 1)`` cycles. Sparse steps in the
+queue only move ``G`` further from the held step, and the bound moves with it.
 
 It remains to bound ``E(G - 37)``. Let ``W`` be the largest RELEASE_DELAY and ``HL`` the largest
 HIT_LATENCY of the windows involved, and
@@ -547,10 +550,10 @@ At small size at most 37 steps hold pool entries, 296 events, so the pool never 
 full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9, so
 the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``, which
 gets its done place two cycles after ``G - 56`` has started, and the stages of item 6 end the run
-by ``S(G - 56) + 4 * ChPerPort + 19``. Item 1 holds without the room wait. ``D_max`` is 46
-there, below every ``P``, so item 2 holds without shed mode in the form ``E(s) < T_end(s) +
-W_eff + D_max``, and ``S(G - 56)`` is at most ``T_end(G - 56) + W_eff``. Because ``W_eff <=
-4095 < 57 * 72``, every run is bounded by
+within ``4 * ChPerPort + 19`` cycles after the bound on ``S(G - 56)``. Item 1 holds without the room
+wait. ``D_max`` is 46 there, below every ``P``, so item 2 holds without shed mode in the form ``E(s)
+< T_end(s) + W_eff + D_max``, and ``S(G - 56)`` is at most ``T_end(G - 56) + W_eff``. Because
+``W_eff <= 4095 < 57 * 72``, every run is bounded by
 
 ``T_hold = 4 * ChPerPort + 19``
 
