@@ -119,6 +119,7 @@ TESTS = [
     ("hold_sparse_backlog", 157, 300000),
     ("hold_one_set_backlog", 158, 300000),
     ("hold_small_drop", 159, 300000),
+    ("hold_drop_late_end", 160, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
 ]

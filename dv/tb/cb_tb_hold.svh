@@ -10,33 +10,23 @@
     localparam int HoldOneSetDelay = 22 * QueuePeriod;
     localparam int HoldDropSteps = 24;
     localparam int HoldDropFastSteps = 64;
-    localparam int HoldShedSteps = 21;  // G - 57 to G - 37
 
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
     endfunction
 
-    // T_hold of the Overload section, counted back from the step G that the conditioner flushes.
-    // The queues fill only with steps that hit every channel, so the queue head is at most one
-    // step older than G - 15 (G - 14 at small size) and no sparse step adds to the bound.
+    // T_hold of the Overload section. Every window of a hold test has the same HIT_LATENCY, and
+    // the form after a drop needs every shed step to take less than the shortest period.
     function int hold_bound(int delay, int short_period, int shed_caps, bit bunched);
-      int shed_cycles = 18 + shed_caps < step_max() ? 18 + shed_caps : step_max();
-      int entries = (ch_per_port < ChPerPortFull ? 128 : 1024) + 4;
-      int queued = entries / (ch_per_port + 1);
-      bit pool_fills = ch_per_port * (DescDepth + 5) > PoolDepth;
-      int head;
-      if (pool_fills) head = delay - (queued + 15) * short_period;
-      else head = delay - (queued + 43) * short_period;
-      if (!bunched) begin
-        if (pool_fills) head += step_max();
-        return (head > 0 ? head : 0) + 4 * ch_per_port + 26;
+      int w_eff = release_minimum(hit_latency) > delay ? release_minimum(hit_latency) : delay;
+      int excess = w_eff + step_max() - 30 * short_period;
+      if (ch_per_port * (DescDepth + 5) <= PoolDepth) return 4 * ch_per_port + 19;
+      if (bunched) begin
+        check(18 + shed_caps < short_period, $sformatf(
+              "shed caps of %0d reach the period %0d, T_hold is not derived", shed_caps,
+              short_period));
       end
-
-      // One older queue head, the tail of a step still queued while the next is written
-      head = (head > 0 ? head : 0) + step_max();
-      if (pool_fills) head += HoldShedSteps * shed_cycles;
-      head += step_max() + 5 * ch_per_port + 36;
-      return head + 4 * ch_per_port + 26;
+      return (excess > 0 ? excess : 0) + 4 * ch_per_port + 17;
     endfunction
 
     function int short_caps_sum();
@@ -252,4 +242,101 @@
 
     function void small_drop_end_checks();
       void'(hold_run_summary());
+    endfunction
+
+    // ========================================================================
+    // LATE END OF G - 37 AFTER A DROP
+    // ========================================================================
+    localparam int HoldLateSlowSteps = 19;
+    localparam int HoldLateFastSteps = 40;
+    localparam int HoldLateQuietFirst = HoldLateSlowSteps - 6;  // GSN of port 0's first quiet step
+    localparam int HoldLateQuietSteps = 19;
+    localparam int HoldLateHeld = HoldLateSlowSteps + 28;  // G, so that G - 29 ends window A
+
+    // Window A at P = 187 and RELEASE_DELAY 4095 has 19 dense steps, and full-scale weights make
+    // each unshed step fire every neuron. The sequencer then starts step 10 unshed 18 cycles
+    // before the release of step 18, the last of A, so it ends close to the latest end that the
+    // bound allows for G - 37. Every port hits every step of A and of window B at P = 72, except
+    // that port 0 is quiet from step 13 to step 31. Its queue then holds the seal tokens of those
+    // steps besides the dense steps from 32 (G - 15) on, and fills only once its conditioner
+    // flushes G.
+    task test_hold_drop_late_end();
+      int t0;
+      int tag;
+      weight_set = WeightStrong;
+
+      // Port 0 shares the inputs of port 1, so its samples of G - 15 wait for a lane whose pool
+      // holds 64 events of every step. A step then has 192 input events and takes 402 cycles.
+      for (int ch = 0; ch < ch_per_port; ch++) chan_input[ch] = ch_per_port + ch;
+      short_period_bring_up(HoldLateSlowSteps, HoldSparsePeriod, QueueLowLatency, QueueStallDelay,
+                            .mask_off(1));
+      tag = open_window(t0);
+      late_end_hits(tag, t0, 0, HoldLateSlowSteps);
+
+      wait_window_started();
+      set_front_end(HoldLateFastSteps, QueuePeriod, QueueLowLatency,
+                    release_minimum(QueueLowLatency));
+      commit();
+      tag = open_window(t0);
+      late_end_hits(tag, t0, HoldLateSlowSteps, HoldLateFastSteps);
+      hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
+                              HoldLateSlowSteps + HoldLateFastSteps + 2 * HoldQuietSteps);
+
+      measure_ready = 1;
+      ready_limit = hold_bound(QueueStallDelay, QueuePeriod, short_caps_sum(), 1);
+      expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
+    endtask
+
+    // Every channel hit in cycles 1 to ChPerPort of each step, except port 0 in its quiet steps
+    function void late_end_hits(int tag, int t0, int first_gsn, int steps);
+      for (int s = 0; s < steps; s++) begin
+        int gsn = first_gsn + s;
+        bit quiet = gsn >= HoldLateQuietFirst && gsn < HoldLateQuietFirst + HoldLateQuietSteps;
+        for (int p = quiet ? 1 : 0; p < num_ports; p++) begin
+          for (int ch = 0; ch < ch_per_port; ch++) begin
+            int channel = p * ch_per_port + ch;
+            dig[p].push(t0 + s * period + 1 + ch, hit_word(tag, channel, s, 200 - (gsn + ch) % 7));
+          end
+        end
+      end
+    endfunction
+
+    // Port 0's longest run against the end of G - 37, with G taken from the run's first cycle
+    function void late_end_checks();
+      int longest = hold_run_summary();
+      int aim = step_index(HoldLateHeld - 37);
+      int last_release = win_t0[0] + HoldLateSlowSteps * HoldSparsePeriod + QueueStallDelay;
+      int first = 0;
+      int cycles = 0;
+      int held;
+      int index;
+      int step_end;
+      foreach (ready_run_cycles[i]) begin
+        if (ready_run_port[i] == 0 && ready_run_cycles[i] > cycles) begin
+          cycles = ready_run_cycles[i];
+          first = ready_run_first[i];
+        end
+      end
+      held = HoldLateSlowSteps + (first - win_t0[1]) / QueuePeriod - 2;
+      index = step_index(held - 37);
+      check(aim >= 0 && index >= 0, $sformatf("no step report for GSN %0d or %0d",
+                                              HoldLateHeld - 37, held - 37));
+      if (aim < 0 || index < 0) return;
+      step_end = hooks.step_start[index] + hooks.step_cycles[index];
+
+      $display("HOLD GSN %0d (G - 37 by design) %s, %0d cycles, ends %0d cycles after R(G - 29)",
+               HoldLateHeld - 37, hooks.step_shed[aim] ? "shed" : "unshed",
+               hooks.step_cycles[aim],
+               hooks.step_start[aim] + hooks.step_cycles[aim] - last_release);
+      $display("HOLD port 0 run of %0d cycles from cycle %0d, G %0d, T_end(G + 1) %0d", cycles,
+               first, held, win_t0[1] + (held - HoldLateSlowSteps + 2) * QueuePeriod);
+      $display("HOLD run ends %0d cycles after E(G - 37), tail %0d", first + cycles - step_end,
+               4 * ch_per_port + 17);
+      check(longest > ch_per_port + 8, $sformatf(
+            "hit_ready low for at most %0d cycles, no sample queue filled", longest));
+      check(!hooks.step_shed[aim], $sformatf("GSN %0d ran in shed mode", HoldLateHeld - 37));
+
+      // An unshed G - 37 outlasts the high pass before it, so the tail starts at its end
+      check(first + cycles - step_end <= 4 * ch_per_port + 17, $sformatf(
+            "port 0 run ends %0d cycles after E(G - 37)", first + cycles - step_end));
     endfunction

@@ -727,6 +727,7 @@ package cb_tb_tests_pkg;
         "hold_sparse_backlog": test_hold_sparse_backlog();
         "hold_one_set_backlog": test_hold_one_set_backlog();
         "hold_small_drop": test_hold_small_drop();
+        "hold_drop_late_end": test_hold_drop_late_end();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
@@ -3095,6 +3096,7 @@ package cb_tb_tests_pkg;
         "hold_sparse_backlog": hold_end_checks();
         "hold_one_set_backlog": one_set_end_checks();
         "hold_small_drop": small_drop_end_checks();
+        "hold_drop_late_end": late_end_checks();
         default: ;
       endcase
     endtask
