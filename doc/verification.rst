@@ -381,7 +381,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
        The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
-       ``T_hold`` (282 cycles) at a time, hit conservation, one record per window in order, and
+       ``T_hold`` (273 cycles) at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. With one parameter set
        at this period the sample queues cannot fill, so no run of ``hit_ready`` low is expected,
        and the hold causes no release miss.
@@ -432,7 +432,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (4891 with the caps of ``P = 72``). Two shower
+       ``T_ready`` and stay within ``T_hold`` (2674). Two shower
        windows after a drain are checked in full. Full size only, because the small pools never
        fill
    * - hold_sparse_backlog
@@ -440,7 +440,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
        unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
        ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill.
-       Every run of ``hit_ready`` low must stay within ``T_hold`` (4891), hit conservation holds,
+       Every run of ``hit_ready`` low must stay within ``T_hold`` (2674), hit conservation holds,
        and two shower windows after a drain are checked in full. Full size only
    * - hold_one_set_backlog
      - the longest queue hold that one parameter set allows. 160 steps at ``P = 72``,
@@ -449,7 +449,7 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        Long stretches of shed steps follow each unshed step. When the backlog falls back to
        seven steps, the next unshed step ends close to ``D_max`` after ``R(u + 8)`` with the pools
        full, and the sample queues fill behind it. Every run of ``hit_ready`` low must stay
-       within ``T_hold`` (282) and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
+       within ``T_hold`` (273) and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
        stay 0 while POOL_STALL is above zero, every unshed step must end less than ``D_max``
        after ``R(u + 8)``, and two shower windows after a drain are checked in full. Full size
        only
@@ -457,10 +457,21 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
      - the hold behind a full descriptor queue. 24 dense steps at ``P = 187`` and RELEASE_DELAY
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
        last long-delay release, so the descriptor and done queues fill. ``hit_ready`` never
-       falls in this test, so its ``T_hold`` check (226) passes trivially. RELEASE_MISS must be
+       falls in this test, so its ``T_hold`` check (51) passes trivially. RELEASE_MISS must be
        above zero, STEPS must count every step after a drain, every window must deliver its
        record with no record or trigger dropped, and the model checks the region of the full
        queue in part. Two shower windows after the drain are checked in full. Small size only
+   * - hold_drop_late_end
+     - the latest end of ``G - 37`` that a drop allows. Window A at ``P = 187`` and RELEASE_DELAY
+       4095 has 19 dense steps, and full-scale weights make every neuron fire, so the sequencer
+       starts step 10 unshed 18 cycles before the release of step 18, the last of A. 40 dense
+       steps at ``P = 72`` follow. Port 0 is quiet from step 13 to step 31 and its channels share
+       the inputs of port 1, so its queue holds those seal tokens and fills only while its
+       conditioner flushes step 47 (``G``), whose samples of ``G - 15`` wait for the end of step
+       10. Every run of ``hit_ready`` low must stay within ``T_hold`` (2674), step 10 must run
+       unshed, port 0's longest run must end at most ``4 * ChPerPort + 17`` cycles after the end
+       of ``G - 37`` with ``G`` taken from the run's first cycle, and two shower windows after a
+       drain are checked in full. Full size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Full and small
@@ -520,48 +531,61 @@ Overload section. The longest runs with the seeds of the ``TESTS`` table are:
      - RELEASE_MISS
    * - pool_stall_overload
      - full
-     - 282
+     - 273
      - 0
-     - 282
+     - 273
      - 0
    * - hold_one_set_backlog
      - full
-     - 282
+     - 273
      - 88
-     - 194
+     - 185
      - 0
    * - pool_stall_queue_full
      - full
-     - 4891
+     - 2674
      - 259
-     - 4632
+     - 2415
      - 59
    * - hold_sparse_backlog
      - full
-     - 4891
+     - 2674
      - 1535
-     - 3356
+     - 1139
      - 94
+   * - hold_drop_late_end
+     - full
+     - 2674
+     - 2521
+     - 153
+     - 66
    * - hold_small_drop
      - small
-     - 226
+     - 51
      - 0
-     - 226
+     - 51
      - 41
 
-The tests come close to the bound only with one parameter set. For hold_one_set_backlog the
-derivation gives a run shorter than ``RELEASE_DELAY + D_max - 30 * P + 4 * ChPerPort + 26``,
-which is 172 cycles, and ``T_hold`` rounds the negative first term up to 0. The test reaches 88
-cycles on every port, starting 17 cycles after ``T_end(G + 1)`` with ``G`` step 75, 37 steps
-after the unshed step 38 as the derivation places it. That step ends 462 cycles after
-``R(u + 8)``, 4 short of ``D_max``, so the wait for room is nearly at its bound. The rest of the
-gap lies in the lane stages, the conditioner and the FIFO refill, which take less than the tail
-allows.
+Two tests come close to the bound, and their gaps are accounted for cycle by cycle. In both the
+stages of item 6 take 219 cycles from the end of ``G - 37``, 54 fewer than the tail allows,
+because the samples of ``G`` that wait for room while ``G - 15`` is at the head of a full queue
+are at most 11 (14 steps of 65 entries behind ``G - 15`` leave at least 53 of the 1028 entries to
+``G``). Both runs start 17 cycles after ``T_end(G + 1)``, once the FIFO has filled with hits of
+``G + 2``.
 
-After a drop the tests stay far below ``T_hold``. The bound for late releases starts 21 shed
-steps of 66 cycles (the caps of ``P = 72``) and one step of ``D_max`` at the release of
-``G - 29``, and the traffic here does not line these up. The full-size tests count 59 and 94
-release misses, which the bound now covers.
+- hold_one_set_backlog. The derivation gives a run of at most ``RELEASE_DELAY + D_max - 30 * P +
+  4 * ChPerPort + 17``, 163 cycles, and ``T_hold`` rounds the negative first term up to 0. ``G``
+  is step 75, and the unshed step 38 ends 462 cycles after ``R(u + 8)``, 4 short of ``D_max``.
+  The run is 163 - 54 - 17 - 4 = 88 cycles on every port.
+- hold_drop_late_end. Step 10 (``G - 37``) runs unshed for 402 cycles, because 192 inputs are
+  mapped, and ends 384 cycles after the release of step 18 (``G - 29``), 82 short of ``D_max``.
+  The run is 2674 - 54 - 17 - 82 = 2521 cycles on port 0. With every port mapped to its own lane
+  the run ended 242 cycles before the end of step 10, because the samples of ``G - 15`` then go
+  to port 0's own lane, whose pool does not fill, and only seal tokens need every lane.
+
+pool_stall_queue_full and hold_sparse_backlog stay further below ``T_hold``, because their
+unshed steps do not end next to the release of ``G - 29``. The full-size tests after a drop count
+59, 94 and 66 release misses, which the bound covers.
 
 At small size ``hit_ready`` does not fall after a drop, so hold_small_drop checks the bound only
 trivially. A full queue needs the port's step ``G`` 57 steps past the last started step, which
