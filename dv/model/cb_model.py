@@ -439,7 +439,8 @@ class Engine:
         self.trig_pending = []
         self.state = None
         self.running = None
-        self.membrane_flips = sorted((cycle, core) for cycle, core, _, _ in stimulus.membrane_flips)
+        self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, slot, bit)
+        self.membrane_undecided = []  # (cycle, core, reason)
         self.reads = []
         self.staging_defined = [0xFFFFFFFF] * 4
         self.irq_clears = []
@@ -1025,6 +1026,53 @@ class Engine:
                     data[position, half * 8:min(lanes, half * 8 + 8)] = 0
         return data.reshape(-1)
 
+    def membrane_compares(self, core, start, n_in, n_s1, end):
+        """First and last compare of a core in a step. The layer of a membrane slot is not
+        specified, so a core that hosts layer 2 or the readout as well gives a range."""
+        first = start + n_in + 6
+        if core < self.geo.l2_cores:
+            return first, start + n_in + n_s1 + 11
+        if core == self.geo.ro_core:
+            return first, end - 2
+        return first, first
+
+    def read_membrane_flips(self, step, start, n_in, n_s1, end, done):
+        """Every stored membrane is read by its layer's compare in every step. A flip of cycle c
+        is seen by the first compare after c, so it belongs to this step when c lies before the
+        core's first compare and to a later step from its last compare on."""
+        kept = []
+        words = {}
+        for flip in self.membrane_flips:
+            cycle, core, slot, bit = flip
+            first, last = self.membrane_compares(core, start, n_in, n_s1, end)
+            if cycle >= last:
+                kept.append(flip)
+            elif cycle < INIT_CYCLES:
+                self.membrane_undecided.append((cycle, core, "lies in init, which clears the "
+                                                "membranes in cycles that are not specified"))
+            elif cycle >= first:
+                self.membrane_undecided.append((cycle, core, "lies between the compares from "
+                                                "%d to %d of GSN %d, and the layer of its slot "
+                                                "is not specified" % (first, last, step.gsn)))
+            else:
+                words.setdefault(core, {}).setdefault((slot, bit), []).append(cycle)
+        self.membrane_flips = kept
+
+        # Two flips of one stored bit cancel. Other pairs may share a parity word.
+        for core, history in sorted(words.items()):
+            flipped = [cycles[0] for cycles in history.values() if len(cycles) % 2]
+            if len(flipped) > 1:
+                self.membrane_undecided.append((min(flipped), core, "is one of %d flipped bits "
+                                                "read by GSN %d, which may share a parity word"
+                                                % (len(flipped), step.gsn)))
+                continue
+            if not flipped:
+                continue
+            first, last = self.membrane_compares(core, start, n_in, n_s1, end)
+            self.count("PARITY_ERRORS", first, bound=done)
+            step.window.poisoned = True
+            self.irq_set(IRQ_PARITY, first + IRQ_AFTER_COMPARE, last + IRQ_AFTER_COMPARE)
+
     def execute(self, step, start, shed):
         geo = self.geo
         window = step.window
@@ -1115,18 +1163,7 @@ class Engine:
             self.count("SPIKES_DROPPED", decision_cycle,
                        len(sources1) - n_s1 + len(sources2) - n_s2, bound=done)
 
-        # Every stored membrane is read in every step. A core that hosts layer 1 alone reads it
-        # in the layer 1 compare. In the others the model does not know the layer of the slot.
-        compares = (start + n_in + 6, start + n_in + n_s1 + 11, end - 2)
-        while self.membrane_flips and self.membrane_flips[0][0] < start:
-            _, core = self.membrane_flips.pop(0)
-            self.count("PARITY_ERRORS", start, bound=done)
-            window.poisoned = True
-            if core >= geo.l2_cores and core != geo.ro_core:
-                self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE)
-            else:
-                self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE,
-                             compares[2] + IRQ_AFTER_COMPARE)
+        self.read_membrane_flips(step, start, n_in, n_s1, end, done)
         self.step_max.append((decision_cycle, cycles))
         window.shed_hits += shed_hits
         window.masked_hits += sum(step.masked)
@@ -1726,6 +1763,10 @@ def segment_lines(geometry, text, final):
     messages = []
     status = 0
     engine = run_engine(geometry, text)
+    for cycle, core, reason in engine.membrane_undecided:
+        messages.append("error: the membrane flip of cycle %d in core %d %s, so its compare "
+                        "cannot be decided" % (cycle, core, reason))
+        status = 6
     for cycle, port, held, slots in engine.undecided:
         messages.append("error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
                         "held, so the slot limit cannot be decided" % (cycle, port, held, slots))

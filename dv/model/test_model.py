@@ -873,6 +873,68 @@ def test_irq_parity_after_layer1_compare():
     assert irq_bit(reads, start + 8, 1) == 0 and irq_bit(reads, start + 9, 1) == 1
 
 
+def membrane_flip_stimulus(flips):
+    """Two windows of two steps. Step 1 of window 0 has three input events, so it starts in S,
+    compares layer 1 in S + 9, layer 2 in S + 14 and ends in S + 21. Step 0 of window 1 starts
+    in S + 72 and compares layer 1 in S + 78."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.window_start(t0 + 2 * PERIOD, 1)
+    for channel in range(3):
+        stim.hit(t0 + PERIOD + 5 + channel, 0, hit_word(0, channel, 1, 90))
+    start = t0 + 2 * PERIOD + 400
+    for offset, core, slot, bit in flips:
+        stim.add(start + offset, "MFLIP %d %d %d %d" % (start + offset, core, slot, bit))
+    return stim, t0, start
+
+
+@pytest.mark.parametrize("offset,poisoned", [
+    (-1, 0),  # before the start
+    (0, 0),  # in the start cycle
+    (8, 0),  # in the cycle before the layer 1 compare
+    (9, 1),  # in the compare cycle
+    (21, 1),  # after the end
+])
+def test_membrane_flip_read_by_first_compare_after_it(offset, poisoned):
+    stim, t0, start = membrane_flip_stimulus([(offset, 7, 0, 0)])
+    compare = start + 9 if poisoned == 0 else start + PERIOD + 6
+    read_irq(stim, [compare + 2, compare + 3])
+    _, result = run(stim, t0 + 3000, small=False)
+    steps = result["steps"]
+    assert steps[1][3:5] == [start, 21] and steps[2][3:5] == [start + PERIOD, 18]
+    assert [record_field(record, 61, 1) for record in result["records"]] == [
+        int(window == poisoned) for window in (0, 1)]
+    assert result["counters"]["PARITY_ERRORS"] == 1
+    reads = read_expectations(result["lines"])
+    assert irq_bit(reads, compare + 2, 1) == 0 and irq_bit(reads, compare + 3, 1) == 1
+
+
+@pytest.mark.parametrize("offset,poisoned", [(8, 0), (14, 1)])
+def test_membrane_flip_in_layer2_core(offset, poisoned):
+    stim, t0, start = membrane_flip_stimulus([(offset, 0, 0, 0)])
+    _, result = run(stim, t0 + 3000, small=False)
+    assert [record_field(record, 61, 1) for record in result["records"]] == [
+        int(window == poisoned) for window in (0, 1)]
+
+
+def test_membrane_flip_between_compares_undecided(tmp_path, capsys):
+    stim, t0, _ = membrane_flip_stimulus([(9, 0, 0, 0)])
+    stim.save(tmp_path / "stim.log", t0 + 3000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 6
+    assert "layer of its slot is not specified" in capsys.readouterr().err
+
+
+def test_membrane_flips_of_one_word():
+    stim, t0, _ = membrane_flip_stimulus([(-20, 7, 0, 0), (-10, 7, 0, 0)])
+    _, result = run(stim, t0 + 3000, small=False)
+    assert result["counters"].get("PARITY_ERRORS", 0) == 0
+    assert not any(record_field(record, 61, 1) for record in result["records"])
+    stim, t0, _ = membrane_flip_stimulus([(-20, 7, 0, 0), (-10, 7, 0, 1)])
+    engine, _ = run(stim, t0 + 3000, small=False)
+    assert "may share a parity word" in engine.membrane_undecided[0][2]
+
+
 def test_layer1_spike_vector_128_bits():
     stim = StimWriter()
     cycle = START
