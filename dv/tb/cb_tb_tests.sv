@@ -1950,9 +1950,11 @@ package cb_tb_tests_pkg;
           if (k.substr(i, i + key_ram.len() - 1) == key_ram) is_membrane = 1;
         end
         if (!in_core || !is_membrane) continue;
+        // The probe flips the bit at the coming edge, so reads issued from the cycle after it
+        // see the flip and the line carries the cycle of that edge
         $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", k,
-                 ff_probes[k].depth(), ff_probes[k].width(), slot, bit_index, vif.cycle_now);
-        stim($sformatf("MFLIP %0d %0d %0d %0d", vif.cycle_now, core, slot, bit_index));
+                 ff_probes[k].depth(), ff_probes[k].width(), slot, bit_index, vif.next_cycle);
+        stim($sformatf("MFLIP %0d %0d %0d %0d", vif.next_cycle, core, slot, bit_index));
         ff_probes[k].flip(slot, bit_index);
         return 1;
       end
