@@ -34,10 +34,18 @@ A few points of the model need care when reading its results:
   SCRUB_DED and leaves their CNT lines out, because the scrubber's progress depends on free
   datapath cycles. Single flipped bits do not change any value, so everything else is still
   compared.
-- A membrane bit flipped by the testbench is logged as an MFLIP line. The model takes every
-  stored membrane to be read by every step, so the first step that starts after the flip counts
-  PARITY_ERRORS and poisons its window. The flipped value itself is not modelled, and the test
-  places the flip where it cannot change a result.
+- A membrane bit flipped by the testbench is logged as an MFLIP line with the cycle in which
+  the stored bit changes. Every stored membrane is read by its layer's compare in every step,
+  and a flip of cycle ``c`` is read by the first compare after ``c``. That step counts
+  PARITY_ERRORS and poisons its window. A flip in a step's compare cycle or later is therefore
+  read by the next step, because the specification gives the compare as the only membrane access
+  of the step and no later write-back that could overwrite the flip. The flipped value itself is
+  not modelled, and the test places the flip where it cannot change a result.
+- Cores 5 to 7 at full size host layer 1 alone. The specification does not say which layer a
+  membrane slot of the other cores belongs to, so a flip between the first and the last compare
+  of such a core cannot be placed, and the model exits with status 6. It does the same for a
+  flip during init and for two flipped bits of one core that the same step reads, because they
+  may share a parity word. Two flips of the same bit cancel.
 - Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
   over the windows since reset. From the first window below its minimum, the model checks the
   run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks
@@ -116,8 +124,8 @@ table and the logged W1C writes. A W1C completing in cycle ``w`` clears the even
 and an event set in ``w + 1`` survives it. Where the model knows the reference cycle the bit is
 exact. The STUCK_STATUS change lies somewhere from the seal to the release of the step, a late
 release between ``R + 1`` and the model's latest completion of the step, and a membrane parity
-error in a core that also hosts layer 2 or the readout between the layer 1 and the readout
-compare. Over such a range the bit is not compared. Inside a pool stall or late-release region
+error in a core that also hosts layer 2 or the readout between the layer 1 compare and the
+core's layer 2 or readout compare. Over such a range the bit is not compared. Inside a pool stall or late-release region
 the timing-dependent bits (REC_DROP, TRIG_LATE, TRIG_DROP, RELEASE_MISS, OVERRUN, DEGRADED,
 RECORD) are not compared. MASK_STATUS and STUCK_STATUS
 follow the seal updates of each port, where an update may become visible from its seal to the
@@ -158,6 +166,10 @@ The values below are not predicted, and each is checked from the specification i
      - the specification gives only the row's fields, and reset clears only the mapped and
        enable bits of a channel
      - load_paused_vs_running, reg_pslverr (the fields read back)
+   * - the PARITY bit of IRQ_STATUS for a flip in a core that also hosts layer 2 or the
+       readout, between the set cycles of the core's first and last compare
+     - the specification does not give the layer of a membrane slot
+     - membrane_flip_windows at small size (``irq`` must rise within the range)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed
