@@ -510,6 +510,16 @@ the random tests, gsn_wrap and hold_small_drop. The last two run at the small si
        once in ``S + 20`` (the new value applies). OVERRUN must rise exactly in ``E + 1`` in the
        two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
        STEP_OVERRUN must count the two. Full and small size
+   * - membrane_flip_windows
+     - one stored membrane bit flipped around step 1 of a two-step window, whose three input
+       events fire no neuron, in five cases. A flip in ``S - 1``, in ``S`` or in the cycle
+       before the core's first compare must poison that window, and a flip in the core's last
+       compare cycle or in ``E`` must poison the window behind it. At full size the flip is in
+       core 7, which hosts layer 1 alone, and ``irq`` must rise exactly three cycles after the
+       compare that reads it. At small size it is in core 0, which also hosts layer 2, and
+       ``irq`` must rise from three cycles after the layer 1 compare to three cycles after the
+       layer 2 compare. Each case reads IRQ_STATUS and PARITY_ERRORS, the step times must match
+       the model's STEP lines, and every result is compared with the model. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

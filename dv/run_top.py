@@ -121,6 +121,7 @@ TESTS = [
     ("hold_small_drop", 159, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
+    ("membrane_flip_windows", 173, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -139,7 +140,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "skew_latency_drop", "skew_latency_drop_below", "batch_seal_dense_steps",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
-               "step_budget_decision_cycle"]
+               "step_budget_decision_cycle", "membrane_flip_windows"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -731,6 +731,7 @@ package cb_tb_tests_pkg;
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
+        "membrane_flip_windows": test_membrane_flip_windows();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3099,6 +3100,117 @@ package cb_tb_tests_pkg;
         "hold_small_drop": small_drop_end_checks();
         default: ;
       endcase
+    endtask
+
+    // ========================================================================
+    // MEMBRANE FLIP WINDOWS
+    // ========================================================================
+    localparam int FlipCases = 5;
+    localparam int FlipInputs = 3;
+
+    // Each case flips one stored membrane bit around step 1 of a two-step window F, with window
+    // N behind it. The compare that reads the flip decides whether F or N is poisoned. Core 7
+    // hosts layer 1 alone, so its flips are read exactly in the layer 1 compare. At small size
+    // core 0 also hosts layer 2 and the layer of the flipped slot is not specified, so no flip
+    // falls between its two compares there and the set cycle of PARITY is checked as a range.
+    task test_membrane_flip_windows();
+      bit full = ch_per_port == ChPerPortFull;
+      int core = full ? 7 : 0;
+      bit poisoned[$];
+      bit [31:0] counted = 0;
+      string names[FlipCases] = '{"before the start", "in the start cycle",
+                                  "in the cycle before the first compare",
+                                  "in the last compare cycle", "in the end cycle"};
+      fork
+        watch_irq();
+      join_none
+      bring_up(2);
+      apb.set(RegL1Cfg, layer_cfg('h80));
+      apb.set(RegL2Cfg, layer_cfg('h80));
+      commit();
+
+      for (int i = 0; i < FlipCases; i++) begin
+        string what = $sformatf("membrane flip %s", names[i]);
+        int from;
+        int t0_f;
+        int t0_n;
+        int tag_f;
+        int tag_n;
+        int gsn_f;
+        int gsn_n;
+        int start;
+        int first;
+        int last;
+        int next_start;
+        int flip_cycle;
+        int set_first;
+        int set_last;
+        int push;
+        int rise;
+        bit next;
+        bit [31:0] count;
+
+        // Windows and step times
+        irq_only(IrqParity, from);
+        irq_open(2, t0_f, tag_f, gsn_f);
+        irq_open(2, t0_n, tag_n, gsn_n);
+        for (int k = 0; k < FlipInputs; k++) begin
+          irq_hit(tag_f, ch_per_port + 2 * k, 1, IrqQuietAmp, t0_f + period + 10 + k);
+        end
+        start = idle_start(t0_f, 1);
+        first = start + FlipInputs + 6;
+        last = full ? first : start + FlipInputs + 11;
+        next_start = idle_start(t0_n, 0);
+        model_agrees(gsn_f + 1, start, FlipInputs + 18, what);
+        model_agrees(gsn_n, next_start, 18, what);
+
+        case (i)
+          0: flip_cycle = start - 1;
+          1: flip_cycle = start;
+          2: flip_cycle = first - 1;
+          3: flip_cycle = last;
+          default: flip_cycle = start + FlipInputs + 18;
+        endcase
+        next = flip_cycle >= last;
+        set_first = (next ? next_start + 6 : first) + 3;
+        set_last = (next ? next_start + (full ? 6 : 11) : last) + 3;
+
+        // Flip
+        wait_until(flip_cycle);
+        check(vif.next_cycle == flip_cycle, $sformatf(
+              "%s: flip in cycle %0d, planned for %0d", what, vif.next_cycle, flip_cycle));
+        void'(flip_membrane_bit(core, 0, 0));
+
+        // Status, pin and counter
+        if (next && last + 2 >= vif.next_cycle) expect_status(last + 3, IrqParity, 0, what);
+        expect_status(set_last, IrqParity, 1, what);
+        push = quiet_push(t0_n, 2);
+        read_at(push + 4, counter_addr("PARITY_ERRORS"), count);
+        check(count == counted + 1, $sformatf("%s: PARITY_ERRORS %0d, expected %0d", what,
+                                              count, counted + 1));
+        counted = count;
+        expect_irq(from, set_first - 1, 0, what);
+        rise = irq_rise(set_first, set_last);
+        check(rise >= 0, $sformatf("%s: irq did not rise from %0d to %0d", what, set_first,
+                                   set_last));
+        if (rise >= 0) expect_irq(rise, push, 1, what);
+        $display("FLIP %s: cycle %0d, S %0d, compares %0d to %0d, read by window %s, irq in %0d",
+                 what, flip_cycle, start, first, last, next ? "N" : "F", rise);
+        poisoned.push_back(!next);
+        poisoned.push_back(next);
+      end
+
+      // Poisoned flag of every record
+      wait_records(2 * FlipCases);
+      foreach (obs_rec[i]) begin
+        bit [63:0] rec;
+        void'($sscanf(obs_rec[i], "%h", rec));
+        if (i >= poisoned.size()) break;
+        check(rec[55:48] == 8'(i) && rec[61] == poisoned[i], $sformatf(
+              "record %0d of window %0d poisoned %0d, expected %0d", i, rec[55:48], rec[61],
+              poisoned[i]));
+      end
+      expect_nonzero = '{"PARITY_ERRORS"};
     endtask
 
     `include "cb_tb_random.svh"
