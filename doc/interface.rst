@@ -1206,6 +1206,12 @@ A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. The dat
 absolute priority over the scrubber, which walks the rows only in free cycles while CTRL.SCRUB_EN
 is 1.
 
+A layer's fire compare in cycle ``f`` reads the layer's membrane rows, and the decay unit writes
+the updated rows back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f``
+to ``f + 6`` is therefore overwritten by the write-back and is never seen, and a change from
+``f + 7`` on is read by the next step's compare of that layer. Only the rows of the layer being
+compared are written back.
+
 Requests that meet
 ------------------
 
