@@ -477,10 +477,10 @@ the queue stays full through that pass, the low pass of the step two after it an
 the step four after it, about 200 cycles, so a hold defined by POOL_STALL would end too early
 for the checker. A full queue drops its ready, the conditioner holds its sample, the ingest FIFO
 fills and ``hit_ready`` falls, as with the crossbar buffer before, but up to 15 steps later.
-Nothing is dropped. Once the lane
-takes the head entry, the head reads the next entry from the macro a cycle later, which frees a
-row, and the registered ready rises in the cycle after that. The restart costs two cycles more
-than before, so ``T_hold`` grows by 2. The table wait goes away, and the ``hit_ready`` bounds
+Nothing is dropped. Once the lane takes the head entry, the head reads the next entry from the
+macro a cycle later, which frees a row, and the registered ready rises in the cycle after that.
+The restart therefore takes two cycles more than the crossbar buffer did, and the specification
+counts them in the tail of ``T_hold``. The table wait goes away, and the ``hit_ready`` bounds
 become:
 
 .. list-table::
@@ -491,35 +491,38 @@ become:
      - Longest run of ``hit_ready`` low
    * - no pool stall and no full descriptor queue
      - ``T_ready``, unchanged
-   * - starting in a queue hold
-     - ``T_hold`` of the specification, 282 at full size with one parameter set, 4996 when
-       RELEASE_DELAY 4095 is followed by steps of ``P = 72`` and 226 at small size after the
-       same drop
+   * - queue hold at full size, one parameter set with RELEASE_DELAY from its minimum up to
+       ``22 * P``
+     - 273
+   * - queue hold at full size, any other case with ``18 + caps`` below every ``P`` in use
+     - ``T_hold`` of the specification, at most 2674 (RELEASE_DELAY 4095 followed by steps of
+       ``P = 72``)
+   * - queue hold at small size
+     - 51 for any traffic
 
-Both earlier forms of ``T_hold`` counted from the held step. They let the first step that the
-queue passes on free the rest of the conditioner's flush, which needs a sample on every channel
-of that step. A port whose queued head steps hold little more than their seal tokens frees a few
-entries per step, and every further step it must pass needs another high pass and possibly
-another step end, so the wait had no bound set by the parameters alone. We now count from the
-step ``G`` whose flush holds the conditioner. The queue can only be full while ``G - 15`` is
-still in it, so the wait ends with the step that gives ``G - 21`` its room, ``G - 37``, whatever
-the queued steps hold. With one parameter set and ``RELEASE_DELAY <= 22 * P`` that step ends
-before ``T_end(G + 1)``, and a run lasts at most the tail of ``4 * ChPerPort + 26`` cycles.
+We count a run from the step ``G`` whose flush holds the port's conditioner, not from the held
+step. Earlier forms of ``T_hold`` counted from the held step and let the first step that the queue
+passed on free the rest of the flush, so a port whose queued steps carry little more than their
+seal tokens then had no bound. The queue can only be full while ``G - 15`` is still in it, so the
+run ends with the step that gives ``G - 21`` its room, ``G - 37``, whatever the queued steps hold.
+From the end of ``G - 37`` the lanes, the queue and the conditioner need a tail of at most
+``4 * ChPerPort + 17`` cycles, counted stage by stage in the Overload section of the
+specification.
 
-After a drop of RELEASE_DELAY the steps of the new window can wait in the descriptor queue
-behind the long releases of the old window, fill it and miss their own release. The earlier
-after-drop bound took ``G - 29`` as released on schedule and so did not cover these runs. We now
-count from the lanes' state when the run starts. The high pass of ``G - 22`` is then done, so
-every step up to ``G - 26`` is complete and every step before ``G - 58`` has ended. A missed
-step is released when it completes, so every step up to ``G - 29`` is released by the later of
-the run's start and ``T_end(G - 29) + W``, and from then on at most 21 shed steps run after the
-step in progress. The bound no longer needs any release on schedule. It is still loose, because
-it starts the shed steps only at that release and counts each at its cap, and it gives 4996 for
-the drop to ``P = 72``, of which 822 cycles allow for the tail of ``G - 16`` still queued while
-the conditioner writes ``G``. At small size the same count leaves only ``G - 57`` to run before
-``G - 56`` starts, so the bound is ``D_max``, the tail and the older head step, 226 cycles. A
-queue head more than one step older needs sparse queued steps and adds up to 822 cycles per
-step (122 at small size). We have not bounded the number of such steps by the parameters.
+The end of ``G - 37`` is bounded there by induction over the steps, which shows that every step
+is released and complete within ``W_eff`` cycles of its ``T_end``. ``W_eff`` is the largest
+RELEASE_DELAY of the windows involved or the RELEASE_DELAY minimum of their largest HIT_LATENCY,
+whichever is larger. The bound takes no release on schedule and no count of the queued steps, so
+it also holds after a drop of RELEASE_DELAY, with release misses and below the minimum. It needs
+every shed step to be shorter than the shortest STEP_PERIOD in use, that is ``18 + caps`` below
+that period for the caps of every window. The COMMIT check gives this within one parameter set.
+With one parameter set and ``RELEASE_DELAY <= 22 * P`` a run lasts at most the tail and the hold
+causes no release miss. At small size the pool never fills, only a full descriptor queue holds
+the lanes, and the bound reduces to a tail of ``4 * ChPerPort + 19`` cycles.
+
+The top-level test ``hold_drop_late_end`` places the end of ``G - 37`` as late as a drop allows
+and checks that port 0's longest run ends within the tail after it. The binner unit testbench
+checks the two-cycle restart (``queue_full_pool_stall``).
 
 The reference model's pool rule still holds. A step's ``n`` events enter the pool no earlier than
 ``2n`` cycles after its last port seal, because the queue adds no cycle on the path of the last
@@ -606,9 +609,13 @@ small size uses the behavioral model.
 
 Open points:
 
-- The two extra restart cycles in ``T_hold`` are derived, not measured.
-- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths, not measured
-  at the top level.
+- ``T_hold`` is not bounded after a drop to a shorter STEP_PERIOD when a window's caps give
+  ``18 + caps`` at or above the shortest period in use. Its shed steps can then fall behind the
+  shorter steps that follow.
+- The statement that the conditioners and lanes keep pace with the bounds on the step ends is
+  argued from the stage lengths, not proved cycle by cycle.
+- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. The tests at
+  the ``HL_eff`` minimum run it only for their own traffic, and its margin has not been measured.
 - The peak of 975 entries is reached only with at least 17 dense steps on the early port behind
   a port sealed by the timer at HIT_LATENCY 1023 and ``P = 72``. The ``lane_hold_*`` tests run 8.
 
