@@ -188,15 +188,26 @@ holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entrie
 one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 3691) let the oldest
 step in the held lane's pool start at its release. They were replaced by 3352 and 5758, which
-count the steps ahead that hold no room in the lane. The bounds now in the Overload section of
-the specification count back from the step that the port's conditioner flushes, so they need no
-premise on the port's traffic with one parameter set. They give 282 at full size with one
-parameter set and ``RELEASE_DELAY <= 22 * P``, and 4996 for RELEASE_DELAY 4095 followed by steps
-of ``P = 72``. After a drop, a queue head more than one step older than the specification counts
-needs sparse queued steps and adds up to 822 cycles per step, and their number is not bounded by
-the parameters alone.
-The second form counts from the state of the lanes at the start of the run, so it holds with
-release misses and below the RELEASE_DELAY minimum as well.
+count the steps ahead that hold no room in the lane, and then by 282 and 4996 at full size and
+226 at small size, counted back from the step that the port's conditioner flushes. That form
+still added up to 822 cycles for every queue head older than ``G - 15`` after a drop of
+RELEASE_DELAY, with no bound on the number of such heads.
+
+The bound now in the Overload section of the specification bounds the end of ``G - 37`` from
+``W_eff`` for any queued steps and counts the tail stage by stage as ``4 * ChPerPort + 17``
+cycles. It gives 273 at full size with one parameter set and RELEASE_DELAY from its minimum up
+to ``22 * P``, at most 2674 after a drop (RELEASE_DELAY 4095 followed by steps of ``P = 72``)
+and 51 at small size for any traffic. It needs no release on schedule, so it holds with release
+misses and below the RELEASE_DELAY minimum as well, but it needs ``18 + caps`` of every window
+below the shortest STEP_PERIOD in use. Three points remain open:
+
+- After a drop to a shorter STEP_PERIOD, a window whose caps give ``18 + caps`` at or above the
+  shortest period can fall behind the shorter steps that follow, and no bound is given.
+- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. The tests at
+  the ``HL_eff`` minimum run it only for their own traffic, and its margin has not been measured.
+- The statement that the conditioners and lanes keep pace with the bounds on the step ends is
+  argued from the stage lengths, not proved cycle by cycle.
+
 The cases below failed for the proposal as first written. The fix column gives the change made.
 
 .. list-table::
@@ -282,11 +293,12 @@ The cases below failed for the proposal as first written. The fix column gives t
        bound rested on the port's traffic.
      - medium
      - ``T_hold`` is counted back from the step ``G`` whose flush holds the conditioner. The
-       queue is full only while ``G - 15`` is in it, so the wait ends with the end of ``G - 37``
-       whatever the queued steps hold. The bound after a drop of RELEASE_DELAY counts from the
-       state of the lanes at the first cycle of the run and takes ``G - 29`` as released by
-       ``max(t, T_end(G - 29) + W)``, so it needs no release on schedule.
-     - ``hold_sparse_backlog``, ``hold_one_set_backlog``, ``hold_small_drop``
+       queue is full only while ``G - 15`` is in it, so a run ends within ``4 * ChPerPort + 17``
+       cycles after the end of ``G - 37`` whatever the queued steps hold. The end of ``G - 37``
+       is bounded by induction over the steps from ``W_eff``, which needs no release on
+       schedule and no count of older queue heads.
+     - ``hold_drop_late_end`` ends ``G - 37`` as late as a drop allows and checks the run's end
+       against the tail. ``hold_sparse_backlog``, ``hold_one_set_backlog``, ``hold_small_drop``
    * - A macro read issued in a one-cycle reset returns after it. The reset clears the
        pointers, the row count, the head's valid bits and its step count, but not the reads in
        flight. In the reset cycle the count and the valid bits still hold their old values, so
