@@ -59,6 +59,7 @@ module cb_window_timer
   // WINDOW START
   // ==========================================================================
   fe_params_t                          fe_new;
+  logic       [NumTags-1:0]            tag_ended;
   logic                                tag_live;
   logic                                accept;
   logic       [  StepW-1:0]            last_programmed;
@@ -81,10 +82,15 @@ module cb_window_timer
   // The first window after reset always takes the shadows, even if no commit is flagged.
   assign fe_new = (cfg.ws_commit_pending | ~fe_loaded_q) ? cfg.ws_fe : fe_q;
 
-  // A closed window stays live until the timer has sealed its last step.
-  assign tag_live = tag_live_q[window_tag] & ~(tag_closed_q[window_tag] & gsn_reached(
-      seal_ptr_q, tag_last_gsn_q[window_tag]
-  ));
+  // A closed window stays live until the timer has sealed its last step. Every tag is compared
+  // ahead of the lookup, so that window_tag only selects a bit on its way to the accept.
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      tag_ended[t] = tag_closed_q[t] & gsn_reached(seal_ptr_q, tag_last_gsn_q[t]);
+    end
+  end
+
+  assign tag_live = tag_live_q[window_tag] & ~tag_ended[window_tag];
 
   assign accept = window_start & ~open_q & ~cfg.ws_pause & ~init_q & ~tag_live & ~cfg.ws_pq_full;
 
@@ -304,9 +310,7 @@ module cb_window_timer
       tag_closed_q    <= '0;
       tag_last_gsn_q  <= '0;
     end else begin
-      for (int t = 0; t < NumTags; t++) begin
-        if (tag_closed_q[t] && gsn_reached(seal_ptr_q, tag_last_gsn_q[t])) tag_live_q[t] <= 1'b0;
-      end
+      tag_live_q <= tag_live_q & ~tag_ended;
 
       if (accept) begin
         tag_valid_q[window_tag]     <= 1'b1;
