@@ -784,8 +784,8 @@ unshed steps do not end next to the release of ``G - 29``. The full-size tests a
 59, 94 and 66 release misses, which the bound covers.
 
 At small size the sample queue of a port holds back the flush of its step ``G`` only until step
-``G - 56`` has started and the lanes have passed that start on, which the specification bounds
-within ``T_hold = 4 * ChPerPort + 19`` cycles (51). A run can start only once step ``G + 2`` is in
+``G - 56`` has started and the lanes have passed that start on, and the specification bounds
+that hold by ``T_hold = 4 * ChPerPort + 19`` cycles (51). A run can start only once step ``G + 2`` is in
 progress. With RELEASE_DELAY at most 4095, ``P`` at least 72 and ``D_max`` (46) below ``P``, the
 step in progress is at most 58 steps past the last started one, so a run can only start inside
 the tail. In hold_small_drop, ``G - 56`` is the last long-delay step, released in cycle 9256,
