@@ -25,6 +25,7 @@ POOL_DEPTH = 1024
 DESC_DEPTH = 32
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
+MEMBRANE_WRITE_BACK = 7  # a layer's membrane rows are written back in f + 7 of its compare
 HOOK_LAG = 12  # the testbench's hooks of a step, the readout write-back last, are in by E + 12
 
 # Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
@@ -441,6 +442,7 @@ class Engine:
         self.running = None
         self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, slot, bit)
         self.membrane_undecided = []  # (cycle, core, reason)
+        self.membrane_lost = []  # (cycle, core, gsn of the write-back)
         self.reads = []
         self.staging_defined = [0xFFFFFFFF] * 4
         self.irq_clears = []
@@ -1027,33 +1029,40 @@ class Engine:
         return data.reshape(-1)
 
     def membrane_compares(self, core, start, n_in, n_s1, end):
-        """First and last compare of a core in a step. The layer of a membrane slot is not
-        specified, so a core that hosts layer 2 or the readout as well gives a range."""
-        first = start + n_in + 6
+        """Fire compares of the layers a core hosts in a step. The layer of a membrane slot is
+        not specified, so a core that hosts layer 2 or the readout as well gives two."""
+        compares = [start + n_in + 6]
         if core < self.geo.l2_cores:
-            return first, start + n_in + n_s1 + 11
-        if core == self.geo.ro_core:
-            return first, end - 2
-        return first, first
+            compares.append(start + n_in + n_s1 + 11)
+        elif core == self.geo.ro_core:
+            compares.append(end - 2)
+        return compares
 
     def read_membrane_flips(self, step, start, n_in, n_s1, end, done):
-        """Every stored membrane is read by its layer's compare in every step. A flip of cycle c
-        is seen by the first compare after c, so it belongs to this step when c lies before the
-        core's first compare and to a later step from its last compare on."""
+        """Every stored membrane is read by its layer's compare f in every step and written back
+        in f + 7. A flip of cycle c belongs to this step when c lies before f, is overwritten
+        when it lies in f to f + 6 and goes to a later step from f + 7 on. A slot of a core with
+        two layers is placed only where both of them give the same outcome."""
         kept = []
         words = {}
         for flip in self.membrane_flips:
             cycle, core, slot, bit = flip
-            first, last = self.membrane_compares(core, start, n_in, n_s1, end)
-            if cycle >= last:
+            compares = self.membrane_compares(core, start, n_in, n_s1, end)
+            outcomes = {"read" if cycle < compare else
+                        "lost" if cycle < compare + MEMBRANE_WRITE_BACK else "later"
+                        for compare in compares}
+            if outcomes == {"later"}:
                 kept.append(flip)
             elif cycle < INIT_CYCLES:
                 self.membrane_undecided.append((cycle, core, "lies in init, which clears the "
                                                 "membranes in cycles that are not specified"))
-            elif cycle >= first:
-                self.membrane_undecided.append((cycle, core, "lies between the compares from "
-                                                "%d to %d of GSN %d, and the layer of its slot "
-                                                "is not specified" % (first, last, step.gsn)))
+            elif len(outcomes) > 1:
+                self.membrane_undecided.append((
+                    cycle, core, "lies between the compares %s of GSN %d and their write-backs, "
+                    "and the layer of its slot is not specified" % (
+                        " and ".join(map(str, compares)), step.gsn)))
+            elif outcomes == {"lost"}:
+                self.membrane_lost.append((cycle, core, step.gsn))
             else:
                 words.setdefault(core, {}).setdefault((slot, bit), []).append(cycle)
         self.membrane_flips = kept
@@ -1068,10 +1077,11 @@ class Engine:
                 continue
             if not flipped:
                 continue
-            first, last = self.membrane_compares(core, start, n_in, n_s1, end)
-            self.count("PARITY_ERRORS", first, bound=done)
+            compares = self.membrane_compares(core, start, n_in, n_s1, end)
+            self.count("PARITY_ERRORS", compares[0], bound=done)
             step.window.poisoned = True
-            self.irq_set(IRQ_PARITY, first + IRQ_AFTER_COMPARE, last + IRQ_AFTER_COMPARE)
+            self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE,
+                         compares[-1] + IRQ_AFTER_COMPARE)
 
     def execute(self, step, start, shed):
         geo = self.geo
@@ -1767,6 +1777,9 @@ def segment_lines(geometry, text, final):
         messages.append("error: the membrane flip of cycle %d in core %d %s, so its compare "
                         "cannot be decided" % (cycle, core, reason))
         status = 6
+    for cycle, core, gsn in engine.membrane_lost:
+        messages.append("the membrane flip of cycle %d in core %d is overwritten by the "
+                        "write-back of GSN %d" % (cycle, core, gsn))
     for cycle, port, held, slots in engine.undecided:
         messages.append("error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
                         "held, so the slot limit cannot be decided" % (cycle, port, held, slots))

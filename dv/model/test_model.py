@@ -889,40 +889,77 @@ def membrane_flip_stimulus(flips):
     return stim, t0, start
 
 
-@pytest.mark.parametrize("offset,poisoned", [
-    (-1, 0),  # before the start
-    (0, 0),  # in the start cycle
-    (8, 0),  # in the cycle before the layer 1 compare
-    (9, 1),  # in the compare cycle
-    (21, 1),  # after the end
+# Poisoned flag of windows 0 and 1 for each outcome of a flip
+FLIP_POISONED = {"F": [1, 0], "lost": [0, 0], "N": [0, 1]}
+
+
+@pytest.mark.parametrize("offset,outcome", [
+    (-1, "F"),  # before the start
+    (0, "F"),  # in the start cycle
+    (8, "F"),  # in f - 1
+    (9, "lost"),  # in the compare cycle f
+    (12, "lost"),  # in f + 3
+    (15, "lost"),  # in f + 6
+    (16, "N"),  # in the write-back cycle f + 7
+    (21, "N"),  # in the end cycle
 ])
-def test_membrane_flip_read_by_first_compare_after_it(offset, poisoned):
+def test_membrane_flip_in_layer1_core(offset, outcome):
     stim, t0, start = membrane_flip_stimulus([(offset, 7, 0, 0)])
-    compare = start + 9 if poisoned == 0 else start + PERIOD + 6
-    read_irq(stim, [compare + 2, compare + 3])
-    _, result = run(stim, t0 + 3000, small=False)
+    compares = [start + 9, start + PERIOD + 6]
+    read_irq(stim, [compare + delta for compare in compares for delta in (2, 3)])
+    engine, result = run(stim, t0 + 3000, small=False)
     steps = result["steps"]
     assert steps[1][3:5] == [start, 21] and steps[2][3:5] == [start + PERIOD, 18]
-    assert [record_field(record, 61, 1) for record in result["records"]] == [
-        int(window == poisoned) for window in (0, 1)]
-    assert result["counters"]["PARITY_ERRORS"] == 1
+    poisoned = FLIP_POISONED[outcome]
+    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
+    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
+    assert engine.membrane_lost == ([(start + offset, 7, 1)] if outcome == "lost" else [])
+    set_cycle = compares[poisoned.index(1)] + 3 if any(poisoned) else None
     reads = read_expectations(result["lines"])
-    assert irq_bit(reads, compare + 2, 1) == 0 and irq_bit(reads, compare + 3, 1) == 1
+    for compare in compares:
+        for first_access in (compare + 2, compare + 3):
+            assert irq_bit(reads, first_access, 1) == int(
+                set_cycle is not None and first_access >= set_cycle)
 
 
-@pytest.mark.parametrize("offset,poisoned", [(8, 0), (14, 1)])
-def test_membrane_flip_in_layer2_core(offset, poisoned):
-    stim, t0, start = membrane_flip_stimulus([(offset, 0, 0, 0)])
-    _, result = run(stim, t0 + 3000, small=False)
-    assert [record_field(record, 61, 1) for record in result["records"]] == [
-        int(window == poisoned) for window in (0, 1)]
+@pytest.mark.parametrize("small,core,offset,outcome", [
+    (False, 0, 8, "F"),
+    (False, 0, 14, "lost"),  # layer 2 compare
+    (False, 0, 15, "lost"),  # layer 1 write-back less one
+    (False, 0, 21, "N"),  # layer 2 write-back
+    (True, 0, 8, "F"),
+    (True, 0, 14, "lost"),
+    (True, 0, 15, "lost"),
+    (True, 0, 21, "N"),
+    (False, 4, 8, "F"),
+    (False, 4, 26, "N"),  # readout write-back
+])
+def test_membrane_flip_in_two_layer_core(small, core, offset, outcome):
+    stim, t0, start = membrane_flip_stimulus([(offset, core, 0, 0)])
+    engine, result = run(stim, t0 + 3000, small=small)
+    assert result["steps"][1][3:5] == [start, 21]
+    poisoned = FLIP_POISONED[outcome]
+    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
+    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
+    assert engine.membrane_lost == ([(start + offset, core, 1)] if outcome == "lost" else [])
+    assert not engine.membrane_undecided
 
 
-def test_membrane_flip_between_compares_undecided(tmp_path, capsys):
-    stim, t0, _ = membrane_flip_stimulus([(9, 0, 0, 0)])
+@pytest.mark.parametrize("core,offset", [(0, 9), (0, 13), (0, 16), (0, 20), (4, 12), (4, 16),
+                                         (4, 25)])
+def test_membrane_flip_between_compares_undecided(tmp_path, capsys, core, offset):
+    stim, t0, _ = membrane_flip_stimulus([(offset, core, 0, 0)])
     stim.save(tmp_path / "stim.log", t0 + 3000)
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 6
     assert "layer of its slot is not specified" in capsys.readouterr().err
+
+
+def test_membrane_flip_lost_after_read_flip():
+    stim, t0, start = membrane_flip_stimulus([(-10, 7, 0, 0), (12, 7, 0, 0)])
+    engine, result = run(stim, t0 + 3000, small=False)
+    assert [record_field(record, 61, 1) for record in result["records"]] == [1, 0]
+    assert result["counters"]["PARITY_ERRORS"] == 1
+    assert engine.membrane_lost == [(start + 12, 7, 1)]
 
 
 def test_membrane_flips_of_one_word():
