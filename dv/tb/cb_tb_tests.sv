@@ -3292,14 +3292,16 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // MEMBRANE FLIP WINDOWS
     // ========================================================================
-    localparam int FlipCases = 5;
+    localparam int FlipCases = 7;
     localparam int FlipInputs = 3;
+    localparam int FlipWriteBack = 7;  // membrane write-back after the compare
 
     // Each case flips one stored membrane bit around step 1 of a two-step window F, with window
-    // N behind it. The compare that reads the flip decides whether F or N is poisoned. Core 7
-    // hosts layer 1 alone, so its flips are read exactly in the layer 1 compare. At small size
-    // core 0 also hosts layer 2 and the layer of the flipped slot is not specified, so no flip
-    // falls between its two compares there and the set cycle of PARITY is checked as a range.
+    // N behind it. A flip before a compare poisons the window of that step, one from the compare
+    // to the cycle before its write-back is overwritten, and a later one is read by N. Core 7
+    // hosts layer 1 alone. At small size core 0 also hosts layer 2 and the layer of the flipped
+    // slot is not specified, so the cases are placed where both layers give the same outcome,
+    // and the set cycle of PARITY is checked as a range.
     task test_membrane_flip_windows();
       bit full = ch_per_port == ChPerPortFull;
       int core = full ? 7 : 0;
@@ -3307,7 +3309,9 @@ package cb_tb_tests_pkg;
       bit [31:0] counted = 0;
       string names[FlipCases] = '{"before the start", "in the start cycle",
                                   "in the cycle before the first compare",
-                                  "in the last compare cycle", "in the end cycle"};
+                                  "in the last compare cycle",
+                                  "in the cycle before the first write-back",
+                                  "in the last write-back cycle", "in the end cycle"};
       fork
         watch_irq();
       join_none
@@ -3329,12 +3333,15 @@ package cb_tb_tests_pkg;
         int first;
         int last;
         int next_start;
+        int next_last;
         int flip_cycle;
         int set_first;
         int set_last;
         int push;
         int rise;
+        bit lost;
         bit next;
+        string reader;
         bit [31:0] count;
 
         // Windows and step times
@@ -3348,6 +3355,7 @@ package cb_tb_tests_pkg;
         first = start + FlipInputs + 6;
         last = full ? first : start + FlipInputs + 11;
         next_start = idle_start(t0_n, 0);
+        next_last = next_start + (full ? 6 : 11);
         model_agrees(gsn_f + 1, start, FlipInputs + 18, what);
         model_agrees(gsn_n, next_start, 18, what);
 
@@ -3356,11 +3364,14 @@ package cb_tb_tests_pkg;
           1: flip_cycle = start;
           2: flip_cycle = first - 1;
           3: flip_cycle = last;
+          4: flip_cycle = first + FlipWriteBack - 1;
+          5: flip_cycle = last + FlipWriteBack;
           default: flip_cycle = start + FlipInputs + 18;
         endcase
-        next = flip_cycle >= last;
+        lost = flip_cycle >= last && flip_cycle < first + FlipWriteBack;
+        next = flip_cycle >= last + FlipWriteBack;
         set_first = (next ? next_start + 6 : first) + 3;
-        set_last = (next ? next_start + (full ? 6 : 11) : last) + 3;
+        set_last = (next ? next_last : last) + 3;
 
         // Flip
         wait_until(flip_cycle);
@@ -3369,21 +3380,33 @@ package cb_tb_tests_pkg;
         void'(flip_membrane_bit(core, 0, 0));
 
         // Status, pin and counter
-        if (next && last + 2 >= vif.next_cycle) expect_status(last + 3, IrqParity, 0, what);
-        expect_status(set_last, IrqParity, 1, what);
+        if (lost) begin
+          expect_status(next_last + 3, IrqParity, 0, what);
+        end else begin
+          if (next && last + 2 >= vif.next_cycle) expect_status(last + 3, IrqParity, 0, what);
+          expect_status(set_last, IrqParity, 1, what);
+        end
         push = quiet_push(t0_n, 2);
         read_at(push + 4, counter_addr("PARITY_ERRORS"), count);
-        check(count == counted + 1, $sformatf("%s: PARITY_ERRORS %0d, expected %0d", what,
-                                              count, counted + 1));
+        check(count == counted + !lost, $sformatf("%s: PARITY_ERRORS %0d, expected %0d", what,
+                                                  count, counted + !lost));
         counted = count;
-        expect_irq(from, set_first - 1, 0, what);
-        rise = irq_rise(set_first, set_last);
-        check(rise >= 0, $sformatf("%s: irq did not rise from %0d to %0d", what, set_first,
-                                   set_last));
-        if (rise >= 0) expect_irq(rise, push, 1, what);
-        $display("FLIP %s: cycle %0d, S %0d, compares %0d to %0d, read by window %s, irq in %0d",
-                 what, flip_cycle, start, first, last, next ? "N" : "F", rise);
-        poisoned.push_back(!next);
+        if (lost) begin
+          expect_irq(from, push, 0, what);
+          rise = -1;
+        end else begin
+          expect_irq(from, set_first - 1, 0, what);
+          rise = irq_rise(set_first, set_last);
+          check(rise >= 0, $sformatf("%s: irq did not rise from %0d to %0d", what, set_first,
+                                     set_last));
+          if (rise >= 0) expect_irq(rise, push, 1, what);
+        end
+        if (lost) reader = "no window";
+        else if (next) reader = "window N";
+        else reader = "window F";
+        $display("FLIP %s: cycle %0d, S %0d, compares %0d to %0d, read by %s, irq in %0d", what,
+                 flip_cycle, start, first, last, reader, rise);
+        poisoned.push_back(!lost && !next);
         poisoned.push_back(next);
       end
 
