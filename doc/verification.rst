@@ -35,17 +35,23 @@ A few points of the model need care when reading its results:
   datapath cycles. Single flipped bits do not change any value, so everything else is still
   compared.
 - A membrane bit flipped by the testbench is logged as an MFLIP line with the cycle in which
-  the stored bit changes. Every stored membrane is read by its layer's compare in every step,
-  and a flip of cycle ``c`` is read by the first compare after ``c``. That step counts
-  PARITY_ERRORS and poisons its window. A flip in a step's compare cycle or later is therefore
-  read by the next step, because the specification gives the compare as the only membrane access
-  of the step and no later write-back that could overwrite the flip. The flipped value itself is
-  not modelled, and the test places the flip where it cannot change a result.
+  the stored bit changes. Every stored membrane is read by its layer's compare ``f`` in every
+  step and written back with fresh parity in ``f + 7``. A flip before ``f`` is read by that
+  compare, so the step counts PARITY_ERRORS and poisons its window. A flip in ``f`` to ``f + 6``
+  is overwritten by the write-back. It counts nothing, poisons nothing, and the model prints it
+  as overwritten. A flip from ``f + 7`` on goes to the next step's compare of the layer. The
+  flipped value itself is not modelled, and the test places the flip where it cannot change a
+  result.
 - Cores 5 to 7 at full size host layer 1 alone. The specification does not say which layer a
-  membrane slot of the other cores belongs to, so a flip between the first and the last compare
-  of such a core cannot be placed, and the model exits with status 6. It does the same for a
-  flip during init and for two flipped bits of one core that the same step reads, because they
-  may share a parity word. Two flips of the same bit cancel.
+  membrane slot of the other cores belongs to, so the model places a flip in such a core only
+  where both of its layers give the same outcome, and exits with status 6 elsewhere. In a core
+  with the compares ``f1`` of layer 1 and ``f2`` of layer 2, a flip before ``f1`` is read, one in
+  ``f2`` to ``f1 + 6`` is lost (two cycles without layer 1 spike events, one with a single event
+  and none with more), and one from ``f2 + 7`` on goes to the next step. The readout core has no
+  cycle in which both layers lose a flip, because its readout compare comes after the layer 1
+  write-back. The model also exits with status 6 for a flip during init and for two flipped bits
+  of one core that the same step reads, because they may share a parity word. Two flips of the
+  same bit cancel, and a flip that is overwritten cancels nothing.
 - Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
   over the windows since reset. From the first window below its minimum, the model checks the
   run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks
@@ -284,6 +290,14 @@ Model tests
        test_irq_late_trigger_after_issue, test_irq_parity_after_layer1_compare
      - the set cycles of WIN_REFUSED, OVERRUN, RECORD, REC_DROP, DED, SEC, TRIG_LATE and PARITY,
        with the cycle before each, and a W1C one cycle before a set cycle and in it
+   * - test_membrane_flip_in_layer1_core, test_membrane_flip_in_two_layer_core,
+       test_membrane_flip_between_compares_undecided, test_membrane_flip_lost_after_read_flip,
+       test_membrane_flips_of_one_word
+     - a membrane flip in core 7 at ``S - 1``, ``S``, ``f - 1``, ``f``, ``f + 3``, ``f + 6``,
+       ``f + 7`` and ``E`` of a step, read by that step, lost or read by the next step, with the
+       records, PARITY_ERRORS and the PARITY set cycle. In cores 0 and 4 at full size and core
+       0 at small size the outcomes where both layers agree, and status 6 where they do not.
+       A lost flip after a read one of the same bit, two flips of one bit and two of one word
    * - test_layer1_spike_vector_128_bits
      - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
@@ -558,15 +572,23 @@ small size only.
        two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
        STEP_OVERRUN must count the two. Full and small size
    * - membrane_flip_windows
-     - one stored membrane bit flipped around step 1 of a two-step window, whose three input
-       events fire no neuron, in five cases. A flip in ``S - 1``, in ``S`` or in the cycle
-       before the core's first compare must poison that window, and a flip in the core's last
-       compare cycle or in ``E`` must poison the window behind it. At full size the flip is in
+     - one stored membrane bit flipped around step 1 of a two-step window F, whose three input
+       events fire no neuron, with window N behind it, in seven cases. With ``f`` the core's
+       compare, a flip in ``S - 1``, in ``S`` or in ``f - 1`` must poison F, one in ``f`` or in
+       ``f + 6`` must poison neither window and leave PARITY_ERRORS, IRQ_STATUS and ``irq``
+       unchanged, and one in ``f + 7`` or in ``E`` must poison N. At full size the flip is in
        core 7, which hosts layer 1 alone, and ``irq`` must rise exactly three cycles after the
-       compare that reads it. At small size it is in core 0, which also hosts layer 2, and
-       ``irq`` must rise from three cycles after the layer 1 compare to three cycles after the
-       layer 2 compare. Each case reads IRQ_STATUS and PARITY_ERRORS, the step times must match
-       the model's STEP lines, and every result is compared with the model. Full and small size
+       compare that reads it. At small size it is in core 0, which also hosts layer 2 (compares
+       ``f1`` and ``f2 = f1 + 5``), so the lost and late cases are placed where both layers
+       agree: ``f2``, ``f1 + 6``, ``f2 + 7`` and ``E``, of which the last two are the same
+       cycle. There ``irq`` must rise from three cycles after the first compare that can read
+       the flip to three cycles after the second. Each case reads IRQ_STATUS and PARITY_ERRORS,
+       the step times must match the model's STEP lines, and every result is compared with the
+       model. Note that the ``f + 7`` flip lands on the clock edge at which the core monitor
+       sees the write-back, and both are nonblocking writes to one RAM word. The case passes
+       only because the simulator applies the probe's write after the RAM's own, an order the
+       language does not fix, and because the written bit equals the stored one. Full and small
+       size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
