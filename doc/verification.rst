@@ -584,11 +584,10 @@ small size only.
        cycle. There ``irq`` must rise from three cycles after the first compare that can read
        the flip to three cycles after the second. Each case reads IRQ_STATUS and PARITY_ERRORS,
        the step times must match the model's STEP lines, and every result is compared with the
-       model. Note that the ``f + 7`` flip lands on the clock edge at which the core monitor
-       sees the write-back, and both are nonblocking writes to one RAM word. The case passes
-       only because the simulator applies the probe's write after the RAM's own, an order the
-       language does not fix, and because the written bit equals the stored one. Full and small
-       size
+       model. The ``f + 7`` flip shares its clock edge with the write-back, so the probe applies
+       every flip one time unit after the edge, behind the RAM's own write. Every case flips bit 0
+       of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
+       and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

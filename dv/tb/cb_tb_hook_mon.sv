@@ -112,11 +112,12 @@ module cb_tb_ff_probe #(
   int flips_asked;
   int flips_done;
 
-  // The RAM writes its array with nonblocking assignments only, so the flip is one as well
+  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
+  // that edge and never races it
   always @(posedge clk) begin
     if (flips_asked != flips_done) begin
-      cb_ram_ff.mem[flip_addr][flip_bit] <= ~cb_ram_ff.mem[flip_addr][flip_bit];
       flips_done = flips_asked;
+      #1 cb_ram_ff.mem[flip_addr][flip_bit] = ~cb_ram_ff.mem[flip_addr][flip_bit];
     end
   end
 

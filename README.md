@@ -227,18 +227,22 @@ Each line is a failing test, a missed target or a weakness found while building 
   landing on a machine shared by eight layouts. The first run of the resized binner front end
   failed in global routing with 122 overflowing edges. A second attempt needs pins on more edges
   or a wider logic strip between its macro columns.
-- Inputs that reach outputs combinationally inside a partition take the SDC's 40% budget at both
-  ends. The noise conditioner shows -0.15 ns at global routing on `ing_gsn` to `ing_ready`, and
-  the binner front end -2.48 ns after its clock tree on `window_tag` to `win_refused`, where the
-  full-design `make sta` has +2.45 ns and +2.17 ns for these units. Such paths need budgets of
-  their own in the SDC.
+- Ports on a path that crosses a partition in one cycle now have crossing times of their own in
+  `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
+  `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
+  crossing, most of it the synthesis buffer tree behind the accept, which the layout rebuilds.
+  The registers' side of that path needs 2.73 ns in synthesis, 0.33 ns more than the crossing
+  leaves it, and their layout runs with the 40% budget. Two crossing times rest on the RTL of a
+  finished or running layout, not on its constraints: the ingest's `ing_gsn` (1.56 ns after the
+  edge) and the status bits that the registers take at their port (0.84 ns). Neither layout was
+  timed against them.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
   the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
   the flow adds hold buffers behind the outputs there.
-- The SDC gives every port the same 40% budget outside the unit. The path from the descriptor
-  queue's head through the sequencer's pop to the pool read address and enable of the lanes is
-  combinational across three units in one cycle and has no budget of its own. It is timed as
-  one path only in the full-design `make sta`.
+- The pop path from the descriptor queue's head through the sequencer to the pool read of the
+  lanes crosses three partitions in one cycle. The crossing times give the binner 40% of the
+  period to bring the head out, the sequencer its own 20% and the lane 40% to its macro pins,
+  and the whole path is timed as one only in the full-design `make sta`.
 - Netlist runs compare records, triggers, register reads and counters, not the internal step
   lines, because the bound monitors need the RTL hierarchy. At the full size only
   `reset_mid_traffic` is run, because a pass is limited to 900 s and the build takes about 25
@@ -252,27 +256,29 @@ Each line is a failing test, a missed target or a weakness found while building 
   depth 6 only (`queue_conservation`). The bounded `bin_release` proof does not reach a sample
   queue's macro rows, so only the unbounded `bin_conservation` covers them. The property also
   runs as concurrent SVA in every simulation.
-- The stage 3 bound `T_hold` is now counted back from the step whose flush blocks the port's
-  conditioner. With one parameter set it holds for any traffic (282 cycles at full size). After
-  a drop of RELEASE_DELAY between windows it is 4996 cycles at full size (RELEASE_DELAY 4095
-  followed by `P = 72`) and 226 at small size, counting a sample queue head at most one step
-  older than the derivation's own. A head further back needs sparse queued steps and adds up to
-  822 cycles per step (122 at small size), and the specification does not bound the number of
-  such steps by the parameters alone. Three rounds of derivation left this case open. The tests
-  reach 88 of 282 cycles with one parameter set (`hold_one_set_backlog`) and 1535 of 4891 after
-  a drop (`hold_sparse_backlog`, with the caps of `P = 72`). `hit_ready` never falls in
-  `hold_small_drop`, so its `T_hold` check passes without testing anything, and the model
-  compares only 39 of its 152 steps because the descriptor queue can fill there.
-- The three-cycle credit per step in the `HL_eff` release minimum and the tail of `T_hold`
-  (`4 * ChPerPort + 26`) are derived from the stage lengths, and the tail's sample queue and
-  conditioner share was not checked against the RTL. The queue peak of 975 entries is not
-  reached by a test (858 at full size and 117 of 117 at small size in the binner unit test
+- The stage 3 bound `T_hold` is bounded from the latest end of step `G - 37` for any number of
+  queued steps: 273 cycles at full size with one parameter set, at most 2674 after a drop of
+  RELEASE_DELAY (4095 followed by `P = 72`) and 51 at small size. It holds only while every
+  window's shed caps give `18 + caps` below the shortest STEP_PERIOD in use, and larger caps
+  after a drop are not bounded. The argument that every stage keeps pace with bounds at least `P`
+  apart is argued, not proved cycle by cycle. `hold_drop_late_end` reaches 2521 of 2674 cycles,
+  `hold_one_set_backlog` 88 of 273, and `hold_small_drop` 19 of 51, only 3 cycles above `T_ready`,
+  with a length that depends on how fast the lanes pass a release on, for which the
+  specification gives only an upper limit.
+- The three-cycle credit per step in the `HL_eff` release minimum is derived from the stage
+  lengths, and the tests at the minimum run it only for their own traffic. The tail of `T_hold`
+  (`4 * ChPerPort + 17`) was counted stage by stage from the RTL. The queue peak of 975 entries
+  is not reached by a test (858 at full size and 117 of 117 at small size in the binner unit test
   `queue_quiet_port_full_depth`).
-- `hit_ready` never falls in the three `lane_hold_*` tests nor in the sample queue tests other
-  than `pool_stall_queue_full`, so their `hit_ready` limits pass without testing anything.
-- `skew_latency_drop_below` runs below the `HL_eff` minimum and checks RELEASE_MISS only within
-  the model's range (38 seen, 0 to 40 allowed), because the specification forces no miss for that
-  traffic. It never requires a miss.
+- `hit_ready` cannot fall for long in `pool_stall_overload`, because with one parameter set at
+  `P = 186` its sample queues cannot fill, so its `T_hold` limit (273) cannot fail. In
+  `batch_seal_dense_steps` at small size the longest run equals `T_ready` (28 of 28), so the bound
+  is met with no margin there, and in `lane_hold_short_period` at small size the run lasts only
+  2 cycles.
+- The minimum number of release misses that `skew_latency_drop_below` requires (32 at full size,
+  38 seen, 8 at small size, 12 seen) reads the specification's `n + 3` pass lengths as exact. The
+  model's RELEASE_MISS range still starts at 0 there, because it uses only seal cycles.
+  `skew_latency_rise_miss` requires the exact 40 misses the specification forces.
 - One dense port can fill its lane's pool at `HL_eff` minimums of about 18 P, which the
   specification's overload text ("sustained overload on all channels") does not anticipate. The
   review case at RELEASE_DELAY 1308 with 64 dense channels was therefore run with 48 channels and
@@ -298,6 +304,7 @@ Each line is a failing test, a missed target or a weakness found while building 
   row that does not build on an enumerated register (m45, retired).
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
-- The model charges a membrane flip that is injected between a step's start and its layer's
-  compare to the next step, where the specification has that step's compare read it. This was
-  found by reading the model and is neither fixed nor covered by a test.
+- The membrane flip tests flip bit 0 of slot 0 while the membranes hold 0, one flip per case and
+  one seed. At small size the lost window of core 0, which hosts two layers, is two cycles, and
+  the model cannot decide a flip between the two compares of a core with two layers, so such
+  flips are not tested.
