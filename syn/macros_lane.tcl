@@ -4,15 +4,7 @@
 # routes. In each column the macros are stacked as back-to-back pairs, the lower one upright
 # with its pins facing down and the upper one mirrored with its pins facing up, and every
 # pin edge borders a channel that opens toward the middle.
-set row 3.78
-set site 0.48
-set core [ord::get_db_core]
-set core_llx [ord::dbu_to_microns [$core xMin]]
-set core_lly [ord::dbu_to_microns [$core yMin]]
-set core_urx [ord::dbu_to_microns [$core xMax]]
-set core_ury [ord::dbu_to_microns [$core yMax]]
-set core_width [expr {$core_urx - $core_llx}]
-set core_height [expr {$core_ury - $core_lly}]
+source [file join [file dirname [info script]] macros_common.tcl]
 
 set pool {}
 set list {}
@@ -39,22 +31,12 @@ if {[llength $pool] != 1 || [llength $list] != 2 || [llength $sorted] != 2 ||
   error "expected one 1024x32, four 64x32 and eight 64x22 macros, found $pool $list $sorted $table"
 }
 
-# SIZES AND GRID
+# SIZES
 set pool_height 385.37
 set narrow_width 526.03
 set height 74.87
 set pair_step [expr {ceil($height / $row) * $row}]
 set pair_height [expr {$pair_step + $height}]
-
-proc snap {value step} {
-  return [expr {ceil($value / $step - 1e-6) * $step}]
-}
-
-proc put {name x y orientation} {
-  global core_llx core_lly
-  place_macro -macro_name $name -location [list [expr {$core_llx + $x}] \
-    [expr {$core_lly + $y}]] -orientation $orientation
-}
 
 proc put_pair {lower upper x y} {
   global pair_step
