@@ -6,14 +6,19 @@ export VERILOG_FILES += $(PROJ_DIR)/syn/cb_binner_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
 # The front end with its fourteen two-port macros (four 1024x32 sample queues, eight 64x32 and
-# two 64x22 for the descriptor queue), 1.56 mm2 in all. At floorplan the 0.55 mm2 of standard
-# cells fill 46 % of the core outside the macros and their halos, and 73 % of the core is used.
-export DIE_AREA = 0 0 1680 1805
-export CORE_AREA = 20 20 1660 1785
+# two 64x22 for the descriptor queue), 1.56 mm2 in all, and 0.55 mm2 of standard cells. The
+# macros fill two columns 703 um wide, which leaves a strip of 614 um for the logic. The core is
+# 65 % used at floorplan and 70 % after the clock tree.
+export DIE_AREA = 0 0 2080 1640
+export CORE_AREA = 20 20 2060 1620
 export REMOVE_ABC_BUFFERS = 1
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_binner.tcl
 export MACRO_PLACE_HALO = 10 10
-export PLACE_DENSITY = 0.65
+export PLACE_DENSITY = 0.55
 
-# The macro columns fill the left and right core edges
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# Pins on the bottom and top edges of the strip only, because the sample queues cover the
+# corners up to Metal4. The 1,839 ports do not fit there on Metal2 alone at two tracks apart,
+# so Metal4 takes pins as well.
+export IO_PLACER_V = Metal2 Metal4
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
+  -exclude bottom:1335-2080 -exclude top:0-745 -exclude top:1335-2080

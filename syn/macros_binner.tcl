@@ -1,86 +1,87 @@
-# Macros of the binner front end in two columns, the sample queues at the left core edge and
-# the descriptor queue at the right, so that the logic between them has the core from bottom to
-# top. Every macro blocks Metal2 to Metal4. In each column the macros are stacked as
-# back-to-back pairs, the lower one upright with its pins facing down and the upper one
-# mirrored with its pins facing up. No macro touches the top or bottom core edge, because the
-# pins of the partition sit on those edges.
-set row 3.78
-set site 0.48
-set core [ord::get_db_core]
-set core_llx [ord::dbu_to_microns [$core xMin]]
-set core_lly [ord::dbu_to_microns [$core yMin]]
-set core_urx [ord::dbu_to_microns [$core xMax]]
-set core_ury [ord::dbu_to_microns [$core yMax]]
-set core_width [expr {$core_urx - $core_llx}]
-set core_height [expr {$core_ury - $core_lly}]
+# Macros of the binner front end in two equal columns at the left and right core edges. Every
+# macro blocks Metal2 to Metal4, which carry all vertical routes, so the logic needs a wide strip
+# between the columns, and balanced columns leave the widest strip for a given core width. Each
+# column holds two sample queues on the bottom and top core edges with their pins facing
+# inward, and between them two back-to-back pairs and one single macro of the descriptor queue.
+# Every pin edge borders a channel that opens toward the strip.
+source [file join [file dirname [info script]] macros_common.tcl]
 
 set queue {}
 set desc {}
+set narrow {}
 foreach inst [find_macros] {
   set name [$inst getName]
   set master [[$inst getMaster] getName]
   if {[string match *1024x32* $master]} {
     lappend queue $name
-  } elseif {[string match *64x32* $master] || [string match *64x22* $master]} {
+  } elseif {[string match *64x32* $master]} {
     lappend desc $name
+  } elseif {[string match *64x22* $master]} {
+    lappend narrow $name
   }
 }
 set queue [lsort -dictionary $queue]
 set desc [lsort -dictionary $desc]
-if {[llength $queue] != 4 || [llength $desc] != 10} {
-  error "expected four 1024x32 and ten 64x32 or 64x22 macros, found $queue $desc"
+set narrow [lsort -dictionary $narrow]
+if {[llength $queue] != 4 || [llength $desc] != 8 || [llength $narrow] != 2} {
+  error "expected four 1024x32, eight 64x32 and two 64x22 macros, found $queue $desc $narrow"
 }
 
-# SIZES AND GRID
+# SIZES
 set queue_height 385.37
 set desc_height 74.87
+set pair_step [snap $desc_height $row]
+set pair_height [expr {$pair_step + $desc_height}]
 
-proc snap {value step} {
-  return [expr {ceil($value / $step - 1e-6) * $step}]
-}
-
-proc put {name x y orientation} {
-  global core_llx core_lly
-  place_macro -macro_name $name -location [list [expr {$core_llx + $x}] \
-    [expr {$core_lly + $y}]] -orientation $orientation
-}
-
-# Pairs from the bottom up, with equal channels below, between and above them. The x_proc
-# returns the left edge of each macro.
-proc put_column {names height x_proc} {
-  global row core_height
-  set pair_step [snap $height $row]
-  set pair_height [expr {$pair_step + $height}]
-  set pairs [expr {[llength $names] / 2}]
-  set channel [expr {($core_height - $pairs * $pair_height) / ($pairs + 1)}]
-  if {$channel < 2 * $row} {
-    error "core too short for a column of [llength $names] macros"
-  }
-  set y 0
-  for {set pair 0} {$pair < $pairs} {incr pair} {
-    set y [snap [expr {$y + $channel}] $row]
-    set lower [lindex $names [expr {2 * $pair}]]
-    set upper [lindex $names [expr {2 * $pair + 1}]]
-    put $lower [$x_proc $lower] $y R0
-    put $upper [$x_proc $upper] [expr {$y + $pair_step}] MX
-    set y [expr {$y + $pair_height}]
-  }
+proc width_of {name} {
+  set master [[[ord::get_db_block] findInst $name] getMaster]
+  return [ord::dbu_to_microns [$master getWidth]]
 }
 
 proc left_x {name} {
   return 0
 }
 
-# The 64x22 macros are narrower, and every macro of the column ends at the right core edge
 proc right_x {name} {
   global core_width site
-  set master [[[ord::get_db_block] findInst $name] getMaster]
-  set width [ord::dbu_to_microns [$master getWidth]]
-  return [expr {floor(($core_width - $width) / $site) * $site}]
+  return [expr {floor(($core_width - [width_of $name]) / $site) * $site}]
+}
+
+# Bottom to top: queue, pair, single, pair, queue, with equal channels between them. The
+# x_proc returns the left edge of each macro.
+proc put_column {queues pairs single x_proc} {
+  global row core_height queue_height desc_height pair_step pair_height
+  set y_top [expr {floor(($core_height - $queue_height) / $row) * $row}]
+  set free [expr {$y_top - $queue_height - 2 * $pair_height - $desc_height}]
+  set channel [expr {$free / 4}]
+  if {$channel < 2 * $row} {
+    error "core too short for a column of [expr {[llength $pairs] + 3}] macros"
+  }
+
+  set bottom [lindex $queues 0]
+  set top [lindex $queues 1]
+  put $bottom [$x_proc $bottom] 0 MX
+  put $top [$x_proc $top] $y_top R0
+
+  set y [snap [expr {$queue_height + $channel}] $row]
+  foreach {lower upper} [lrange $pairs 0 1] {
+    put $lower [$x_proc $lower] $y R0
+    put $upper [$x_proc $upper] [expr {$y + $pair_step}] MX
+  }
+  set y [snap [expr {$y + $pair_height + $channel}] $row]
+  put $single [$x_proc $single] $y R0
+  set y [snap [expr {$y + $desc_height + $channel}] $row]
+  foreach {lower upper} [lrange $pairs 2 3] {
+    put $lower [$x_proc $lower] $y R0
+    put $upper [$x_proc $upper] [expr {$y + $pair_step}] MX
+  }
+  if {$y + $pair_height > $y_top} {
+    error "column overlaps the top queue"
+  }
 }
 
 # LEFT COLUMN
-put_column $queue $queue_height left_x
+put_column [lrange $queue 0 1] [lrange $desc 0 3] [lindex $narrow 0] left_x
 
 # RIGHT COLUMN
-put_column $desc $desc_height right_x
+put_column [lrange $queue 2 3] [lrange $desc 4 7] [lindex $narrow 1] right_x
