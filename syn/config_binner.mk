@@ -16,9 +16,9 @@ export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_binner.tcl
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY = 0.55
 
-# Pins on the bottom and top edges of the strip only, because the sample queues cover the
-# corners up to Metal4. The 1,839 ports do not fit there on Metal2 alone at two tracks apart,
-# so Metal4 takes pins as well.
+# Pins on the bottom and top edges of the strip only, because the macro columns cover the side
+# edges and the corners up to Metal4. The 1,839 ports do not fit there on Metal2 alone at two
+# tracks apart, so Metal4 takes pins as well.
 export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
   -exclude bottom:1335-2080 -exclude top:0-745 -exclude top:1335-2080
