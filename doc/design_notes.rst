@@ -699,12 +699,16 @@ binner partition lays out ``u_binner.u_front``, and ``syn/cb_binner_flat.sv`` on
 interfaces to flat ports, so the partition holds the same netlist as the product.
 
 The binner's 14 macros (four 1024x32 for the sample queues, eight 64x32 and two 64x22 for the
-descriptor queue) take 1.56 mm², so the core is 73% used at floorplan with the standard cells at
-46% of the area outside the macros and their halos. ``syn/macros_binner.tcl`` places the sample
-queues at the left core edge and the descriptor queue at the right, each column in back-to-back
-pairs with channels between them, as in the pooling lane. The logic has the strip between the
-columns and the channels. No macro touches the top or bottom edge, and the pins are kept to
-those two edges. With the descriptor queue in flip-flops the binner would have 123,159 cells
+descriptor queue) take 1.56 mm². ``syn/macros_binner.tcl`` places them in two equal columns at
+the left and right core edges. Each column holds, from the bottom, a sample queue at the core
+edge, a back-to-back pair of 64x32, a 64x22, a second pair and a sample queue at the top edge,
+with channels of about 113 um between them. The logic strip between the columns is 614 um wide.
+The first layout, with one column of sample queues and one of descriptor queue macros and a strip
+of about 230 um, failed global routing with 122 overflowing edges, so the die was widened to
+2080 by 1640 um and the macros balanced. The 1,839 pins are placed on the top and bottom edges
+between x = 745 and 1335 um, at the ends of the strip, on Metal2 and Metal4, because they do not
+fit on Metal2 alone at two tracks apart. A run of the flow to global routing on this floorplan
+had no overflow at 70% utilization, with the earlier SDC and window timer. With the descriptor queue in flip-flops the binner would have 123,159 cells
 after synthesis.
 
 Sizing:
