@@ -300,16 +300,16 @@ times, because the minimum delays are unchanged.
      - +0.871 ns
      - +0.636 ns
 
-The path from ``window_tag`` to ``cfg_ws_accept`` is the tightest. ``window_tag`` is a block
-input and keeps the 40% budget. The window timer first looked the tag up and then compared that
-tag's last GSN with the seal pointer, which took 3.85 ns in the binner's netlist. It now compares
-every tag ahead of the lookup, so the tag only selects one bit of a registered vector on its way
-to the accept, and the binner's slack to the 0.75 crossing went from -0.41 ns to -0.10 ns in
-synthesis. Most of what is left is the synthesis buffer tree behind the accept, which the layout
-flow removes and rebuilds. The parameter queue takes 2.73 ns with setup from ``ws_accept`` in the
-registers' netlist, 0.33 ns more than the 2.4 ns that the crossing leaves it, but their layout
-runs with the 40% input budget and is not held to that. The full-design ``make sta`` has no port
-on this path and judges it as a whole.
+The path from ``window_tag`` to ``cfg_ws_accept`` is the tightest. ``window_tag`` is a block input
+and keeps the 40% budget. The window timer first looked the tag up and then compared that tag's last
+GSN with the seal pointer, which took 3.85 ns in the binner's netlist. It now compares every tag
+ahead of the lookup, so the tag only selects one bit of a vector computed from registers on its way
+to the accept, and with the crossing times in place the binner's slack to the 0.75 crossing went
+from -0.41 ns to -0.10 ns in synthesis. Most of what is left is the synthesis buffer tree behind the
+accept, which the layout flow removes and rebuilds. The parameter queue takes 2.73 ns with setup
+from ``ws_accept`` in the registers' netlist, 0.33 ns more than the 2.4 ns that the crossing leaves
+it, but their layout runs with the 40% input budget and is not held to that. The full-design ``make
+sta`` has no port on this path and judges it as a whole.
 
 Two crossing times rest on the RTL of a partition whose layout is finished or running, not on
 its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.56 ns after the edge, and
@@ -699,17 +699,17 @@ binner partition lays out ``u_binner.u_front``, and ``syn/cb_binner_flat.sv`` on
 interfaces to flat ports, so the partition holds the same netlist as the product.
 
 The binner's 14 macros (four 1024x32 for the sample queues, eight 64x32 and two 64x22 for the
-descriptor queue) take 1.56 mm². ``syn/macros_binner.tcl`` places them in two equal columns at
-the left and right core edges. Each column holds, from the bottom, a sample queue at the core
-edge, a back-to-back pair of 64x32, a 64x22, a second pair and a sample queue at the top edge,
-with channels of about 113 um between them. The logic strip between the columns is 614 um wide.
-The first layout, with one column of sample queues and one of descriptor queue macros and a strip
-of about 230 um, failed global routing with 122 overflowing edges, so the die was widened to
-2080 by 1640 um and the macros balanced. The 1,839 pins are placed on the top and bottom edges
-between x = 745 and 1335 um, at the ends of the strip, on Metal2 and Metal4, because they do not
-fit on Metal2 alone at two tracks apart. A run of the flow to global routing on this floorplan
-had no overflow at 70% utilization, with the earlier SDC and window timer. With the descriptor queue in flip-flops the binner would have 123,159 cells
-after synthesis.
+descriptor queue) take 1.56 mm². ``syn/macros_binner.tcl`` places them in two equal columns at the
+left and right core edges. Each column holds, from the bottom, a sample queue at the core edge, a
+back-to-back pair of 64x32, a 64x22, a second pair and a sample queue at the top edge, with channels
+of about 113 um between them. The logic strip between the columns is 614 um wide. The first layout,
+with one column of sample queues and one of descriptor queue macros and a strip of about 230 um,
+failed global routing with 122 overflowing edges, so the die was widened to 2080 by 1640 um and the
+macros balanced. The 1,839 pins are placed on the top and bottom edges between x = 745 and 1335 um,
+at the ends of the strip, on Metal2 and Metal4, because they do not fit on Metal2 alone at two
+tracks apart. A run of the flow to global routing on this floorplan had no overflow at 70%
+utilization, with the earlier SDC and window timer. With the descriptor queue in flip-flops the
+binner would have 123,159 cells after synthesis.
 
 Sizing:
 

@@ -123,20 +123,19 @@ is compared against a range. The upper end counts the events that the model plac
    * - RELEASE_MISS, TRIG_LATE
      - the actual release, the issue cycle
 
-STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is
-expected high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any
-step. IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt
-table and the logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``,
-and an event set in ``w + 1`` survives it. Where the model knows the reference cycle the bit is
-exact. The STUCK_STATUS change lies somewhere from the seal to the release of the step, a late
-release between ``R + 1`` and the model's latest completion of the step, and a membrane parity
-error in a core that also hosts layer 2 or the readout between the layer 1 compare and the
-core's layer 2 or readout compare. Over such a range the bit is not compared. Inside a pool stall or late-release region
-the timing-dependent bits (REC_DROP, TRIG_LATE, TRIG_DROP, RELEASE_MISS, OVERRUN, DEGRADED,
-RECORD) are not compared. MASK_STATUS and STUCK_STATUS
-follow the seal updates of each port, where an update may become visible from its seal to the
-release of its step. A channel bit that differs between the states possible in ``c`` is not
-compared.
+STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is expected
+high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any step.
+IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt table and the
+logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``, and an event set
+in ``w + 1`` survives it. Where the model knows the reference cycle the bit is exact. The
+STUCK_STATUS change lies somewhere from the seal to the release of the step, a late release between
+``R + 1`` and the model's latest completion of the step, and a membrane parity error in a core that
+also hosts layer 2 or the readout between the layer 1 compare and the core's layer 2 or readout
+compare. Over such a range the bit is not compared. Inside a pool stall or late-release region the
+timing-dependent bits (REC_DROP, TRIG_LATE, TRIG_DROP, RELEASE_MISS, OVERRUN, DEGRADED, RECORD) are
+not compared. MASK_STATUS and STUCK_STATUS follow the seal updates of each port, where an update may
+become visible from its seal to the release of its step. A channel bit that differs between the
+states possible in ``c`` is not compared.
 
 The values below are not predicted, and each is checked from the specification instead:
 
@@ -317,8 +316,8 @@ channels, two cores of four lanes), with coverage on as described under coverage
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
 skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
-reset_queue_one_cycle, the random tests, gsn_wrap and hold_small_drop. The last two run at the
-small size only.
+reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows, the
+random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -440,7 +439,7 @@ small size only.
        HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with its
        own delay, from prompt to 100 to 164 cycles before the timer seal. In every window port 0
        hits every channel of step 1 (four times at the small size), sends nothing in the next
-       ``k - 1`` steps and hits every channel again from the first cycle of step ``1 + k``, so
+       ``k - 1`` steps and hits every channel again from the second cycle of step ``1 + k``, so
        that burst waits behind the flush of the full step. ``k`` runs from 2 to 5 over the windows
        of port_skew_quiet. port_skew_random takes the largest ``k`` up to 5 that its HIT_LATENCY
        and window length allow, which is 5 with all three seeds. Both check every result against
@@ -473,7 +472,7 @@ small size only.
    * - skew_quiet_port_longest_latency
      - port 0 hits all its channels in steps 0 to 14 of 20 at HIT_LATENCY 1023 while the other
        ports are quiet, so its sample queue holds about 14 steps. It then skips four steps and
-       hits every channel of step 19 from its first cycle (four times at the small size), so
+       hits every channel of step 19 from its second cycle (four times at the small size), so
        the burst waits behind the flush of step 14 and four seal tokens. Every run of
        ``hit_ready`` low must stay within ``T_ready`` (``k = 5``), and port 0 must drop
        ``hit_ready`` at least once. Full and small size
@@ -536,7 +535,7 @@ small size only.
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
        its channels (6 at the small size) in every step but skips steps 2 to 4 and hits every
-       channel of step 5 from its first cycle, so ``hit_ready`` must fall at least once, within
+       channel of step 5 from its second cycle, so ``hit_ready`` must fall at least once, within
        ``T_ready`` for ``k = 4``. Full and small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
@@ -595,11 +594,12 @@ small size only.
 Ingest FIFO runs
 ~~~~~~~~~~~~~~~~
 
-Outside a queue hold ``hit_ready`` falls only when the ingest FIFO fills while the conditioner
-seals steps. The lane hold, port skew, quiet port, batch seal and reset queue tests force this
-with a burst at a step boundary, require at least one run on the burst port and check every run
-against ``T_ready`` of its own ``k``. The figures below are for the burst port with the seeds of
-the ``TESTS`` table. For port_skew_random the three seeds give the same ``k`` and longest run.
+Outside a queue hold ``hit_ready`` falls only when the ingest FIFO fills while the conditioner seals
+steps. The lane hold, port skew, quiet port, batch seal and reset queue tests force this with a
+burst at a step boundary, require at least one run on the burst port and check every run against
+``T_ready`` of its own ``k``, except the reset queue test, which checks every run against
+``T_ready`` of the burst's ``k`` (4). The figures below are for the burst port with the seeds of the
+``TESTS`` table. For port_skew_random the three seeds give the same ``k`` and longest run.
 
 .. list-table::
    :header-rows: 1
@@ -804,18 +804,18 @@ pool_stall_queue_full and hold_sparse_backlog stay further below ``T_hold``, bec
 unshed steps do not end next to the release of ``G - 29``. The full-size tests after a drop count
 59, 94 and 66 release misses, which the bound covers.
 
-At small size the sample queue of a port holds back the flush of its step ``G`` only until step
-``G - 56`` has started and the lanes have passed that start on, and the specification bounds
-that hold by ``T_hold = 4 * ChPerPort + 19`` cycles (51). A run can start only once step ``G + 2`` is in
+At small size the sample queue of a port holds back the flush of its step ``G`` only until step ``G
+- 56`` has started and the lanes have passed that start on, and the specification bounds that hold
+by ``T_hold = 4 * ChPerPort + 19`` cycles (51). A run can start only once step ``G + 2`` is in
 progress. With RELEASE_DELAY at most 4095, ``P`` at least 72 and ``D_max`` (46) below ``P``, the
-step in progress is at most 58 steps past the last started one, so a run can only start inside
-the tail. In hold_small_drop, ``G - 56`` is the last long-delay step, released in cycle 9256,
-and ``G + 2`` starts in cycle 9265. Eight hits, one per channel, do not fill the 16-entry ingest
-FIFO before the tail ends, and with that stimulus ``hit_ready`` never fell. The test therefore
-adds two hits below the threshold per channel and step, which fill the FIFO without changing a
-sample value. Both ports then hold ``hit_ready`` low for 19 cycles from cycle 9281, and the run
-ends 44 cycles after the release. It lies 3 cycles above ``T_ready``, and its length depends on
-the actual tail, for which the specification gives only the upper bound.
+step in progress is at most 58 steps past the last started one, so a run can only start inside the
+tail. In hold_small_drop, ``G - 56`` is the last long-delay step, released in cycle 9256, and ``G +
+2`` starts in cycle 9265. Eight hits, one per channel, do not fill the 16-entry ingest FIFO before
+the tail ends, and with that stimulus ``hit_ready`` never fell. The test therefore adds two hits
+below the threshold per channel and step, which fill the FIFO without changing a sample value. Both
+ports then hold ``hit_ready`` low for 19 cycles from cycle 9281, and the run ends 44 cycles after
+the release. It lies 3 cycles above ``T_ready``, and its length depends on the actual tail, for
+which the specification gives only the upper bound.
 
 The descriptor queue fills across the drop, and the engine counts 41 release misses. At least 30 of
 them are forced. Up to the last long-delay release the queue holds that step and steps 0 to 30 of

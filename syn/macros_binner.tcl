@@ -1,9 +1,3 @@
-# Macros of the binner front end in two equal columns at the left and right core edges. Every
-# macro blocks Metal2 to Metal4, which carry all vertical routes, so the logic needs a wide strip
-# between the columns, and balanced columns leave the widest strip for a given core width. Each
-# column holds two sample queues on the bottom and top core edges with their pins facing
-# inward, and between them two back-to-back pairs and one single macro of the descriptor queue.
-# Every pin edge borders a channel that opens toward the strip.
 source [file join [file dirname [info script]] macros_common.tcl]
 
 set queue {}
@@ -47,8 +41,9 @@ proc right_x {name} {
   return [expr {floor(($core_width - [width_of $name]) / $site) * $site}]
 }
 
-# Bottom to top: queue, pair, single, pair, queue, with equal channels between them. The
-# x_proc returns the left edge of each macro.
+# Bottom to top: queue, pair, single, pair, queue, with equal channels between them. Every
+# macro blocks Metal2 to Metal4, which carry all vertical routes, so two balanced columns leave
+# the logic the widest strip. The x_proc returns the left edge of each macro.
 proc put_column {queues pairs single x_proc} {
   global row core_height queue_height desc_height pair_step pair_height
   set y_top [expr {floor(($core_height - $queue_height) / $row) * $row}]

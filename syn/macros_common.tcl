@@ -11,7 +11,7 @@ set core_ury [ord::dbu_to_microns [$core yMax]]
 set core_width [expr {$core_urx - $core_llx}]
 set core_height [expr {$core_ury - $core_lly}]
 
-# HELPERS
+# PLACEMENT PROCEDURES
 proc snap {value step} {
   return [expr {ceil($value / $step - 1e-6) * $step}]
 }

@@ -11,7 +11,7 @@
     localparam int HoldDropSteps = 24;
     localparam int HoldDropFastSteps = 64;
     localparam int HoldPileRounds = 2;
-    localparam int HoldPileAmp = 8;  // pedestal 8 and threshold 6, so 9 to 14 end below it
+    localparam int HoldPileAmp = 8;  // pedestal 8 and threshold 6, so 9 and 10 end below it
 
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
@@ -379,6 +379,10 @@
       check(longest > ch_per_port + 8, $sformatf(
             "hit_ready low for at most %0d cycles, no sample queue filled", longest));
       check(!hooks.step_shed[aim], $sformatf("GSN %0d ran in shed mode", HoldLateHeld - 37));
+      check(held == HoldLateHeld, $sformatf("port 0 held behind GSN %0d, expected %0d", held,
+                                            HoldLateHeld));
+      check(hooks.step_start[aim] + hooks.step_cycles[aim] > last_release, $sformatf(
+            "GSN %0d ended before the last release of window A", HoldLateHeld - 37));
 
       // An unshed G - 37 outlasts the high pass before it, so the tail starts at its end
       check(first + cycles - step_end <= 4 * ch_per_port + 17, $sformatf(

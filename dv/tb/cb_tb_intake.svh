@@ -186,12 +186,12 @@
     endfunction
 
     // Port 0 hits every channel of full_gsn, skips the steps after it and hits every channel
-    // again from the first cycle of full_gsn + gap. That hit seals the full step and the empty
+    // again from the second cycle of full_gsn + gap. That hit seals the full step and the empty
     // ones at once, so the rest of the burst fills the FIFO.
     function void skew_gap(int full_gsn, int gap);
       skew_full[full_gsn] = 1;
       for (int g = full_gsn + 1; g < full_gsn + gap; g++) skew_skip[g] = 1;
-      skew_full[full_gsn+gap] = 1;
+      skew_full[full_gsn + gap] = 1;
     endfunction
 
     // HIT_LATENCY 1023 and P = 72. The last port has no hit from GSN 6 to 53, across three

@@ -2658,10 +2658,10 @@ package cb_tb_tests_pkg;
       if (!below) expect_nonzero = '{"BINNED"};
     endtask
 
-    // Port 0 hits every channel of 20 steps at HIT_LATENCY 1023 while the other ports stay
-    // quiet, so its sample queue holds the samples of about 14 steps. Port 0 then skips the
-    // steps before the last one, whose burst waits behind the flush of step 14 and the tokens
-    // of the empty steps.
+    // Port 0 hits every channel of steps 0 to 14 at HIT_LATENCY 1023 while the other ports stay
+    // quiet, so its sample queue holds the samples of about 14 steps. Port 0 then skips steps 15
+    // to 18, and its burst in step 19 waits behind the flush of step 14 and the tokens of the
+    // empty steps.
     task test_skew_quiet_port();
       int t0;
       int tag;
@@ -2804,7 +2804,7 @@ package cb_tb_tests_pkg;
 
     // The engine is reset for one cycle while port 0's sample queue holds about 14 steps and
     // drains as the timer seals them. Port 0 skips steps 2 to 4 and hits every channel of step
-    // 5 from its first cycle, well before the steps that the queue holds at the reset. Ports 0
+    // 5 from its second cycle, well before the steps that the queue holds at the reset. Ports 0
     // and 1 then hit every step of a window at the default front end.
     task test_reset_queue_one_cycle();
       int t0;
