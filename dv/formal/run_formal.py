@@ -41,9 +41,9 @@ def read_sby(path):
 def find_proofs():
     proofs = []
     for folder in sorted(FORMAL_DIR.iterdir()):
-        sby = folder / f"{folder.name}.sby"
-        if folder.is_dir() and sby.exists():
-            proofs.append((folder.name, sby))
+        if folder.is_dir():
+            for sby in sorted(folder.glob("*.sby")):
+                proofs.append((sby.stem, sby))
     return proofs
 
 
@@ -51,7 +51,9 @@ def failed_asserts(workdir):
     log = workdir / "logfile.txt"
     if not log.exists():
         return []
-    names = re.findall(r"Assert failed in \S+: (\S+)", log.read_text(errors="replace"))
+    text = log.read_text(errors="replace")
+    names = re.findall(r"Assert failed in \S+: (\S+)", text)
+    names += re.findall(r"Unreached cover statement at \S+: (\S+)", text)
     return sorted(set(names))
 
 
