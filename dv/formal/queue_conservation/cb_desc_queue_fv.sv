@@ -17,11 +17,14 @@ module cb_desc_queue_fv
     input lane_done_t [NumLanes-1:0] done_data,
 
     // DESCRIPTOR SINK
-    input logic desc_ready
+    input logic desc_ready,
+
+    // PROOF CHOICES
+    input logic                     pick,  // follow the entry pushed in this cycle
+    input logic [$clog2(Depth)-1:0] probe  // entry whose group invariant is checked
 );
 
   localparam int Aw = $clog2(Depth);
-  localparam int HeldW = 24;
 
   // ==========================================================================
   // DEVICE UNDER TEST
@@ -65,22 +68,18 @@ module cb_desc_queue_fv
   // ==========================================================================
   // QUEUE STATE
   // ==========================================================================
-  logic [       Aw:0]            wr;
-  logic [       Aw:0]            rd;
-  logic [       Aw:0]            pend;
-  logic [       Aw:0]            tail;
-  logic [       Aw:0]            tail_size;
-  logic [       Aw:0]            level;
-  logic [       Aw:0]            pend_level;  // entries not yet released
-  logic [       Aw:0]            tail_offset;  // from the first pending entry to the newest group
-  logic                          pending;
-  logic                          push;
-  logic                          pop;
-  logic [  Depth-1:0][     Aw:0] group;
-  logic [2*Depth-1:0][HitsW-1:0] ram_total;  // hit fields of every macro row
-  logic [2*Depth-1:0][HitsW-1:0] ram_masked;
-  logic [  HitsW-1:0]            next_total;  // word that becomes the head on a pop
-  logic [  HitsW-1:0]            next_masked;
+  logic [     Aw:0]       wr;
+  logic [     Aw:0]       rd;
+  logic [     Aw:0]       pend;
+  logic [     Aw:0]       tail;
+  logic [     Aw:0]       tail_size;
+  logic [     Aw:0]       level;
+  logic [     Aw:0]       pend_level;  // entries not yet released
+  logic [     Aw:0]       tail_offset;  // from the first pending entry to the newest group
+  logic                   pending;
+  logic                   push;
+  logic                   pop;
+  logic [Depth-1:0][Aw:0] group;
 
   assign wr = u_queue.wr_q;
   assign rd = u_queue.rd_q;
@@ -95,136 +94,151 @@ module cb_desc_queue_fv
   assign tail_offset = tail - pend;
   assign pending = pend != wr;
 
-  // Both hit fields sit in the lowest macro slice
-  for (genvar i = 0; i < 2 * Depth; i++) begin : g_row
-    assign ram_total[i]  = u_queue.g_desc_ram[0].u_ram.g_behav.mem[i][2*HitsW-1:HitsW];
-    assign ram_masked[i] = u_queue.g_desc_ram[0].u_ram.g_behav.mem[i][HitsW-1:0];
-  end
-
-  assign next_total = u_queue.last_sel_q ? u_queue.last_entry_q.total_hits :
-      u_queue.g_desc_ram[0].rd_word[2*HitsW-1:HitsW];
-  assign next_masked = u_queue.last_sel_q ? u_queue.last_entry_q.masked_hits :
-      u_queue.g_desc_ram[0].rd_word[HitsW-1:0];
-
-  // Mirrored from the pushes: which entries start a group, and how many entries of its group
-  // are left from each entry on
-  logic [Depth-1:0] group_start;
-  logic [Depth-1:0][Aw:0] group_left;
-  logic [Depth-1:0] in_tail_group;
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      group_start[wr[Aw-1:0]] <= u_queue.push_group;
-      group_left[wr[Aw-1:0]]  <= (Aw + 1)'(1);
-    end
-    for (int i = 0; i < Depth; i++) begin
-      if (u_queue.push_join && in_tail_group[i]) begin
-        group_left[i] <= group_left[i] + 1'b1;
-      end
-    end
-  end
-
   // ==========================================================================
-  // HITS IN AND OUT
+  // FOLLOWED ENTRY
   // ==========================================================================
-  logic [HeldW-1:0] hits_pushed;
-  logic [HeldW-1:0] hits_popped;
-  logic [HeldW-1:0] held;
+  // One entry, picked freely among the pushes, is followed from its push to its pop. Its
+  // place is counted from the pushes and pops, apart from the queue's own pointers.
+  logic [       Aw:0] pushes;
+  logic [       Aw:0] pops;
+  logic               watch_q;  // followed entry is in the queue
+  logic               watch_left_q;  // followed entry was popped
+  logic [       Aw:0] watch_place_q;  // pushes before it
+  logic [  HitsW-1:0] watch_total_q;
+  logic [  HitsW-1:0] watch_masked_q;
+  logic               watch_joined_q;  // followed entry joined a group
+  logic               watch_push;
+  logic               watch_pop;
+  logic [       Aw:0] watch_distance;  // from the head
+  logic [2*HitsW-1:0] watch_row;
+  logic [2*HitsW-1:0] next_word;  // word that becomes the head on a pop
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hits_pushed <= '0;
-      hits_popped <= '0;
+      pushes       <= '0;
+      pops         <= '0;
+      watch_q      <= 1'b0;
+      watch_left_q <= 1'b0;
     end else begin
-      if (push) begin
-        hits_pushed <= hits_pushed + HeldW'(u_queue.push_entry.total_hits) +
-            HeldW'(u_queue.push_entry.masked_hits);
+      if (push) pushes <= pushes + 1'b1;
+      if (pop) pops <= pops + 1'b1;
+      if (watch_push) begin
+        watch_q        <= 1'b1;
+        watch_place_q  <= pushes;
+        watch_total_q  <= u_queue.push_entry.total_hits;
+        watch_masked_q <= u_queue.push_entry.masked_hits;
+        watch_joined_q <= u_queue.push_join;
       end
-      if (pop) begin
-        hits_popped <= hits_popped + HeldW'(desc.head.total_hits) + HeldW'(desc.head.masked_hits);
+      if (watch_pop) begin
+        watch_q      <= 1'b0;
+        watch_left_q <= 1'b1;
       end
     end
   end
 
-  logic [2*Depth-1:0] queued;  // macro rows that hold a queued entry
+  assign watch_push = push && pick && !watch_q && !watch_left_q;
+  assign watch_pop = pop && watch_q && pops == watch_place_q;
+  assign watch_distance = watch_place_q - pops;
 
-  for (genvar i = 0; i < 2 * Depth; i++) begin : g_queued
-    logic [Aw:0] distance;
-    assign distance  = (Aw + 1)'(i) - rd;
-    assign queued[i] = distance < level;
-  end
-
-  always_comb begin
-    held = '0;
-    for (int i = 0; i < 2 * Depth; i++) begin
-      if (queued[i]) held += HeldW'(ram_total[i]) + HeldW'(ram_masked[i]);
-    end
-  end
+  // Both hit fields sit in the lowest macro slice
+  assign watch_row = u_queue.g_desc_ram[0].u_ram.g_behav.mem[watch_place_q][2*HitsW-1:0];
+  assign next_word = u_queue.last_sel_q ? {u_queue.last_entry_q.total_hits,
+      u_queue.last_entry_q.masked_hits} : u_queue.g_desc_ram[0].rd_word[2*HitsW-1:0];
 
   // ==========================================================================
   // RELEASE GROUPS
   // ==========================================================================
-  // The pending entries split into groups from the first pending entry on. Every group counts
-  // down to its last entry, the next entry starts a group, and the size kept at a group's first
-  // entry is the count there. The newest group ends at the write pointer.
+  // Mirrored from the pushes: which entries start a group. The first pending entry and the
+  // tail start one. The size kept at a pending start reaches no further than the write
+  // pointer, the entry behind its group starts the next one, and only the tail group ends at
+  // the write pointer.
+  logic [Depth-1:0] group_start;
   logic             tail_ok;
-  logic [Depth-1:0] entry_ok;
+  logic             head_ok;
+  logic             probe_ok;
 
-  assign tail_ok = !pending || (tail_offset < pend_level && group_start[tail[Aw-1:0]] &&
-      tail_offset + group_left[tail[Aw-1:0]] == pend_level &&
-      tail_size == group_left[tail[Aw-1:0]]);
-
-  for (genvar i = 0; i < Depth; i++) begin : g_entry
-    localparam int Previous = (i + Depth - 1) % Depth;
-    localparam int Next = (i + 1) % Depth;
-    localparam logic [Aw-1:0] Index = Aw'(i);
-
-    logic [Aw-1:0] distance;  // from the first pending entry
-    logic [  Aw:0] offset;
-    logic [  Aw:0] left;
-    logic [Aw-1:0] after;  // first entry after the group
-    logic          first;
-    logic          pending_entry;
-    logic          count_ok;
-    logic          start_ok;
-
-    assign distance = Index - pend[Aw-1:0];
-    assign offset = {1'b0, distance};
-    assign left = group_left[i];
-    assign after = Index + left[Aw-1:0];
-    assign first = offset == '0 || group_left[Previous] == (Aw + 1)'(1);
-    assign pending_entry = offset < pend_level;
-    assign count_ok = left != '0 && offset + left <= pend_level &&
-        (offset + 1'b1 == pend_level || left == (Aw + 1)'(1) ||
-         group_left[Next] == left - 1'b1);
-    assign start_ok = !first ||
-        (group[i] == left && (offset + left == pend_level || group_start[after]));
-    assign in_tail_group[i] = pending_entry && offset >= tail_offset;
-    assign entry_ok[i] = !pending_entry || (count_ok && group_start[i] == first && start_ok);
+  always_ff @(posedge clk) begin
+    if (push) group_start[wr[Aw-1:0]] <= u_queue.push_group;
   end
+
+  function automatic logic start_ok(input logic [Aw-1:0] index);
+    logic [Aw:0] offset;
+    logic [Aw:0] size;
+    logic [Aw:0] after;  // offset of the entry behind the group
+
+    offset = {1'b0, index - pend[Aw-1:0]};
+    size   = group[index];
+    after  = offset + size;
+    return !(offset < pend_level && group_start[index]) ||
+        (size != '0 && size <= pend_level - offset &&
+         (offset == tail_offset || after <= tail_offset) &&
+         (after == pend_level || group_start[index+size[Aw-1:0]]));
+  endfunction
+
+  assign tail_ok = !pending || (group_start[pend[Aw-1:0]] && tail_offset < pend_level &&
+      group_start[tail[Aw-1:0]] && tail_offset + tail_size == pend_level &&
+      group[tail[Aw-1:0]] == tail_size);
+  assign head_ok = start_ok(pend[Aw-1:0]);
+  assign probe_ok = start_ok(probe);
 
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
   // The a_ assertions are the properties, the h_ assertions the invariants that make them
-  // inductive.
+  // inductive. The group invariant is asserted at the probed entry, which stays fixed through
+  // the run, and assumed one cycle back at the first pending entry, which the release reads.
+  // The assumption hides no failure, because a first failing entry is a probe choice as well.
+  logic          held_q = 1'b1;
+  logic [Aw-1:0] probe_q;
+
+  always_ff @(posedge clk) begin
+    held_q  <= !rst_n || head_ok;
+    probe_q <= probe;
+  end
+
+  always_comb assume (held_q);
+
+  always_comb begin
+    if (rst_n) assume (probe == probe_q);
+  end
+
   always_comb begin
     if (rst_n) begin
       a_no_underflow : assert (!pop || level != '0);
-      if (level == '0) a_conserved_at_rest : assert (hits_popped == hits_pushed);
+      if (watch_pop) begin
+        a_watch_out :
+        assert (desc.head.total_hits == watch_total_q && desc.head.masked_hits == watch_masked_q);
+      end
+      if (level == '0) a_watch_gone : assert (!watch_q);
 
-      h_level : assert (level <= (Aw + 1)'(Depth) && wr - pend <= level);
-      h_held : assert (hits_pushed == hits_popped + held);
-      if (level != '0) begin
-        h_head :
-        assert (u_queue.head_entry.total_hits == ram_total[rd] &&
-                         u_queue.head_entry.masked_hits == ram_masked[rd]);
-      end
-      if (level >= (Aw + 1)'(2)) begin
-        h_next : assert (next_total == ram_total[rd+1'b1] && next_masked == ram_masked[rd+1'b1]);
-      end
+      h_level : assert (level <= (Aw + 1)'(Depth) && pend_level <= level);
+      h_pointers : assert (pushes == wr && pops == rd);
       h_tail : assert (tail_ok);
-      h_groups : assert (entry_ok == '1);
+      h_group : assert (probe_ok);
+      h_watch : assert (!(watch_q && watch_left_q));
+      if (watch_q) begin
+        h_watch_queued : assert (watch_distance < level);
+        h_watch_row : assert (watch_row == {watch_total_q, watch_masked_q});
+        if (watch_distance == '0) begin
+          h_watch_head :
+          assert (u_queue.head_entry.total_hits == watch_total_q &&
+                  u_queue.head_entry.masked_hits == watch_masked_q);
+        end
+        if (watch_distance == (Aw + 1)'(1)) begin
+          h_watch_next : assert (next_word == {watch_total_q, watch_masked_q});
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COVER POINTS
+  // ==========================================================================
+  always_comb begin
+    if (rst_n) begin
+      c_watch_group :
+      cover (watch_pop && watch_joined_q && watch_total_q != '0 && watch_masked_q != '0);
+      c_full : cover (level == (Aw + 1)'(Depth) && !watch_q && watch_left_q);
     end
   end
 

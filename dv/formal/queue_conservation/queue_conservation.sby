@@ -1,16 +1,15 @@
-# Bounded: depth 6 at a queue depth of 4, a few pushes and pops after reset. Deeper runs
-# did not finish within ten minutes. The invariants of the harness are checked as well, see
-# doc/verification.rst for the induction that did not close.
+# Unbounded: 1-induction at the full queue depth of 32, see doc/verification.rst for the
+# probed group invariant.
 [options]
-mode bmc
-depth 6
-timeout 600
+mode prove
+depth 1
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --top cb_desc_queue_fv -G Depth=4 cb_pkg.sv cb_desc_if.sv cb_ram_2p.sv cb_bin_pkg.sv cb_desc_queue.sv cb_desc_queue_fv.sv
+read_slang --top cb_desc_queue_fv cb_pkg.sv cb_desc_if.sv cb_ram_2p.sv cb_bin_pkg.sv cb_desc_queue.sv cb_desc_queue_fv.sv
 prep -top cb_desc_queue_fv
 
 [files]
