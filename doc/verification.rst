@@ -843,15 +843,18 @@ left to a top-level test.
 Formal proofs
 -------------
 
-``make formal`` runs seven SymbiYosys proofs at two ports of eight channels and two cores of four
-lanes, two at a time. Each harness drives its unit from free inputs that keep the interface rules
+``make formal`` runs seven SymbiYosys proofs and one cover run at two ports of eight channels and
+two cores of four lanes, two at a time. It runs every ``.sby`` file in the folders of
+``dv/formal``. Each harness drives its unit from free inputs that keep the interface rules
 and states its properties as immediate assertions. The same properties are concurrent assertions
 in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner to the
 popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal token in
 ``cb_seal_masked_chk.sv``).
-Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails.
+Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails, as
+does a cover run that leaves a cover point unreached.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under load, which took about five minutes and passed all seven proofs.
+machine under load, which took about eight minutes and passed all seven proofs and the cover
+run.
 
 .. list-table::
    :header-rows: 1
@@ -867,41 +870,48 @@ machine under load, which took about five minutes and passed all seven proofs.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 16 s
+     - 20 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 175 s
+     - 231 s
    * - bin_conservation
      - every hit count taken by the binner in a sample passes its sample queue and is written
        exactly once into the descriptor queue, as total or masked hits
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 167 s
+     - 244 s
    * - bin_release
      - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
        or masked hits
      - smtbmc bitwuzla
      - 21
-     - 107 s
+     - 160 s
    * - queue_conservation
-     - at a queue depth of 4, every hit count written into the descriptor queue leaves exactly
-       once in a popped descriptor, and the queue never pops while empty
-     - smtbmc bitwuzla
-     - 6
-     - 13 s
+     - at the full queue depth of 32, every entry written into the descriptor queue leaves
+       exactly once, in push order, with its total and masked hits, and the queue never pops
+       while empty
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 69 s
+   * - queue_cover
+     - the queue_conservation harness pops a picked entry that joined a release group, with
+       hits, and fills the queue
+     - smtbmc bitwuzla, cover
+     - 40
+     - 122 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
      - unbounded
-     - 44 s
+     - 52 s
    * - scrub_exclusion
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - 5 s
+     - 8 s
 
 Step bound
 ~~~~~~~~~~
@@ -916,8 +926,9 @@ of any length and for every step after the first. The longest step at this size 
 Hit conservation
 ~~~~~~~~~~~~~~~~
 
-Conservation from a hit port to the step descriptor is proved in two parts that meet at the
-sample stream between the conditioner and the binner:
+Conservation from a hit port to the popped step descriptor is proved in three parts. They meet
+at the sample stream between the conditioner and the binner and at the entry written into the
+descriptor queue:
 
 - ``hit_conservation`` takes one port with a free window timer. Accepted hits equal rejected,
   masked and sampled hits at rest. It also proves what the binner part assumes of each port: a
@@ -932,9 +943,15 @@ sample stream between the conditioner and the binner:
   descriptors written into the descriptor queue never exceed the counts taken, and they are equal
   once the sample queues and the lanes are empty. ``bin_release`` proves the same for the popped
   descriptors, equal once the descriptor queue is empty as well.
+- ``queue_conservation`` takes the descriptor queue alone at its full depth of 32. Every entry
+  written into it leaves exactly once, in the order written, with the total and masked hits it
+  was written with, and no descriptor is popped from an empty queue. It measures the hits at the
+  same pushed entry as ``bin_conservation``, and it assumes nothing of the lanes or the timer.
 
 Together with the ingest and conditioner counters, the descriptors' total and masked hits plus the
-rejected hits equal the accepted hits.
+rejected hits equal the accepted hits. ``bin_conservation`` and ``queue_conservation`` are both
+unbounded, so the binner part holds from the samples to the popped descriptors for a run of any
+length. ``bin_release`` checks the same path in one harness, bounded.
 
 Two abstractions keep the binner part within reach of the solver. The window timer is cut at its
 step info, time and release outputs, which become free values. It carries no hit count, and free
@@ -993,29 +1010,7 @@ a step of up to two events per lane from its first sample to its popped descript
 with the earlier crossbar buffers popped a descriptor with data and masked hits in cycle 18. An
 idle sample queue writes a sample into its head in the cycle that the crossbar buffer took it,
 so the lanes see it in the same cycle, but the cover has not been repeated with the sample
-queues. The release groups keep their size at
-the group's first entry, so an invariant of the queue has to follow the chain of groups from the
-first pending entry to the tail. We stated that chain over the 32 entries, with the group starts
-mirrored in the harness. A k-induction of that chain with bitwuzla did not finish within five
-minutes, on the queue alone or in the binner harness, and shorter runs with yices and boolector
-(up to three minutes) did not finish either. abc pdr, which has to find such an invariant itself,
-did not finish within five minutes on the queue alone nor within ten on the whole binner.
-
-A second attempt took the queue alone (``queue_conservation``) with the queue depth as a
-parameter of ``cb_desc_queue``. Step info, lane results, time and the sink are free, so release
-times need not grow. The harness mirrors which entries start a group and how many entries of its
-group are left from each entry on, which turns the chain into local conditions between
-neighbouring entries: every group counts down to one, the entry after that starts a group, the
-size kept at a group's first entry is its count, and the newest group ends at the write pointer.
-It adds the hits held in the macro rows between the pointers, the prefetched head and the entry
-behind it. A 1-induction of these invariants with bitwuzla did not finish within ten minutes at
-the full depth of 32, nor at a reduced depth of 4. Versions of the harness with a wrong
-invariant failed the induction within a minute. Where the solver spends its time once the
-invariants hold was not isolated.
-``queue_conservation`` therefore runs bounded at a queue depth of 4, where it checks the
-invariants as well. It reaches depth 6 only, a few pushes and pops after reset, because a
-run to depth 24 spent over a minute on step 6. The queue at full depth is left to
-``bin_release`` and to simulation.
+queues.
 
 ``hit_conservation`` is bounded as well. With the free timer a step can seal one cycle after its
 first hit, so depth 20 takes hits through a timer seal and the flush of two or three channels (a
@@ -1024,6 +1019,67 @@ specification allows at this size. From a hit in ``T0 + 1``, a step at the minim
 72 with HIT_LATENCY 0 is sealed in ``T0 + 72``, its last seal token reaches the binner by
 ``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by ``T0 + 123`` (3 * ChPerPort + 13
 cycles), which is 126 cycles from reset with a one-cycle init.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+``queue_conservation`` drives ``cb_desc_queue`` at its full depth of 32 with two lanes. Step
+info, lane results, time and the sink are free in every cycle, so release times need not grow,
+a step can be due in any cycle and the sink can pop whenever a descriptor is released. The
+queue's environment is assumed to do nothing but reset it in the first cycle. The other two
+assumptions belong to the proof method and are described below. The proof is a 1-induction
+with bitwuzla.
+
+The property is stated on one entry. A free input picks one push, and the harness keeps that
+entry's hit fields and the number of pushes before it. Once that many descriptors have been
+popped, the next pop must carry exactly those fields, and the entry must have left once the
+queue is empty. Because the picked entry can be any push, every entry leaves once and in push order with
+the hits it was written with, so the hits popped equal the hits pushed whenever the queue is
+empty. Following one stored word avoids a sum over the 64 macro rows. The invariants are:
+
+- The push and pop counts equal the write and read pointers. At most 32 entries are queued, and
+  the released entries are a prefix of them, so a pop never finds the queue empty.
+- The picked entry lies between the read and the write pointer, and its macro row holds its hit
+  fields. So does the head entry when it is at the head, and the word behind the head when it
+  is next (the copy of the last write in the cycle after a write there, the macro read
+  otherwise).
+- The harness mirrors which entries start a release group. The first pending entry and the tail
+  start one, and the tail group ends at the write pointer with the size that the queue keeps
+  for it. A pending start keeps a nonzero size that reaches no further than the write pointer,
+  the entry behind its group starts the next group, and no group before the tail reaches past
+  it.
+
+The group invariant is a function of one entry. It is asserted at a probed entry, a free choice
+that stays fixed through the run, and assumed one cycle back at the first pending entry, whose
+size the release adds to the pending pointer. The assumption hides no failure. In a run where the
+invariant first fails at some entry, it held at every entry in every earlier cycle, so the
+assumption holds up to that cycle and the probe choice of that entry fails the assertion. The
+solver then relates two entries in each step instead of 32. With the invariant asserted at all
+32 entries, the release groups alone took two minutes at a queue depth of 16, and runs at the
+full depth were stopped unfinished after six minutes, or after nine with a countdown of the
+entries left in each group in place of the group starts. A run with the assertion at the probed
+entry but the assumption at all entries was stopped after 17 minutes. The earlier harness, which
+summed the hits of all rows between the pointers, did not finish within ten minutes at the full
+depth nor at a queue depth of 4.
+
+The behavioural RAM model returns the old word on a read of the row that is written in the same
+cycle, where the macro's output is undefined, so a queue that used such a read would fail the
+proof. The harness has two lanes, as at the formal size. The lane count changes only the adder
+that forms the pushed total, ahead of the point where the hits are measured.
+
+``queue_cover`` runs the same harness in cover mode. A picked entry that joined a release group
+pops with nonzero total and masked hits in cycle 6, and the queue holds 32 entries in cycle 35,
+after the picked entry has left.
+
+Each of three planted faults in a copy of the queue made the induction fail within 5 s. A head
+load on a pop that ignores the copy of the last write, and a head load on a push that compares
+the write pointer with the read pointer before the same cycle's pop, both fail
+``h_watch_head``.
+Bounded runs of the same harness with only the ``a_`` properties reach a popped descriptor with
+other hits in cycle 5 and cycle 4. A join that does not grow the size kept for the tail group
+fails ``h_tail``, and a bounded run reaches that failure in cycle 4. The ``a_`` properties alone
+did not fail within 16 cycles with that fault, because a group released one entry short loses
+no hit until the size left at the entry behind it is read.
 
 Window reset
 ~~~~~~~~~~~~
