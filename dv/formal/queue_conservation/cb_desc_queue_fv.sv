@@ -19,9 +19,8 @@ module cb_desc_queue_fv
     // DESCRIPTOR SINK
     input logic desc_ready,
 
-    // PROOF CHOICES
-    input logic                     pick,  // follow the entry pushed in this cycle
-    input logic [$clog2(Depth)-1:0] probe  // entry whose group invariant is checked
+    // FOLLOWED ENTRY
+    input logic pick  // follow the entry pushed in this cycle
 );
 
   localparam int Aw = $clog2(Depth);
@@ -154,8 +153,6 @@ module cb_desc_queue_fv
   // the write pointer.
   logic [Depth-1:0] group_start;
   logic             tail_ok;
-  logic             head_ok;
-  logic             probe_ok;
 
   always_ff @(posedge clk) begin
     if (push) group_start[wr[Aw-1:0]] <= u_queue.push_group;
@@ -178,30 +175,12 @@ module cb_desc_queue_fv
   assign tail_ok = !pending || (group_start[pend[Aw-1:0]] && tail_offset < pend_level &&
       group_start[tail[Aw-1:0]] && tail_offset + tail_size == pend_level &&
       group[tail[Aw-1:0]] == tail_size);
-  assign head_ok = start_ok(pend[Aw-1:0]);
-  assign probe_ok = start_ok(probe);
 
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
   // The a_ assertions are the properties, the h_ assertions the invariants that make them
-  // inductive. The group invariant is asserted at the probed entry, which stays fixed through
-  // the run, and assumed one cycle back at the first pending entry, which the release reads.
-  // The assumption hides no failure, because a first failing entry is a probe choice as well.
-  logic          held_q = 1'b1;
-  logic [Aw-1:0] probe_q;
-
-  always_ff @(posedge clk) begin
-    held_q  <= !rst_n || head_ok;
-    probe_q <= probe;
-  end
-
-  always_comb assume (held_q);
-
-  always_comb begin
-    if (rst_n) assume (probe == probe_q);
-  end
-
+  // inductive.
   always_comb begin
     if (rst_n) begin
       a_no_underflow : assert (!pop || level != '0);
@@ -214,7 +193,6 @@ module cb_desc_queue_fv
       h_level : assert (level <= (Aw + 1)'(Depth) && pend_level <= level);
       h_pointers : assert (pushes == wr && pops == rd);
       h_tail : assert (tail_ok);
-      h_group : assert (probe_ok);
       h_watch : assert (!(watch_q && watch_left_q));
       if (watch_q) begin
         h_watch_queued : assert (watch_distance < level);
@@ -228,6 +206,12 @@ module cb_desc_queue_fv
           h_watch_next : assert (next_word == {watch_total_q, watch_masked_q});
         end
       end
+    end
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_entry
+    always_comb begin
+      if (rst_n) h_group : assert (start_ok(Aw'(i)));
     end
   end
 

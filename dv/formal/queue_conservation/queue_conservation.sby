@@ -1,5 +1,5 @@
-# Unbounded: 1-induction at the full queue depth of 32, see doc/verification.rst for the
-# probed group invariant.
+# Unbounded: 1-induction at the full queue depth of 32 with the release group invariant at
+# every entry, about ten minutes on a loaded machine.
 [options]
 mode prove
 depth 1
