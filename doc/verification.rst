@@ -853,8 +853,7 @@ popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal
 Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails, as
 does a cover run that leaves a cover point unreached.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under load, which took about eight minutes and passed all seven proofs and the cover
-run.
+machine under load, which took about 13 minutes and passed all seven proofs and the cover run.
 
 .. list-table::
    :header-rows: 1
@@ -870,38 +869,38 @@ run.
        or its shed cap, no event while idle
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 20 s
+     - 22 s
    * - hit_conservation
      - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
        every seal token carries exactly the masked hits of its step
      - smtbmc bitwuzla
      - 20
-     - 231 s
+     - 254 s
    * - bin_conservation
      - every hit count taken by the binner in a sample passes its sample queue and is written
        exactly once into the descriptor queue, as total or masked hits
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 244 s
+     - 235 s
    * - bin_release
      - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
        or masked hits
      - smtbmc bitwuzla
      - 21
-     - 160 s
+     - 152 s
    * - queue_conservation
      - at the full queue depth of 32, every entry written into the descriptor queue leaves
        exactly once, in push order, with its total and masked hits, and the queue never pops
        while empty
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 69 s
+     - 511 s
    * - queue_cover
      - the queue_conservation harness pops a picked entry that joined a release group, with
        hits, and fills the queue
      - smtbmc bitwuzla, cover
      - 40
-     - 122 s
+     - 130 s
    * - window_reset
      - a last-step write-back is zero and the recurrent carry is zero into the next window
      - abc pdr
@@ -911,7 +910,7 @@ run.
      - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
      - abc pdr
      - unbounded
-     - 8 s
+     - 7 s
 
 Step bound
 ~~~~~~~~~~
@@ -1025,17 +1024,15 @@ Descriptor queue
 
 ``queue_conservation`` drives ``cb_desc_queue`` at its full depth of 32 with two lanes. Step
 info, lane results, time and the sink are free in every cycle, so release times need not grow,
-a step can be due in any cycle and the sink can pop whenever a descriptor is released. The
-queue's environment is assumed to do nothing but reset it in the first cycle. The other two
-assumptions belong to the proof method and are described below. The proof is a 1-induction
-with bitwuzla.
+a step can be due in any cycle and the sink can pop whenever a descriptor is released. The only
+assumption is a reset in the first cycle. The proof is a 1-induction with bitwuzla.
 
 The property is stated on one entry. A free input picks one push, and the harness keeps that
-entry's hit fields and the number of pushes before it. Once that many descriptors have been
-popped, the next pop must carry exactly those fields, and the entry must have left once the
-queue is empty. Because the picked entry can be any push, every entry leaves once and in push order with
-the hits it was written with, so the hits popped equal the hits pushed whenever the queue is
-empty. Following one stored word avoids a sum over the 64 macro rows. The invariants are:
+entry's hit fields and the number of pushes before it. Once that many descriptors have been popped,
+the next pop must carry exactly those fields, and the entry must have left once the queue is empty.
+Because the picked entry can be any push, every entry leaves once and in push order with the hits
+it was written with, so the hits popped equal the hits pushed whenever the queue is empty.
+Following one stored word avoids a sum over the 64 macro rows. The invariants are:
 
 - The push and pop counts equal the write and read pointers. At most 32 entries are queued, and
   the released entries are a prefix of them, so a pop never finds the queue empty.
@@ -1049,18 +1046,14 @@ empty. Following one stored word avoids a sum over the 64 macro rows. The invari
   the entry behind its group starts the next group, and no group before the tail reaches past
   it.
 
-The group invariant is a function of one entry. It is asserted at a probed entry, a free choice
-that stays fixed through the run, and assumed one cycle back at the first pending entry, whose
-size the release adds to the pending pointer. The assumption hides no failure. In a run where the
-invariant first fails at some entry, it held at every entry in every earlier cycle, so the
-assumption holds up to that cycle and the probe choice of that entry fails the assertion. The
-solver then relates two entries in each step instead of 32. With the invariant asserted at all
-32 entries, the release groups alone took two minutes at a queue depth of 16, and runs at the
-full depth were stopped unfinished after six minutes, or after nine with a countdown of the
-entries left in each group in place of the group starts. A run with the assertion at the probed
-entry but the assumption at all entries was stopped after 17 minutes. The earlier harness, which
-summed the hits of all rows between the pointers, did not finish within ten minutes at the full
-depth nor at a queue depth of 4.
+The group invariant is asserted at each of the 32 entries, and the induction takes about eight to
+ten minutes on the loaded machine (465 s to 589 s in four runs), which is about half of
+its 20-minute limit. With the invariant asserted at one probed entry and assumed one cycle back at
+the first pending entry, the same induction took 69 s. That form was not kept, because its
+assumption is a device of the proof and not a property of the queue's environment. Runs at full
+depth that followed the groups through a countdown of the entries left in each group were stopped
+unfinished after nine minutes. The earlier harness, which summed the hits of all rows between the
+pointers, did not finish within ten minutes at the full depth nor at a queue depth of 4.
 
 The behavioural RAM model returns the old word on a read of the row that is written in the same
 cycle, where the macro's output is undefined, so a queue that used such a read would fail the
@@ -1071,15 +1064,14 @@ that forms the pushed total, ahead of the point where the hits are measured.
 pops with nonzero total and masked hits in cycle 6, and the queue holds 32 entries in cycle 35,
 after the picked entry has left.
 
-Each of three planted faults in a copy of the queue made the induction fail within 5 s. A head
-load on a pop that ignores the copy of the last write, and a head load on a push that compares
-the write pointer with the read pointer before the same cycle's pop, both fail
-``h_watch_head``.
-Bounded runs of the same harness with only the ``a_`` properties reach a popped descriptor with
-other hits in cycle 5 and cycle 4. A join that does not grow the size kept for the tail group
-fails ``h_tail``, and a bounded run reaches that failure in cycle 4. The ``a_`` properties alone
-did not fail within 16 cycles with that fault, because a group released one entry short loses
-no hit until the size left at the entry behind it is read.
+Each of three planted faults in a copy of the queue made the induction fail within 5 s. A head load
+on a pop that ignores the copy of the last write, and a head load on a push that compares the write
+pointer with the read pointer before the same cycle's pop, both fail ``h_watch_head``. Bounded runs
+of the same harness with only the ``a_`` properties reach a popped descriptor with other hits in
+cycle 5 and cycle 4. A join that does not grow the size kept for the tail group fails ``h_tail``
+and the group invariant, and a bounded run reaches the failure of ``h_tail`` in cycle 4. The ``a_``
+properties alone did not fail within 16 cycles with that fault, because a group released one entry
+short loses no hit until the size left at the entry behind it is read.
 
 Window reset
 ~~~~~~~~~~~~
