@@ -1047,13 +1047,13 @@ Following one stored word avoids a sum over the 64 macro rows. The invariants ar
   it.
 
 The group invariant is asserted at each of the 32 entries, and the induction takes about eight to
-ten minutes on the loaded machine (465 s to 589 s in four runs), which is about half of
-its 20-minute limit. With the invariant asserted at one probed entry and assumed one cycle back at
-the first pending entry, the same induction took 69 s. That form was not kept, because its
-assumption is a device of the proof and not a property of the queue's environment. Runs at full
-depth that followed the groups through a countdown of the entries left in each group were stopped
-unfinished after nine minutes. The earlier harness, which summed the hits of all rows between the
-pointers, did not finish within ten minutes at the full depth nor at a queue depth of 4.
+ten minutes on the loaded machine (465 s to 589 s in four runs), which is about half of its
+20-minute limit. With the invariant asserted at one probed entry and assumed one cycle back at the
+first pending entry, the same induction took 69 s. That form was not kept, because its assumption
+is a device of the proof and not a property of the queue's environment. Runs at full depth that
+followed the groups through a countdown of the entries left in each group were stopped unfinished
+after nine minutes. The earlier harness, which summed the hits of all rows between the pointers,
+did not finish within ten minutes at the full depth nor at a queue depth of 4.
 
 The behavioural RAM model returns the old word on a read of the row that is written in the same
 cycle, where the macro's output is undefined, so a queue that used such a read would fail the
