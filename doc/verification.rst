@@ -1398,8 +1398,8 @@ of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.
 
 The figures below come from ``make coverage`` on the data of one ``make test`` of the current
 RTL, with every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the
-exclusions as they stand. The run passed 77 top-level tests at full size, 19 at the small size
-and 9,087 unit checks, and hit all 54 cover points.
+exclusions as they stand. The run of ``.ci/run`` on this revision passed 97 top-level tests at
+full size, 36 at the small size and 10,501 unit checks, and hit all 54 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1409,29 +1409,29 @@ and 9,087 unit checks, and hit all 54 cover points.
      - Lines
      - Branches
    * - bin
-     - 142 of 142 (100.0%)
-     - 153 of 153 (100.0%)
+     - 149 of 149 (100.0%)
+     - 175 of 175 (100.0%)
    * - core
-     - 212 of 212 (100.0%)
-     - 165 of 165 (100.0%)
+     - 211 of 211 (100.0%)
+     - 166 of 166 (100.0%)
    * - hit
      - 111 of 111 (100.0%)
      - 142 of 143 (99.3%)
    * - mem
-     - 3 of 3 (100.0%)
+     - 5 of 5 (100.0%)
      - 10 of 10 (100.0%)
    * - out
-     - 90 of 90 (100.0%)
-     - 81 of 81 (100.0%)
+     - 113 of 113 (100.0%)
+     - 100 of 100 (100.0%)
    * - regs
      - 317 of 317 (100.0%)
      - 199 of 201 (99.0%)
    * - seq
      - 94 of 94 (100.0%)
-     - 92 of 92 (100.0%)
+     - 96 of 96 (100.0%)
    * - total
-     - 969 of 969 (100.0%)
-     - 842 of 845 (99.6%)
+     - 1000 of 1000 (100.0%)
+     - 888 of 891 (99.7%)
 
 Verilator 5.052 counts no case arm that leaves a function by ``return``, whoever calls the
 function. We checked this on a small module, where such arms read zero from an ``always_ff``

@@ -92,9 +92,9 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or a report it cannot read |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` took 41 minutes on a clean checkout on an 8-core machine with `JOBS=4`, beside up to
-six layouts and a full synthesis. It ran 94 full-size and 34 small-size top-level tests, 10,501
-unit checks, 7 proofs and 38 planted faults.
+`.ci/run` took 51 minutes on a clean checkout on an 8-core machine with `JOBS=4`, beside up to
+four layouts and a full synthesis. It ran 99 model tests, 97 full-size and 36 small-size
+top-level tests, 10,501 unit checks, 7 proofs and a cover run, and 38 planted faults.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -113,13 +113,13 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 100.0% (998 of 998, unit and top-level tests) | `make test`, `make coverage` |
-| RTL branch coverage | 90% | 99.7% (890 of 893) | `make test`, `make coverage` |
+| RTL line coverage | 90% | 100.0% (1000 of 1000, unit and top-level tests) | `make test`, `make coverage` |
+| RTL branch coverage | 90% | 99.7% (888 of 891) | `make test`, `make coverage` |
 | Test-plan cover points | all | 54 of 54 | `make test`, `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 37 killed, 1 proved equivalent, 0 waived (38 rows) | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass on this revision at both sizes. The full-size netlist passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. The small netlist passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
-| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 (step bound, window reset, scrubber exclusion and hit conservation from the samples through the sample queues into the descriptor queue unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor, depth 21; through the descriptor queue alone at 4 entries, depth 6) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +0.84 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of the revision before the window timer's tag compare change passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus, and was not run again | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and one cover run (step bound, window reset, scrubber exclusion, hit conservation from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
 | Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer finished (setup +0.24 ns, hold +0.03 ns, no DRC violation or antenna net), and so did hit ingest 0 (setup +2.31 ns, hold +0.05 ns, no DRC violation or antenna net). Registers, readout and output and pooling lane 0 were in detailed routing at landing, core slice 0 and the noise conditioner were stopped before routing finished, and the binner front end failed global routing | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
@@ -136,19 +136,20 @@ buffers are counted in the cells.
 | Partition | Cells | Buffers | Flip-flops | Standard-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
 | hit ingest 0 (one of four) | 7,603 | 1,365 | 1,957 | 0.19 mm² | 0 | 0 |
-| noise conditioner 0 (one of four) | 65,265 | 16,788 | 7,903 | 1.03 mm² | 1 | 0.05 mm² |
-| binner front end (`cb_bin_front`) | 28,517 | 3,786 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
-| pooling lane 0 (one of four) | 19,346 | 2,789 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
+| noise conditioner 0 (one of four) | 65,226 | 16,771 | 7,903 | 1.02 mm² | 1 | 0.05 mm² |
+| binner front end (`cb_bin_front`) | 28,932 | 3,632 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
+| pooling lane 0 (one of four) | 19,233 | 2,787 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
 | sequencer | 7,705 | 971 | 1,004 | 0.12 mm² | 0 | 0 |
-| core slice 0 (one of eight) | 88,382 | 41,460 | 4,534 | 1.13 mm² | 3 | 0.35 mm² |
-| readout and output | 20,856 | 2,648 | 2,063 | 0.31 mm² | 0 | 0 |
-| registers | 29,315 | 4,084 | 5,605 | 0.57 mm² | 0 | 0 |
-| whole design | 1,018,459 | 314,879 | 100,203 | 15.05 mm² | 94 | 7.29 mm² |
+| core slice 0 (one of eight) | 89,780 | 42,100 | 4,534 | 1.17 mm² | 3 | 0.35 mm² |
+| readout and output | 20,771 | 2,619 | 2,063 | 0.31 mm² | 0 | 0 |
+| registers | 29,588 | 4,055 | 5,605 | 0.58 mm² | 0 | 0 |
+| whole design | 1,023,467 | 316,971 | 100,203 | 15.08 mm² | 94 | 7.29 mm² |
 
-The binner partition is now the module `cb_bin_front` (window timer, sample queues, crossbar and
-descriptor queue), which the time binner instantiates beside its four lanes. The previous
-revision had 1,023,858 cells, 100,202 flip-flops and 15.13 mm² of cells with the same macros. The
-one new flip-flop compares the step length with STEP_BUDGET in the decision cycle.
+The window timer now compares the last GSN of every tag with the seal pointer ahead of the tag
+lookup, which shortens the path from `window_tag` to the window start decision. The previous
+synthesis, before that change, had 1,018,459 cells and 15.05 mm² of cells with the same flip-flops
+and macros. Partitions whose RTL did not change moved by up to 1.6% in cells between the two
+syntheses (core slice 0 from 88,382 to 89,780), and the cause was not analysed.
 
 `make sta` times the synthesized netlist at 10.4 ns, slow corner (1.08 V, 125 C) for setup and
 fast corner (1.32 V, -40 C) for hold. Reset paths are left out before placement, because the
@@ -158,13 +159,15 @@ of a layout can meet it.
 
 | Figure | Value | Run |
 |---|---|---|
-| worst setup slack, slow corner | +0.84 ns (registers), +1.38 ns (core slices), every other partition +2.17 ns or better | `make sta` |
+| worst setup slack, slow corner | +1.50 ns (core slices), +1.54 ns (registers), every other partition +2.25 ns or better | `make sta` |
 | setup TNS, slow corner | 0 | `make sta` |
 | worst hold slack at flops and outputs, fast corner | +0.02 ns | `make sta` |
 | worst hold slack at SRAM macro inputs, fast corner | -0.35 ns, left to layout | `make sta` |
 
-The core slices' worst setup slack went from above +2.17 ns to +1.38 ns in this synthesis with
-no change to their RTL, and the cause was not analysed. An earlier revision gave -2.51 ns in the
+The worst setup slack of the core slices was +1.38 ns in the previous synthesis and above +2.17
+ns before it, and that of the registers +0.84 ns, with no change to their RTL, so the slack of
+these partitions moves by several tenths of a nanosecond between syntheses. The cause was not
+analysed. An earlier revision gave -2.51 ns in the
 neuron cores, from the compare-layer register (fanout of several hundred) through the parameter
 store read and the reset subtraction into the decay unit. Each lane now registers its threshold
 and decay at the compare, and every group of four lanes has its own copies of the slot and layer
@@ -181,7 +184,9 @@ keep their size. `make pnr` therefore lays the block out in the eight partitions
 `syn/units.txt`, each through a flat-port wrapper in `syn/` that is also its lint top, from the
 settings of `syn/common.mk` and the one SDC (`syn/constraint.sdc`). Every port has separate
 minimum and maximum delays, 40% of the period is left outside the partition, and the port delays
-carry the 0.9 ns clock tree latency of the surrounding block. Dies are sized for about 47%
+carry the 0.9 ns clock tree latency of the surrounding block. Ports on a path that crosses a
+partition in one cycle (noise conditioner, binner front end, pooling lane) are given the time at
+which the signal crosses them instead, as described in `doc/design_notes.rst`. Dies are sized for about 47%
 utilization at floorplan, because placement adds port and fanout buffers (the readout and output
 partition went from 63% to 77% at the earlier size). Detailed routing starts with tens of
 thousands of violations on IHP SG13G2, as the flow's own designs for this platform do, and
@@ -247,15 +252,15 @@ Each line is a failing test, a missed target or a weakness found while building 
   lines, because the bound monitors need the RTL hierarchy. At the full size only
   `reset_mid_traffic` is run, because a pass is limited to 900 s and the build takes about 25
   minutes and 7 GB.
-- Hit conservation through the binner is proved by induction from the samples through the
-  sample queues into the descriptor queue, but from the descriptor queue to the popped
-  descriptor only to depth 21, which covers steps of at most two events per lane. No engine
-  finished the induction of the descriptor queue within ten minutes, over the whole binner nor on
-  the queue alone with its release groups as local conditions between neighbouring entries, at
-  the full depth of 32 nor at a reduced depth of 4. The queue alone, at 4 entries, is proved to
-  depth 6 only (`queue_conservation`). The bounded `bin_release` proof does not reach a sample
-  queue's macro rows, so only the unbounded `bin_conservation` covers them. The property also
-  runs as concurrent SVA in every simulation.
+- Hit conservation through the binner is proved unbounded from the samples to the popped
+  descriptors, by `bin_conservation` up to the pushed descriptor and by `queue_conservation`
+  through the descriptor queue alone at its full depth of 32. The queue proof follows one picked
+  entry, so conservation of the sums follows from it by argument and is not asserted directly.
+  It takes release times as free inputs, so it says nothing about release timing, and it runs at
+  two lanes. Its run time (about 460 to 590 s here) is about half of its 1200 s limit, so a much
+  slower machine could turn it into a time-out, which fails `make formal`. Hit conservation
+  through the port is proved to depth 20 only. The property also runs as concurrent SVA in every
+  simulation.
 - The stage 3 bound `T_hold` is bounded from the latest end of step `G - 37` for any number of
   queued steps: 273 cycles at full size with one parameter set, at most 2674 after a drop of
   RELEASE_DELAY (4095 followed by `P = 72`) and 51 at small size. It holds only while every
