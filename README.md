@@ -120,7 +120,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of the revision before the window timer's tag compare change passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus, and was not run again | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and one cover run (step bound, window reset, scrubber exclusion, hit conservation from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer finished (setup +0.24 ns, hold +0.03 ns, no DRC violation or antenna net), and so did hit ingest 0 (setup +2.31 ns, hold +0.05 ns, no DRC violation or antenna net). Registers, readout and output and pooling lane 0 were in detailed routing at landing, core slice 0 and the noise conditioner were stopped before routing finished, and the binner front end failed global routing | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns) and hit ingest 0 (setup +2.31 ns, hold +0.05 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished with no DRC violation or antenna net and setup +0.24 ns, but hold -0.07 ns at the fast corner. Readout and output and the registers were in detailed routing at landing, core slice 0 was stopped in pin access, and the noise conditioner and binner front end were not run on this revision | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -192,46 +192,52 @@ partition went from 63% to 77% at the earlier size). Detailed routing starts wit
 thousands of violations on IHP SG13G2, as the flow's own designs for this platform do, and
 removes most of them from its third to fifth iteration.
 
-Each run was made on a copy of main at the revision given, and the partition's RTL, its wrapper
-and the flow settings are unchanged from that revision to this one. The runs shared the machine
-with each other, a full synthesis, the gate-level runs and `.ci/run`, so their times say little.
+Each run was made on a copy of main at the revision given, and the partition's RTL, its wrapper,
+its flow settings and its constraints are unchanged from that revision to this one. The runs
+shared the machine with each other, a full synthesis, the gate-level runs and `.ci/run`, so
+their times say little. The peak memory of a run was at most 2.0 GB (pooling lane 0). The
+lane's macro script has since moved its grid and placement procedures into the shared
+`syn/macros_common.tcl`, and its macro placement at floorplan was compared and is the same.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
 | sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 55ffc02, finished, met |
 | hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on f2ba157, finished, met |
-| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 23,998 violations after the first iteration, 14,082 at 80% of the second | unfinished | `make pnr-regs` on f2ba157, in detailed routing when this revision landed |
-| readout and output | 27,207 at global routing | 0.55 mm² | 66.8% at global routing | +0.74 ns at global routing | +0.20 ns at global routing | 10,162 violations at 80% of the first iteration | unfinished | `make pnr-out` on f2ba157, in detailed routing when this revision landed |
-| pooling lane 0 | 26,391 at global routing | 1.77 mm² | 69.2% at global routing | +0.61 ns at global routing | +0.02 ns at global routing | 4,106 violations at 60% of the first iteration | unfinished | `make pnr-lane` on f2ba157, in detailed routing when this revision landed |
-| core slice 0 | 64,282 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 32,964 violations in the second iteration | not routed | `make pnr-core` on 55ffc02, stopped in detailed routing, because it could not finish before this revision landed |
-| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, stopped in the router's pin access, because it could not finish before this revision landed |
-| binner front end | 43,780 after the clock tree | 2.89 mm² | 79.2% after the clock tree | -2.48 ns after the clock tree | +0.20 ns after the clock tree | global routing failed | not routed | `make pnr-binner` on f2ba157, first run of the resized die, global routing ended with congestion (122 overflowing edges) |
+| pooling lane 0 | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
+| readout and output | 27,207 at global routing | 0.55 mm² | 66.8% at global routing | +0.74 ns at global routing, worst over both corners | +0.20 ns at global routing | 2,481 violations at 80% of the fourth iteration | unfinished | `make pnr-out` on 71cfa0f, in detailed routing when this revision landed |
+| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing | +0.20 ns at global routing | 9,550 violations at 10% of the fourth iteration | unfinished | `make pnr-regs` on 71cfa0f, in detailed routing when this revision landed |
+| core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-core` on 71cfa0f, stopped in the router's pin access, because it could not finish before this revision landed |
+| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. Not run on this revision |
+| binner front end | 43,923 at global routing | 3.26 mm² | 70.2% at global routing | -2.53 ns at global routing | +0.17 ns at global routing | not routed | not routed | the flow to global routing only, on the balanced floorplan with the earlier SDC and window timer, no overflow. Not run on this revision |
 
 `make pnr-report` reports only the finished runs and fails on the others. Figures at global
-routing come from the flow's `5_1_grt.json` and those after the clock tree from `4_1_cts.json`,
-worst over both corners. In the noise conditioner the worst path at global routing runs from the
-input `ing_gsn` to the output `ing_ready`, which depends on it combinationally, so it carries
-the 40% budget outside the unit at both ends. In the binner front end the worst path after the
-clock tree is of the same kind, from the input `window_tag` through the window timer to the
-output `win_refused`. In the full-design `make sta` the conditioner's worst slack is +2.45 ns
-and the binner's +2.17 ns. 6,274 of the binner front end's cells are hold buffers. Its die was
-resized for the fourteen macros (1680 by 1805 um, sample queue macros on the left edge and
-descriptor queue macros on the right), and its 1,839 pins were kept to the top and bottom edges.
-The logic strip between the macro columns is about 230 um wide. Where global routing overflowed
-was not analysed.
+routing come from the flow's `5_1_grt.json`, worst over both corners. Pooling lane 0 misses hold
+at the fast corner by 0.07 ns at 12 endpoints, all flip-flop to output paths such as
+`pool_rd_data[23]`. The port's minimum output delay carries the 0.9 ns tree latency of the
+surrounding block also at the fast corner, where the lane's own tree is shorter, so the data
+leaves the lane 0.07 ns before the port requires it, and the flow's hold repair left these
+paths. This is the lane's first finished run. Its 0 DRC violations came after four iterations
+and an antenna repair that inserted 2 diodes.
+
+The noise conditioner and the binner front end have their crossing times since their last
+runs, and the binner has the balanced floorplan and the window timer's tag compare, so their
+earlier figures do not hold for this revision. The binner's figures at global routing above are
+from the earlier SDC, where its worst paths were the in-to-out paths from `window_tag`. With the
+crossing times and the new tag compare its synthesized netlist has -0.10 ns on `window_tag` to
+`cfg_ws_accept` and positive slack elsewhere (`syn/port_paths.tcl`).
 
 ## Known issues
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
 - Not every partition is laid out, so release 1.0 is not declared. The sequencer and hit ingest
-  0 finished with no violation and positive slack at both corners. The registers, readout and
-  output and pooling lane 0 were in detailed routing when this revision landed. Core slice 0
-  reached the second detailed routing iteration (32,964 violations) and the noise conditioner
-  the router's pin access, and both were stopped because neither could finish before the
-  landing on a machine shared by eight layouts. The first run of the resized binner front end
-  failed in global routing with 122 overflowing edges. A second attempt needs pins on more edges
-  or a wider logic strip between its macro columns.
+  0 finished with no violation and positive slack at both corners. Pooling lane 0 finished with
+  no DRC violation or antenna net but misses hold at the fast corner by 0.07 ns at 12 flip-flop
+  to output paths, against a port minimum delay that carries the block's 0.9 ns tree latency at
+  both corners. Readout and output and the registers were in detailed routing when this revision
+  landed, core slice 0 was stopped in the router's pin access because it could not finish before
+  the landing, and the noise conditioner and binner front end have not been run since their
+  crossing times, the binner's balanced floorplan and the window timer change.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
   `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
@@ -243,7 +249,9 @@ Each line is a failing test, a missed target or a weakness found while building 
   timed against them.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
   the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
-  the flow adds hold buffers behind the outputs there.
+  the flow adds hold buffers behind the outputs there, and in pooling lane 0 it left 12 output
+  paths 0.07 ns short of hold. A latency per corner in the SDC would model the surrounding
+  block's faster tree.
 - The pop path from the descriptor queue's head through the sequencer to the pool read of the
   lanes crosses three partitions in one cycle. The crossing times give the binner 40% of the
   period to bring the head out, the sequencer its own 20% and the lane 40% to its macro pins,
