@@ -1,18 +1,4 @@
-set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-set std_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib
-
-# LIBRARIES AND DESIGN
-define_corners slow fast
-read_liberty -corner slow $std_dir/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $std_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
-foreach macro [split [string trim $::env(CB_SRAMS)]] {
-  read_liberty -corner slow $sram_dir/${macro}_slow_1p08V_125C.lib
-  read_liberty -corner fast $sram_dir/${macro}_fast_1p32V_m55C.lib
-}
-
-read_verilog $::env(NETLIST)
-link_design $::env(STA_TOP)
-read_sdc $::env(SDC)
+source [file join [file dirname [info script]] sta_load.tcl]
 
 proc bus_name {port} {
   regsub {\[[0-9]+\]$} [get_full_name $port] {} name

@@ -1,21 +1,8 @@
 # Post-synthesis static timing at the slow and fast corners, without wire parasitics.
-set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-set std_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib
 set out_dir $::env(STA_OUT)
 set paths_per_unit 10
 
-# LIBRARIES AND DESIGN
-define_corners slow fast
-read_liberty -corner slow $std_dir/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $std_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
-foreach macro [split [string trim $::env(CB_SRAMS)]] {
-  read_liberty -corner slow $sram_dir/${macro}_slow_1p08V_125C.lib
-  read_liberty -corner fast $sram_dir/${macro}_fast_1p32V_m55C.lib
-}
-
-read_verilog $::env(NETLIST)
-link_design [expr {[info exists ::env(STA_TOP)] ? $::env(STA_TOP) : "cb_snn"}]
-read_sdc $::env(SDC)
+source [file join [file dirname [info script]] sta_load.tcl]
 
 # Before placement the reset net is one unbuffered net to every flop, so its delay here says
 # nothing. Reset paths are left out of this report only, and the layout flow times them.
