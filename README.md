@@ -120,7 +120,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of the revision before the window timer's tag compare change passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus, and was not run again | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and one cover run (step bound, window reset, scrubber exclusion, hit conservation from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; hit conservation through the port, depth 20; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns) and hit ingest 0 (setup +2.31 ns, hold +0.05 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished with no DRC violation or antenna net and setup +0.24 ns, but hold -0.07 ns at the fast corner. Readout and output and the registers were in detailed routing at landing, core slice 0 was stopped in pin access, and the noise conditioner and binner front end were not run on this revision | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns) and hit ingest 0 (setup +2.31 ns, hold +0.05 ns) finished with no DRC violation or antenna net. Readout and output finished with no DRC violation or antenna net (setup +0.62 ns, hold +0.00 ns). Pooling lane 0 finished with no DRC violation or antenna net and setup +0.24 ns, but hold -0.07 ns at the fast corner. The registers had reached 0 routing violations and were in the flow's last stages at landing, core slice 0 was stopped in pin access, and the noise conditioner and binner front end were not run on this revision | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -204,8 +204,8 @@ lane's macro script has since moved its grid and placement procedures into the s
 | sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 55ffc02, finished, met |
 | hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on f2ba157, finished, met |
 | pooling lane 0 | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
-| readout and output | 27,207 at global routing | 0.55 mm² | 66.8% at global routing | +0.74 ns at global routing, worst over both corners | +0.20 ns at global routing | 2,481 violations at 80% of the fourth iteration | unfinished | `make pnr-out` on 71cfa0f, in detailed routing when this revision landed |
-| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing | +0.20 ns at global routing | 9,550 violations at 10% of the fourth iteration | unfinished | `make pnr-regs` on 71cfa0f, in detailed routing when this revision landed |
+| readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
+| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 0 violations at the end of the first detailed routing pass, before the antenna check | unfinished | `make pnr-regs` on 71cfa0f, in the flow's antenna and final stages when this revision landed |
 | core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-core` on 71cfa0f, stopped in the router's pin access, because it could not finish before this revision landed |
 | noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. Not run on this revision |
 | binner front end | 43,923 at global routing | 3.26 mm² | 70.2% at global routing | -2.53 ns at global routing | +0.17 ns at global routing | not routed | not routed | the flow to global routing only, on the balanced floorplan with the earlier SDC and window timer, no overflow. Not run on this revision |
@@ -234,8 +234,8 @@ Each line is a failing test, a missed target or a weakness found while building 
   0 finished with no violation and positive slack at both corners. Pooling lane 0 finished with
   no DRC violation or antenna net but misses hold at the fast corner by 0.07 ns at 12 flip-flop
   to output paths, against a port minimum delay that carries the block's 0.9 ns tree latency at
-  both corners. Readout and output and the registers were in detailed routing when this revision
-  landed, core slice 0 was stopped in the router's pin access because it could not finish before
+  both corners. Readout and output finished and met (hold +0.00 ns at the fast corner). The
+  registers were in detailed routing when this revision landed, core slice 0 was stopped in the router's pin access because it could not finish before
   the landing, and the noise conditioner and binner front end have not been run since their
   crossing times, the binner's balanced floorplan and the window timer change.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
