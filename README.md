@@ -230,14 +230,15 @@ crossing times and the new tag compare its synthesized netlist has -0.10 ns on `
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- Not every partition is laid out, so release 1.0 is not declared. The sequencer and hit ingest
-  0 finished with no violation and positive slack at both corners. Pooling lane 0 finished with
-  no DRC violation or antenna net but misses hold at the fast corner by 0.07 ns at 12 flip-flop
-  to output paths, against a port minimum delay that carries the block's 0.9 ns tree latency at
-  both corners. Readout and output finished and met (hold +0.00 ns at the fast corner). The
-  registers were in detailed routing when this revision landed, core slice 0 was stopped in the router's pin access because it could not finish before
-  the landing, and the noise conditioner and binner front end have not been run since their
-  crossing times, the binner's balanced floorplan and the window timer change.
+- Not every partition is laid out, so release 1.0 is not declared. The sequencer and hit ingest 0
+  finished with no violation and positive slack at both corners. Pooling lane 0 finished with no DRC
+  violation or antenna net but misses hold at the fast corner by 0.07 ns at 12 flip-flop to output
+  paths, against a port minimum delay that carries the block's 0.9 ns tree latency at both corners.
+  Readout and output finished and met (hold +0.00 ns at the fast corner). The registers had reached
+  0 routing violations and were in the flow's antenna and final stages when this revision landed, so
+  they have no final figure. Core slice 0 was stopped in the router's pin access because it could
+  not finish before the landing, and the noise conditioner and binner front end have not been run
+  since their crossing times, the binner's balanced floorplan and the window timer change.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
   `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
