@@ -24,3 +24,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 # Repair after global routing stopped with an internal error of the incremental router (heap
 # underflow during 3D maze routing), so the lane keeps the repair of placement and clock tree.
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# Without the repair after global routing, the hold slack of the clock tree stage fell by up to
+# 0.28 ns by the final report (the routed tree and wires), which left 12 flop to output paths
+# 0.07 ns short at the fast corner with the shared 0.2 ns margin. The lane repairs hold at the
+# clock tree stage to 0.45 ns instead.
+export HOLD_SLACK_MARGIN = 0.45
