@@ -144,7 +144,8 @@ module tb_binner;
   int seq_delay = 4;
   bit strict = 1'b1;
   bit jitter = 1'b1;
-  int flush_lag = 0;  // cycles from a port's seal to its first sample
+  int flush_lag = 0;  // cycles from the timer seal to a late port's first sample
+  int early_lag = 0;  // cycles from the step end to an early port's first sample
   bit [NumPorts-1:0] early_ports = '0;  // ports whose steps are sealed at the step end
   bit [NumPorts-1:0] quiet_ports = '0;  // ports that send seal tokens only
 
@@ -418,7 +419,7 @@ module tb_binner;
 
   // First cycle in which a port may offer its samples of step g
   function automatic longint port_due_cycle(input int g, input int p);
-    return (early_ports[p] ? steps[g].t_end : steps[g].t_seal) + flush_lag;
+    return early_ports[p] ? steps[g].t_end + early_lag : steps[g].t_seal + flush_lag;
   endfunction
 
   function automatic longint step_due_cycle(input int g);
@@ -678,7 +679,8 @@ module tb_binner;
   // SAMPLE QUEUE MONITORS
   // ==========================================================================
   localparam int QueueCapacity = cb_bin_pkg::queue_rows(ChPerPort) + cb_bin_pkg::HeadDepth;
-  localparam int QueueLimit = cb_bin_pkg::queue_steps(ChPerPort) * (ChPerPort + 1);
+  localparam int QueueSteps = cb_bin_pkg::queue_steps(ChPerPort);
+  localparam int QueueLimit = QueueSteps * (ChPerPort + 1);
 
   int     queue_entries                                                                  [NumPorts];
   logic   queue_full                                                                     [NumPorts];
@@ -686,6 +688,7 @@ module tb_binner;
   logic   queue_row_read                                                                 [NumPorts];
   int     queue_peak                                                                     [NumPorts];
   int     ready_low_cycles;
+  int     desc_full_cycles;
   int     restart_max;  // cycles from a pop at a full queue until it takes samples again
   longint full_pop_cycle                                                                 [NumPorts];
 
@@ -700,6 +703,7 @@ module tb_binner;
 
   task automatic clear_queue_stats();
     ready_low_cycles = 0;
+    desc_full_cycles = 0;
     restart_max = 0;
     for (int p = 0; p < NumPorts; p++) begin
       queue_peak[p] = 0;
@@ -709,6 +713,7 @@ module tb_binner;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.u_front.u_desc_queue.full) desc_full_cycles++;
       for (int p = 0; p < NumPorts; p++) begin
         if (queue_entries[p] > queue_peak[p]) queue_peak[p] = queue_entries[p];
         if (smp_valid[p] && !smp_ready[p]) ready_low_cycles++;
@@ -932,8 +937,8 @@ module tb_binner;
     bit ok;
 
     // Port 0 hits every channel from each step's end while the other ports are quiet and
-    // sealed by the timer at HIT_LATENCY 1023 and P = 72, so port 0's queue runs ahead by the
-    // full depth and never refuses a sample.
+    // sealed by the timer at HIT_LATENCY 1023 and P = 72, so port 0's queue runs about 13 steps
+    // ahead and never refuses a sample.
     begin_test("queue_quiet_port_full_depth");
     identity_map();
     density_pct = 100;
@@ -1023,6 +1028,51 @@ module tb_binner;
     start_window_at(InitCycles + 4, 9);
     drain();
     end_test(2, 0, ok && wins.size() == 1);
+  endtask
+
+  // Port 0 hits every channel from each step's end. The other ports are sealed by the timer at
+  // HIT_LATENCY 1023 and P = 72, hit every channel too and present their last seal token of each
+  // step ChPerPort + 6 cycles after the timer seal, the latest the conditioner may. The lanes
+  // then free port 0's tables as late as they can outside a queue hold. The peak must hold
+  // entries of every step that the depth count allows. At full size it stays below the count's
+  // 975 entries, because step g + 14 starts to arrive only at T_end(g - 2) + 16 * 72, a few
+  // cycles before the tables of g - 2 are free.
+  task automatic queue_peak_test();
+    int miss_before;
+    int stall_before;
+    longint seal_lag;
+    int w;
+    begin_test("queue_late_ports_peak");
+    identity_map();
+    density_pct = 100;
+    jitter = 1'b0;
+    strict = 1'b1;
+    early_ports = NumPorts'(1);
+    quiet_ports = '0;
+    flush_lag = PortFlushLag;
+    miss_before = miss_count;
+    stall_before = stall_count;
+    clear_queue_stats();
+    commit(24, 72, 1023, 1023 + 4 * ChPerPort + 32);
+    start_window_at(cyc + 5, next_tag());
+    w = wins.size() - 1;
+    drain();
+    flush_lag = 0;
+    early_ports = '0;
+    jitter = 1'b1;
+
+    seal_lag = 0;
+    for (int g = wins[w].base_gsn; g < wins[w].base_gsn + wins[w].nsteps; g++)
+      seal_lag = max_time(seal_lag, last_seal[g] - steps[g].t_seal);
+    $display("queue_late_ports_peak: peak %0d of %0d, limit %0d, refused cycles %0d",
+             queue_peak[0], QueueCapacity, QueueLimit, ready_low_cycles);
+    $display("queue_late_ports_peak: last seal token %0d cycles after the timer seal", seal_lag);
+    $display("queue_late_ports_peak: pool stall %0d, descriptor queue full %0d, misses %0d",
+             stall_count - stall_before, desc_full_cycles, miss_count - miss_before);
+    end_test(1, 0,
+             ready_low_cycles == 0 && queue_peak[0] <= QueueLimit
+             && queue_peak[0] > (QueueSteps - 1) * (ChPerPort + 1) && seal_lag == ChPerPort + 6
+             && stall_count == stall_before && desc_full_cycles == 0 && miss_count == miss_before);
   endtask
 
   initial begin
@@ -1258,12 +1308,14 @@ module tb_binner;
     density_pct = 100;
     jitter = 1'b0;
     flush_lag = PortFlushLag;
+    early_lag = PortFlushLag;
     early_ports = NumPorts'(1);
     wait_max = 0;
     commit(8, 96, 300, 600);
     start_window_at(cyc + 5, next_tag());
     drain();
     flush_lag = 0;
+    early_lag = 0;
     early_ports = '0;
     jitter = 1'b1;
     $display("table_wait: last held cycle %0d after the timer seal of g - 2, queue peak %0d",
@@ -1303,6 +1355,8 @@ module tb_binner;
     run_queue_tests();
 
     queue_corner_test();
+
+    queue_peak_test();
 
     $display("max backlog %0d, release misses %0d, pool stall cycles %0d", max_backlog, miss_count,
              stall_count);
