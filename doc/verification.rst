@@ -1007,9 +1007,10 @@ ones.
    * - binner
      - refusals, timer outputs every cycle, cross-group and one-lane maps, dense and equal-value
        sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic, a sample
-       queue at its full depth behind quiet ports, back-to-back windows with stragglers at and
-       below the ``HL_eff`` release minimum, a full queue behind held lanes and its two-cycle
-       restart, a one-cycle reset with a queue read in flight
+       queue running ahead of quiet ports and at its highest level outside a hold behind dense
+       ports that seal at their latest, back-to-back windows with stragglers at and below the
+       ``HL_eff`` release minimum, a full queue behind held lanes and its two-cycle restart, a
+       one-cycle reset with a queue read in flight
    * - seq
      - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps,
        first events after a pop, back-to-back steps with one-event and empty lanes, pool reads
@@ -1023,6 +1024,27 @@ ones.
        1, 50 and 1023, a full trigger queue, random TREADY, a full record FIFO
    * - regs
      - reset values and access types, PSLVERR cases, counters, W1C, commit and queue allocation
+
+The sample queue depth of 975 entries at full size counts 15 whole steps of ``ChPerPort + 1``
+entries, and no traffic within the specification fills the fifteenth outside a queue hold. While
+the oldest queued step ``g`` waits for the partial tables of ``g - 2``, the entries of ``g + 14``
+can arrive only from ``T_end(g - 2) + 16 * 72``. The tables of ``g - 2`` are free by
+``T_end(g - 2) + 1023 + 2 * ChPerPort + 23``. At one entry per cycle at most 22 entries of
+``g + 14`` are then queued, 932 in all. The binner test queue_late_ports_peak drives the queue
+as close to that as the ports allow:
+
+- Port 0 hits every channel and offers its samples of each step from ``T_end``.
+- The other ports are sealed by the timer at HIT_LATENCY 1023 and ``P = 72``, hit every channel
+  and present their last seal token ``ChPerPort + 6`` cycles after the timer seal, the largest
+  delay the specification allows. The test checks that delay.
+- RELEASE_DELAY is at its minimum of 1311.
+
+Port 0's queue then peaks at 921 entries at full size and 117 of 117 at small size, with no
+refused sample, no pool stall, no full descriptor queue, no release miss and every entry checked
+in the pools and descriptors. From the peak, the tables are free about 140 cycles after the timer
+seal, against 151 in the bound. The test requires more entries than one step less than the depth
+count holds (910 at full size, 108 at small size), so the queue holds entries of every counted
+step at once. The quiet-port test queue_quiet_port_full_depth peaks at 858 and 117.
 
 Bound assertions
 ----------------
