@@ -616,8 +616,10 @@ Open points:
   argued from the stage lengths, not proved cycle by cycle.
 - The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. The tests at
   the ``HL_eff`` minimum run it only for their own traffic, and its margin has not been measured.
-- The peak of 975 entries is reached only with at least 17 dense steps on the early port behind
-  a port sealed by the timer at HIT_LATENCY 1023 and ``P = 72``. The ``lane_hold_*`` tests run 8.
+- The depth count of 975 entries is not reached outside a hold. The release of the partial
+  tables bounds the peak at 932 entries (``doc/verification.rst``), and the binner unit test
+  ``queue_late_ports_peak`` reaches 921 with ports that seal at their latest. The top-level
+  ``lane_hold_*`` tests run 8 dense steps.
 
 Layout
 ------

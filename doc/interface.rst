@@ -458,8 +458,8 @@ hold therefore outlasts POOL_STALL by the cycles that the queue needs to drain. 
 can fill, and a port drops ``hit_ready`` behind a hold only once its queue is full. A port with a
 sample on every channel adds ``ChPerPort + 1`` entries per step, so an empty queue needs 16 such
 steps to fill at full size. A hold that starts with the port's queue empty and ends within 16 step
-periods therefore never drops ``hit_ready``. Outside a hold the queue can already hold 975
-entries, so a hold that starts then can drop ``hit_ready`` within its first step period.
+periods therefore never drops ``hit_ready``. Outside a hold the queue holds at most 975
+entries, so a hold that starts then may drop ``hit_ready`` within its first step period.
 
 A run of ``hit_ready`` low that starts in a queue hold is bounded from the port's own steps, not
 from the held step, so the bound does not depend on what the port or the other ports carry. Let
