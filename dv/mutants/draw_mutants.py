@@ -4,6 +4,7 @@
 import argparse
 import csv
 import hashlib
+import json
 import os
 import re
 import subprocess
@@ -223,11 +224,14 @@ def drop_term(text, parsed):
 
 
 def stick(text, parsed):
-    if not parsed["rhs"] or "state" in parsed["lhs"]:
+    target = parsed.get("target")
+    if not parsed["rhs"] or "state" in parsed["lhs"] or not target:
         return None
     start, end = parsed["rhs"]
     value = text[start:end].strip()
     stuck = "'1" if re.fullmatch(r"'0|(\d+'[bdh])?0+", value) else "'0"
+    if target != "integral":
+        stuck = f"{target}'({stuck})"
     return text[:start] + " " + stuck + text[end:]
 
 
@@ -242,6 +246,81 @@ OPERATORS = [
 ]
 
 
+# TARGET TYPES
+# An enum target refuses '0, so stick needs the type of every target. slang elaborates the chip
+# at both sizes and its AST gives the type of the first assignment on each line.
+SIZES = {
+    "full": [],
+    "small": ["-GNumPorts=2", "-GChPerPort=8", "-GNumCores=2", "-GCoreLanes=4"],
+}
+NAMED = re.compile(r"(\d+) ([\w:.$]+?)((\[[^\]]*\])*)")
+
+
+def walk(node, found):
+    if isinstance(node, dict):
+        found.append(node)
+        for value in node.values():
+            walk(value, found)
+    elif isinstance(node, list):
+        for value in node:
+            walk(value, found)
+
+
+def resolve(type_text, symbols):
+    """'integral' for a target that takes '0, the name of an enum type to cast to, or None."""
+    match = NAMED.fullmatch(type_text)
+    if not match:
+        if "$[" in type_text or type_text.startswith(("enum", "struct{", "union{")):
+            return None
+        return "integral"
+    name, dims = match.group(2), match.group(3)
+    node = symbols.get(int(match.group(1)))
+    kind = None
+    if node and node["kind"] == "TypeAlias" and isinstance(node["target"], str):
+        kind = resolve(node["target"], symbols)
+    elif node and node["kind"] == "EnumType":
+        kind = "enum"
+    elif node and node["kind"].startswith("Packed"):
+        kind = "integral"
+
+    # Package types keep their package, and a module's own type is named as it is declared.
+    # A packed array of an enum has no name that a cast could use.
+    if kind in (None, "integral"):
+        return kind
+    return None if dims else name if "::" in name else name.split(".")[-1]
+
+
+def target_types(build):
+    """Map of (file, line) to the resolved type of the first assignment target on that line."""
+    os.makedirs(build, exist_ok=True)
+    types = {}
+    for size, params in SIZES.items():
+        dump = os.path.join(build, f"ast_{size}.json")
+        command = ["slang", "-q", "--top", "cb_snn", "-f", "rtl/cb_snn.f", "--ast-json", dump,
+                   "--ast-json-source-info"] + params
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode:
+            sys.exit(f"slang did not elaborate the {size} RTL\n{result.stdout}{result.stderr}")
+        with open(dump) as handle:
+            nodes = []
+            walk(json.load(handle), nodes)
+        symbols = {node["addr"]: node for node in nodes if "addr" in node and "kind" in node}
+
+        first = {}
+        for node in nodes:
+            if node.get("kind") != "Assignment" or "source_file_start" not in node:
+                continue
+            key = (os.path.normpath(node["source_file_start"]), node["source_line_start"])
+            if key not in first or node["source_column_start"] < first[key][0]:
+                first[key] = (node["source_column_start"], node["left"]["type"])
+
+        # A line whose target resolves differently at the two sizes gets no stuck value
+        for key, (_, type_text) in first.items():
+            kind = resolve(type_text, symbols)
+            types[key] = kind if types.get(key, kind) == kind else None
+    return types
+
+
 # CANDIDATE LINES
 def classify(parsed, text):
     if parsed["cond"]:
@@ -254,7 +333,7 @@ def classify(parsed, text):
     return "data"
 
 
-def candidates(only=None):
+def candidates(types, only=None):
     found = []
     for folder in UNITS:
         directory = os.path.join(ROOT, "rtl", folder)
@@ -272,6 +351,7 @@ def candidates(only=None):
                     parsed = parse(text)
                     if not parsed:
                         continue
+                    parsed["target"] = types.get((path, number))
 
                     # Reset values, defaults and testbench hooks are left out
                     if not parsed["cond"] and CONSTANT.fullmatch(text[slice(*parsed["rhs"])]):
@@ -335,7 +415,7 @@ def main():
             used += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
     first = max((int(name[1:]) for name in used), default=0)
 
-    lines = candidates(only)
+    lines = candidates(target_types(args.build), only)
     keyed = {f"{path}:{number}": (path, number, source_text, text, parsed)
              for path, number, source_text, text, parsed in lines}
     source = random_source(args.build, f"{SEED}/{first}")

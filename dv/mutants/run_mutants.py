@@ -255,10 +255,15 @@ def switched(row):
 
         # A continuous assignment casts both arms to the width of its target, which is what
         # the assignment does to its right-hand side. Assignment patterns need their type.
+        # An enum target refuses a width cast, so a stuck enum casts both arms to the enum
+        # type that the fault names.
         original = old[start:end].strip()
         if original.startswith("'{") or faulty.strip().startswith("'{"):
             return None
         width = f"($bits({lhs}))"
+        named = re.fullmatch(r"([A-Za-z_][\w:]*)'\('[01]\)", faulty.strip())
+        if row["operator"] == "stick" and named:
+            width = named.group(1)
         return (old[:start] + f" ({select}) ? {width}'({faulty.strip()}) : "
                 f"{width}'({original})" + old[end:])
     return None
