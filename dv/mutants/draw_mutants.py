@@ -79,7 +79,9 @@ def parse(text):
     """Split a statement line into its condition and right-hand side spans and find where the
     statement after the condition starts."""
     position = 0
-    for pattern in (r"end\s+", r"assign\s+", r"(\w+\s*,\s*)*\w+\s*:(?!:)\s*", r"else\s+"):
+    # A case label may be a cast of a constant
+    label = r"\w+('\(\w+\))?"
+    for pattern in (r"end\s+", r"assign\s+", rf"({label}\s*,\s*)*{label}\s*:(?!:)\s*", r"else\s+"):
         match = re.match(pattern, text[position:])
         if match:
             position += match.end()
