@@ -1472,7 +1472,7 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 38 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 39 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
 the results. The last run of the whole table, on the RTL after the rework of the neuron core, the
 sequencer merge, the binner with its sample queues, and the readout and output, covered the 32
@@ -1489,13 +1489,15 @@ after the rework. A draw held to these files (``--files`` with ``--min-per-file 
 row in each, three in control logic and three in the data path. Row m45 held an enum register at
 ``'0``, which does not build, so it was retired and m46 was drawn in its place. The six live rows
 were run on their own, in shared models and again with ``--separate``, and the 32 older rows were
-not run again with them.
+not run again with them. The stick operator now casts its constant to the type of the target, so
+m45 builds and is back in the table with the layer register held at ``layer_e'('0)``. It was run
+with m46, m17 and m42, and all four are killed.
 
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
 =============== ====== ====== ========== ======== ====== =====================
 m01 to m39      32     31     1          0        0      16 and 16
-m40 to m46      6      6      0          0        0      3 and 3
+m40 to m46      7      7      0          0        0      3 and 4
 =============== ====== ====== ========== ======== ====== =====================
 
 Gate-level simulation
