@@ -123,7 +123,7 @@ TESTS = [
     ("hold_drop_late_end", 160, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
-    ("membrane_flip_windows", 173, 200000),
+    ("membrane_flip_windows", 174, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
