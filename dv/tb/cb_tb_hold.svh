@@ -35,14 +35,17 @@
       return short_inputs_cap() + short_spikes1_cap() + short_spikes2_cap();
     endfunction
 
-    // Every channel of every port hit in cycles 1 to ChPerPort of each step, so each port seals a
-    // step as soon as the next one starts
-    function void dense_port_hits(int tag, int t0, int steps);
-      for (int s = 0; s < steps; s++) begin
-        for (int p = 0; p < num_ports; p++) begin
+    // Every channel of every port from start, one hit per cycle and port, so each port seals the
+    // step before as soon as the next one starts. The low rounds end below the threshold and
+    // leave every sample value as it is.
+    function void dense_step_hits(int tag, int start, int step, int amp_step, bit skip_port0 = 0,
+                                  int low_rounds = 0);
+      for (int p = skip_port0 ? 1 : 0; p < num_ports; p++) begin
+        for (int round = 0; round <= low_rounds; round++) begin
           for (int ch = 0; ch < ch_per_port; ch++) begin
             int channel = p * ch_per_port + ch;
-            dig[p].push(t0 + s * period + 1 + ch, hit_word(tag, channel, s, 200 - (s + ch) % 7));
+            int amp = round == 0 ? 200 - (amp_step + ch) % 7 : HoldPileAmp + round;
+            dig[p].push(start + round * ch_per_port + ch, hit_word(tag, channel, step, amp));
           end
         end
       end
@@ -126,31 +129,13 @@
                             .mask_off(1));
 
       tag = open_window(t0);
-      dense_port_hits(tag, t0, HoldOneSetSteps);
+      for (int s = 0; s < HoldOneSetSteps; s++) dense_step_hits(tag, t0 + s * period + 1, s, s);
       hold_quiet_then_showers(QueuePeriod, HoldOneSetDelay, HoldOneSetSteps + 2 * HoldQuietSteps);
 
       measure_ready = 1;
       ready_limit = hold_bound(HoldOneSetDelay, QueuePeriod, short_caps_sum(), 0);
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
-
-    // Each channel once above its threshold, then HoldPileRounds more times below it, from the
-    // first cycle a step takes hits. The extra hits fill the ingest FIFO within one step and
-    // leave every sample value as it is.
-    function void piled_port_hits(int tag, int t0, int steps);
-      for (int s = 0; s < steps; s++) begin
-        int first = t0 + s * period + (s == 0 ? 1 : 0);
-        for (int p = 0; p < num_ports; p++) begin
-          for (int round = 0; round <= HoldPileRounds; round++) begin
-            for (int ch = 0; ch < ch_per_port; ch++) begin
-              int channel = p * ch_per_port + ch;
-              int amp = round == 0 ? 200 - (s + ch) % 7 : HoldPileAmp + round;
-              dig[p].push(first + round * ch_per_port + ch, hit_word(tag, channel, s, amp));
-            end
-          end
-        end
-      end
-    endfunction
 
     // RELEASE_DELAY 4095 at P = 187 keeps about 21 dense steps waiting for release, and the dense
     // steps at P = 72 behind them wait for the last of those releases. The descriptor queue and
@@ -165,13 +150,18 @@
                             .mask_off(1));
 
       tag = open_window(t0);
-      dense_port_hits(tag, t0, HoldDropSteps);
+      for (int s = 0; s < HoldDropSteps; s++) dense_step_hits(tag, t0 + s * period + 1, s, s);
       wait_window_started();
       set_front_end(HoldDropFastSteps, QueuePeriod, QueueLowLatency,
                     release_minimum(QueueLowLatency));
       commit();
+
+      // Piled rounds from the first cycle a step takes hits, so they fill the ingest FIFO within
+      // one step
       tag = open_window(t0);
-      piled_port_hits(tag, t0, HoldDropFastSteps);
+      for (int s = 0; s < HoldDropFastSteps; s++) begin
+        dense_step_hits(tag, t0 + s * period + (s == 0), s, s, .low_rounds(HoldPileRounds));
+      end
       hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
                               HoldDropSteps + HoldDropFastSteps + 2 * HoldQuietSteps);
 
@@ -315,14 +305,19 @@
       short_period_bring_up(HoldLateSlowSteps, HoldSparsePeriod, QueueLowLatency, QueueStallDelay,
                             .mask_off(1));
       tag = open_window(t0);
-      late_end_hits(tag, t0, 0, HoldLateSlowSteps);
+      for (int s = 0; s < HoldLateSlowSteps; s++) begin
+        dense_step_hits(tag, t0 + s * period + 1, s, s, late_quiet(s));
+      end
 
       wait_window_started();
       set_front_end(HoldLateFastSteps, QueuePeriod, QueueLowLatency,
                     release_minimum(QueueLowLatency));
       commit();
       tag = open_window(t0);
-      late_end_hits(tag, t0, HoldLateSlowSteps, HoldLateFastSteps);
+      for (int s = 0; s < HoldLateFastSteps; s++) begin
+        int gsn = HoldLateSlowSteps + s;
+        dense_step_hits(tag, t0 + s * period + 1, s, gsn, late_quiet(gsn));
+      end
       hold_quiet_then_showers(QueuePeriod, release_minimum(QueueLowLatency),
                               HoldLateSlowSteps + HoldLateFastSteps + 2 * HoldQuietSteps);
 
@@ -331,18 +326,8 @@
       expect_nonzero = '{"POOL_STALL", "SHED_STEPS"};
     endtask
 
-    // Every channel hit in cycles 1 to ChPerPort of each step, except port 0 in its quiet steps
-    function void late_end_hits(int tag, int t0, int first_gsn, int steps);
-      for (int s = 0; s < steps; s++) begin
-        int gsn = first_gsn + s;
-        bit quiet = gsn >= HoldLateQuietFirst && gsn < HoldLateQuietFirst + HoldLateQuietSteps;
-        for (int p = quiet ? 1 : 0; p < num_ports; p++) begin
-          for (int ch = 0; ch < ch_per_port; ch++) begin
-            int channel = p * ch_per_port + ch;
-            dig[p].push(t0 + s * period + 1 + ch, hit_word(tag, channel, s, 200 - (gsn + ch) % 7));
-          end
-        end
-      end
+    function bit late_quiet(int gsn);
+      return gsn >= HoldLateQuietFirst && gsn < HoldLateQuietFirst + HoldLateQuietSteps;
     endfunction
 
     // Port 0's longest run against the end of G - 37, with G taken from the run's first cycle
