@@ -2479,13 +2479,23 @@ package cb_tb_tests_pkg;
       int t0;
       int tag;
       int gap;
+      bit back_to_back;
       short_period_bring_up(HoldLength, step_period, latency, delay);
       tag = open_window(t0);
       gap = hold_gap();
 
+      // At the small size the flush of a full step fits in the FIFO, so a burst behind one empty
+      // step fills it for only two cycles. There port 0 hits back to back up to the burst, its
+      // last full step running on through the gap, so the seals on the way have filled the FIFO
+      // when the burst arrives.
+      back_to_back = gap == 2 && ch_per_port < ChPerPortFull;
       for (int s = 0; s < length; s++) begin
+        int rounds = hold_rounds();
         if (s > HoldBurstStep - gap && s < HoldBurstStep) continue;
-        port_rounds(0, tag, s, s, t0 + s * period + (s == 0));
+        if (back_to_back && s < HoldBurstStep) begin
+          rounds = (s == HoldBurstStep - gap ? gap : 1) * period / ch_per_port;
+        end
+        port_rounds(0, tag, s, s, t0 + s * period + (s == 0), rounds);
       end
 
       // Late hits of port 1 end four cycles before the timer seal of their step
@@ -2513,8 +2523,10 @@ package cb_tb_tests_pkg;
 
     // Pile-up rounds of every channel of one port, one hit per cycle from start. At the small
     // size four rounds give more hits than the FIFO holds, as one round does at full size.
-    function void port_rounds(int port, int tag, int step, int amp_step, int start);
-      for (int round = 0; round < hold_rounds(); round++) begin
+    function void port_rounds(int port, int tag, int step, int amp_step, int start,
+                              int rounds = 0);
+      if (rounds == 0) rounds = hold_rounds();
+      for (int round = 0; round < rounds; round++) begin
         for (int ch = 0; ch < ch_per_port; ch++) begin
           int channel = port * ch_per_port + ch;
           dig[port].push(start + round * ch_per_port + ch, hit_word(
@@ -2869,7 +2881,10 @@ package cb_tb_tests_pkg;
       return late;
     endfunction
 
-    // The stimulus of the test must drop hit_ready on ready_fall_port at least once
+    localparam int SealCycles = 3;  // a seal takes no hit for three cycles
+
+    // One seal on a nearly full FIFO can drop hit_ready for up to SealCycles, so the burst must
+    // cause a longer run on ready_fall_port
     function void check_ready_fall();
       int runs = 0;
       int longest = 0;
@@ -2879,9 +2894,11 @@ package cb_tb_tests_pkg;
         runs++;
         if (ready_run_cycles[r] > longest) longest = ready_run_cycles[r];
       end
-      $display("FALL port %0d: %0d runs of hit_ready low, longest %0d cycles", ready_fall_port,
-               runs, longest);
-      check(runs > 0, $sformatf("hit_ready[%0d] never fell", ready_fall_port));
+      $display("FALL port %0d: %0d runs of hit_ready low, longest %0d cycles, above %0d required",
+               ready_fall_port, runs, longest, SealCycles);
+      check(longest > SealCycles, $sformatf(
+            "hit_ready[%0d] low for at most %0d cycles, no longer than one seal", ready_fall_port,
+            longest));
     endfunction
 
     function void queue_end_checks();
