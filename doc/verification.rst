@@ -429,9 +429,13 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        does the same with HIT_LATENCY 1023, RELEASE_DELAY 1311 and ``P = 72``.
        lane_hold_short_period runs the default HIT_LATENCY and RELEASE_DELAY at ``P = 72``, and
        port 1 hits every channel of every step in the last ``ChPerPort + 4`` cycles before its
-       timer seal. Records, triggers and counters are compared with the model, POOL_STALL must
-       stay 0, every run of ``hit_ready`` low must stay within ``T_ready`` of its own ``k``, and
-       port 0 must drop ``hit_ready`` at least once. Full and small size
+       timer seal. At the small size a full step's flush fits in the FIFO, so a burst behind
+       one empty step would fill it for only two cycles. lane_hold_short_period therefore sends
+       port 0's hits back to back there. Steps 0 to 2 get nine rounds, one hit per cycle of
+       their period, and step 3 gets 18 rounds, which run on through the empty step 4 up to the
+       burst. Records, triggers and counters are compared with the model, POOL_STALL must stay
+       0, every run of ``hit_ready`` low must stay within ``T_ready`` of its own ``k``, and port
+       0 must hold ``hit_ready`` low for longer than one seal. Full and small size
    * - port_skew_quiet, port_skew_random
      - ports of different real latencies. port_skew_quiet runs HIT_LATENCY 1023, ``P = 72`` and
        RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to 53
@@ -444,9 +448,10 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        of port_skew_quiet. port_skew_random takes the largest ``k`` up to 5 that its HIT_LATENCY
        and window length allow, which is 5 with all three seeds. Both check every result against
        the model, POOL_STALL and WIN_REFUSED at 0, every run of ``hit_ready`` low within
-       ``T_ready``, and at least one run on port 0. At full size port 0's full steps put the
-       sequencer into shed mode, which the model predicts. SHED is 162 in port_skew_quiet and 404,
-       1201 and 393 with seeds 146, 147 and 161, against 0, 0, 816 and 44 without the full steps.
+       ``T_ready``, and a run on port 0 longer than one seal. At full size port 0's full steps
+       put the sequencer into shed mode, which the model predicts. SHED is 162 in port_skew_quiet
+       and 404, 1201 and 393 with seeds 146, 147 and 161, against 0, 0, 816 and 44 without the
+       full steps.
        The testbench takes ``k`` as the largest GSN gap among the port's last 24 passing hits, an
        upper bound, because the FIFO head is not visible at the pins. Full and small size
    * - pool_read_back_to_back, pool_read_wrap
@@ -474,8 +479,8 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        ports are quiet, so its sample queue holds about 14 steps. It then skips four steps and
        hits every channel of step 19 from its second cycle (four times at the small size), so
        the burst waits behind the flush of step 14 and four seal tokens. Every run of
-       ``hit_ready`` low must stay within ``T_ready`` (``k = 5``), and port 0 must drop
-       ``hit_ready`` at least once. Full and small size
+       ``hit_ready`` low must stay within ``T_ready`` (``k = 5``), and port 0 must hold
+       ``hit_ready`` low for longer than one seal. Full and small size
    * - batch_seal_dense_steps, batch_seal_latency_zero
      - one timer seal covering several steps across a window boundary. HIT_LATENCY 1023 then
        807 seals four steps at once, each with late hits on every channel of one port mapped
@@ -484,8 +489,9 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        channel of a later step of B (four times at the small size), B7 in
        batch_seal_dense_steps and B14 in batch_seal_latency_zero, so the burst waits behind the
        flush and tokens of the timer seal. B14 is sealed 57 cycles after that seal, so its hits
-       that wait longer are rejected as late. Port 1 must drop ``hit_ready`` at least once, and
-       every run must stay within ``T_ready`` of its own ``k``. Full and small size
+       that wait longer are rejected as late. Port 1 must hold ``hit_ready`` low for longer than
+       one seal, and every run must stay within ``T_ready`` of its own ``k``. Full and small
+       size
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
@@ -535,8 +541,9 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
        its channels (6 at the small size) in every step but skips steps 2 to 4 and hits every
-       channel of step 5 from its second cycle, so ``hit_ready`` must fall at least once, within
-       ``T_ready`` for ``k = 4``. Full and small size
+       channel of step 5 from its second cycle. Port 0 must then hold ``hit_ready`` low for
+       longer than one seal, and every run must stay within ``T_ready`` for ``k = 4``. Full and
+       small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four
@@ -596,10 +603,17 @@ Ingest FIFO runs
 
 Outside a queue hold ``hit_ready`` falls only when the ingest FIFO fills while the conditioner seals
 steps. The lane hold, port skew, quiet port, batch seal and reset queue tests force this with a
-burst at a step boundary, require at least one run on the burst port and check every run against
-``T_ready`` of its own ``k``, except the reset queue test, which checks every run against
-``T_ready`` of the burst's ``k`` (4). The figures below are for the burst port with the seeds of the
-``TESTS`` table. For port_skew_random the three seeds give the same ``k`` and longest run.
+burst at a step boundary and check every run against ``T_ready`` of its own ``k``, except the
+reset queue test, which checks every run against ``T_ready`` of the burst's ``k`` (4).
+
+A seal takes three cycles in which the conditioner takes no hit, so a single seal that meets a
+full FIFO can drop ``hit_ready`` for up to three cycles with no burst behind it. Each of these
+tests therefore requires a run longer than three cycles on the burst port, and a shorter run does
+not count as a fall. In lane_hold_short_period at the small size port 0's back-to-back hits fill
+the FIFO before the burst, and one seal on the way drops ``hit_ready`` for exactly three cycles.
+
+The figures below are for the burst port with the seeds of the ``TESTS`` table. For
+port_skew_random the three seeds give the same ``k`` and longest run.
 
 .. list-table::
    :header-rows: 1
@@ -645,8 +659,8 @@ burst at a step boundary, require at least one run on the burst port and check e
      - small
      - 2
      - 16
+     - 16
      - 2
-     - 1
    * - port_skew_quiet
      - full
      - 5
@@ -722,13 +736,15 @@ burst at a step boundary, require at least one run on the burst port and check e
 
 Each empty step sealed with the full one lengthens the run by 3 cycles, as the ``3 * (k - 2)``
 term allows. Where the full step has a sample on every channel, the runs stay 14 cycles below
-``T_ready`` in every case but one. reset_queue_one_cycle stays 30 cycles below at full size and
-16 at small size, because its full step has samples on three quarters of the channels.
-batch_seal_dense_steps at the small size meets ``T_ready`` exactly (28 cycles). There port 1's
-hits on every channel of GSN 5 end four cycles before its burst of GSN 11, the worst case the
-bound is derived from, so a run one cycle longer fails the test. In batch_seal_latency_zero the
-timer seals B14 57 cycles after the burst starts, so 48 of the 64 burst hits at full size and 16
-of the 32 at small size are rejected as late.
+``T_ready`` unless the FIFO still holds hits of that step when the burst arrives.
+reset_queue_one_cycle stays 30 cycles below at full size and 16 at small size, because its full
+step has samples on three quarters of the channels. Two runs at the small size meet ``T_ready``
+exactly, so a run one cycle longer fails the test. In batch_seal_dense_steps (28 cycles) port 1's
+hits on every channel of GSN 5 end four cycles before its burst of GSN 11, the worst case the bound
+is derived from. In lane_hold_short_period (16 cycles) port 0's back-to-back hits of step 3 run up
+to the burst of step 5 with the FIFO full, the same worst case for ``k = 2``. In
+batch_seal_latency_zero the timer seals B14 57 cycles after the burst starts, so 48 of the 64
+burst hits at full size and 16 of the 32 at small size are rejected as late.
 
 Queue hold
 ~~~~~~~~~~
