@@ -1595,7 +1595,8 @@ shared machine under heavy load:
 A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at the full size.
 On the full-size netlist of this revision (``make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic``
 with the netlist of ``make synth``, 6.6 million lines) the Verilator build took 25 minutes with a
-largest process of 6.7 GB on the loaded machine. ``reset_mid_traffic`` passed both passes (556 s
-and 435 s for 455 us of simulated time) with 138 items compared and no mismatch.
+largest process of 6.7 GB on the loaded machine (26 minutes beside five layouts).
+``reset_mid_traffic`` passed both passes (562 s and 512 s for 455 us of simulated time) with 138
+items compared and no mismatch.
 The cell translation check and the reset from X in Icarus passed as well, and the whole run took
 about 50 minutes.
