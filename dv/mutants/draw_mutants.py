@@ -256,6 +256,7 @@ SIZES = {
     "small": ["-GNumPorts=2", "-GChPerPort=8", "-GNumCores=2", "-GCoreLanes=4"],
 }
 NAMED = re.compile(r"(\d+) ([\w:.$]+?)((\[[^\]]*\])*)")
+INTEGRAL = re.compile(r"(logic|bit|reg|int|integer|byte|shortint|longint)( signed| unsigned)?(\[[^\]]*\])*")
 
 
 def walk(node, found):
@@ -274,7 +275,9 @@ def resolve(type_text, symbols):
     if not match:
         if "$[" in type_text or type_text.startswith(("enum", "struct{", "union{")):
             return None
-        return "integral"
+        if INTEGRAL.fullmatch(type_text) or type_text.startswith(("struct packed", "union packed")):
+            return "integral"
+        sys.exit(f"slang type text not understood: {type_text}")
     name, dims = match.group(2), match.group(3)
     node = symbols.get(int(match.group(1)))
     kind = None
