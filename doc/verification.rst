@@ -431,9 +431,10 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        port 1 hits every channel of every step in the last ``ChPerPort + 4`` cycles before its
        timer seal. At the small size a full step's flush fits in the FIFO, so a burst behind
        one empty step would fill it for only two cycles. lane_hold_short_period therefore sends
-       port 0's hits back to back there. Steps 0 to 2 get nine rounds, one hit per cycle of
-       their period, and step 3 gets 18 rounds, which run on through the empty step 4 up to the
-       burst. Records, triggers and counters are compared with the model, POOL_STALL must stay
+       port 0's hits back to back there. Steps 0 to 2 get nine rounds, about one hit per cycle
+       of their period, and step 3 gets 18 rounds, which run on through the empty step 4 up to
+       the burst. From the sixth round the amplitude wraps in its 8-bit field, which the model
+       follows. Records, triggers and counters are compared with the model, POOL_STALL must stay
        0, every run of ``hit_ready`` low must stay within ``T_ready`` of its own ``k``, and port
        0 must hold ``hit_ready`` low for longer than one seal. Full and small size
    * - port_skew_quiet, port_skew_random
@@ -1594,9 +1595,8 @@ shared machine under heavy load:
 
 A pass is limited to 900 s by ``dv/run_top.py``, so longer tests do not fit at the full size.
 On the full-size netlist of this revision (``make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic``
-with the netlist of ``make synth``, 6.6 million lines) the Verilator build took 25 minutes with a
-largest process of 6.7 GB on the loaded machine (26 minutes beside five layouts).
-``reset_mid_traffic`` passed both passes (562 s and 512 s for 455 us of simulated time) with 138
-items compared and no mismatch.
-The cell translation check and the reset from X in Icarus passed as well, and the whole run took
-about 50 minutes.
+with the netlist of ``make synth``, 6.6 million lines) the Verilator build took 26 minutes with a
+largest process of 6.7 GB, beside five layouts. ``reset_mid_traffic`` passed both passes (562 s
+and 512 s for 455 us of simulated time) with 138 items compared and no mismatch. The cell
+translation check and the reset from X in Icarus passed in the same run, which took about 50
+minutes.

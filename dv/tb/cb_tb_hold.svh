@@ -35,9 +35,9 @@
       return short_inputs_cap() + short_spikes1_cap() + short_spikes2_cap();
     endfunction
 
-    // Every channel of every port from start, one hit per cycle and port, so each port seals the
-    // step before as soon as the next one starts. The low rounds end below the threshold and
-    // leave every sample value as it is.
+    // Every channel of every port from start, one hit per cycle and port. The low rounds end
+    // below the threshold and leave every sample value as it is, and with them a port's hits can
+    // run on into the steps after.
     function void dense_step_hits(int tag, int start, int step, int amp_step, bit skip_port0 = 0,
                                   int low_rounds = 0);
       for (int p = skip_port0 ? 1 : 0; p < num_ports; p++) begin
