@@ -1061,7 +1061,8 @@ refused sample, no pool stall, no full descriptor queue, no release miss and eve
 in the pools and descriptors. From the peak, the tables are free about 140 cycles after the timer
 seal, against 151 in the bound. The test requires more entries than one step less than the depth
 count holds (910 at full size, 108 at small size), so the queue holds entries of every counted
-step at once. The quiet-port test queue_quiet_port_full_depth peaks at 858 and 117.
+step at once, and at most the bound above (932 and 117). The specification keeps the depth count
+of 975 as its own limit, because the 932 rests on the lane stage lengths of the design notes. The quiet-port test queue_quiet_port_full_depth peaks at 858 and 117.
 
 Bound assertions
 ----------------

@@ -1038,6 +1038,10 @@ module tb_binner;
   // 975 entries, because step g + 14 starts to arrive only at T_end(g - 2) + 16 * 72, a few
   // cycles before the tables of g - 2 are free.
   task automatic queue_peak_test();
+    localparam int TablesFree = 1023 + 2 * ChPerPort + 23;
+    localparam int LastStepStart = (QueueSteps + 1) * 72;
+    localparam int PeakBound = (QueueSteps - 1) * (ChPerPort + 1)
+        + ((TablesFree > LastStepStart) ? TablesFree - LastStepStart : 0);
     int miss_before;
     int stall_before;
     longint seal_lag;
@@ -1065,12 +1069,13 @@ module tb_binner;
     for (int g = wins[w].base_gsn; g < wins[w].base_gsn + wins[w].nsteps; g++)
       seal_lag = max_time(seal_lag, last_seal[g] - steps[g].t_seal);
     $display("queue_late_ports_peak: peak %0d of %0d, limit %0d, refused cycles %0d",
-             queue_peak[0], QueueCapacity, QueueLimit, ready_low_cycles);
+             queue_peak[0], QueueCapacity, (PeakBound < QueueLimit) ? PeakBound : QueueLimit,
+             ready_low_cycles);
     $display("queue_late_ports_peak: last seal token %0d cycles after the timer seal", seal_lag);
     $display("queue_late_ports_peak: pool stall %0d, descriptor queue full %0d, misses %0d",
              stall_count - stall_before, desc_full_cycles, miss_count - miss_before);
     end_test(1, 0,
-             ready_low_cycles == 0 && queue_peak[0] <= QueueLimit
+             ready_low_cycles == 0 && queue_peak[0] <= QueueLimit && queue_peak[0] <= PeakBound
              && queue_peak[0] > (QueueSteps - 1) * (ChPerPort + 1) && seal_lag == ChPerPort + 6
              && stall_count == stall_before && desc_full_cycles == 0 && miss_count == miss_before);
   endtask
