@@ -80,11 +80,19 @@ A few points of the model need care when reading its results:
   test. A merge changes an update that the model has already made, so the model then runs the
   log again with the merge in place.
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
-  its own. For a segment that a reset ends in cycle ``r``, the model writes the records
-  transferred and the triggers issued up to ``r - 1``, the register reads made before it, and the
-  STEP, MEM, SPK and RO lines of the steps that ended by ``r - 13``, so that every hook of the
-  step has been written. The later steps are skipped, and the segment has no counter lines. When a
-  pool could fill before the reset, the segment is compared only up to that cycle (a CUT line).
+  its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
+  transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
+  counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended by
+  ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
+  specification places is the readout write-back in ``E + 5`` (compare in ``E - 2``, write-back
+  seven cycles later), after the record push and the trigger arrival in ``E + 3``, so a step that
+  ended by ``r - 6`` is complete in ``r - 1``. The later steps are skipped. The segment has no
+  CNT lines, because the reset clears the counters, so a test that wants them reads them before
+  the reset. When a pool could fill before the reset, the segment is compared only up to that
+  cycle (a CUT line).
+- The specification gates only ``hit_ready``, ``m_axis_tvalid`` and ``pready`` with ``rst_n``. It
+  does not say whether ``trigger`` pulses in cycle ``r`` when a trigger issues then, so that cycle
+  is left out of the comparison. A record cannot be transferred in it, because TVALID is low.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 

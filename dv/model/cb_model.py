@@ -26,7 +26,7 @@ DESC_DEPTH = 32
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
 MEMBRANE_WRITE_BACK = 7  # a layer's membrane rows are written back in f + 7 of its compare
-HOOK_LAG = 12  # the testbench's hooks of a step, the readout write-back last, are in by E + 12
+STEP_TAIL = 5  # readout write-back, the last result of a step: compare E - 2, write-back 7 later
 
 # Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
 # descriptor queue from filling only with one parameter set.
@@ -1713,10 +1713,11 @@ class Engine:
 
     def cut_lines(self, cut):
         """Results of a run that a reset ends after cycle cut, as far as they are complete by
-        then: records transferred, triggers issued, steps whose hooks have all been written and
-        the register reads. Counters are not read before a reset."""
+        then: records transferred, triggers issued, steps whose readout write-back is done and
+        the register reads, counter reads included."""
         lines = ["CUT %d" % cut]
-        done = [step.gsn for step in self.steps if step.end is not None and step.end + HOOK_LAG <= cut]
+        done = [step.gsn for step in self.steps
+                if step.end is not None and step.end + STEP_TAIL <= cut]
         first = max(done) + 1 if done else 0
         lines += self.step_lines(lambda step, decision: step.gsn < first)
         lines.append("SKIP %d %d" % (first, SKIP_ALL))

@@ -366,11 +366,12 @@ def test_reset_segments(tmp_path):
             current = int(line.split()[1])
         else:
             segments.setdefault(current, []).append(line.split()[0])
-    # The second window of the first segment ends after the reset, so only its steps that are
-    # done come out, and no counter is read
+    # The second window of the first segment ends after the reset. Its step 0 ends in cut - 5,
+    # so its readout write-back falls in the last cycle before the reset and it comes out. Its
+    # step 1 does not, and no counter line is written.
     assert sorted(segments) == [0, 1]
     assert segments[0].count("REC") == 1 and segments[0].count("TRIG") == 1
-    assert segments[0].count("STEP") == 2 and "CNT" not in segments[0]
+    assert segments[0].count("STEP") == 3 and "CNT" not in segments[0]
     assert "CUT" in segments[0] and "SKIP" in segments[0] and "RDCNT" in segments[0]
     assert segments[1].count("REC") == 1 and "CNT" in segments[1]
 
