@@ -105,13 +105,15 @@ gives the cycle in which a read completes. The model predicts the read from the 
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
 bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
-so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers,
-the table staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped
-and unaligned addresses, whose read data is not compared.
+so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``, and every other counter
+follows the same rule. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
+are exact. PSLVERR is expected exactly on unmapped and unaligned addresses, whose read data is not
+compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
-is compared against a range. The upper end counts the events that the model places before
-``c``. The lower end counts those that the specification guarantees to be counted by then:
+is compared against a range. The upper end counts the events that the model places by
+``c - 3``. The lower end counts those that the specification guarantees to be counted by
+``c - 3``, from the cycles below:
 
 .. list-table::
    :header-rows: 1
@@ -121,7 +123,7 @@ is compared against a range. The upper end counts the events that the model plac
      - Counted by
    * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
        TRIGGERS, TRIG_DROPPED
-     - the cycle after the event, exactly
+     - the event's own cycle, exactly
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
      - the release of the step in progress when the hit was accepted
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS

@@ -1508,6 +1508,9 @@ class Engine:
 
     def counter_range(self, name, cycle):
         """Smallest and largest value a counter can show in cycle."""
+        # ACCEPTED is counted COUNTER_LAG - 1 cycles late already, the others in their own cycle
+        if name != "ACCEPTED":
+            cycle -= COUNTER_LAG - 1
         if name == "STEP_MAX":
             value = max([cycles for decision, cycles in self.step_max if decision < cycle],
                         default=0)

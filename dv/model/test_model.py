@@ -735,6 +735,20 @@ def test_register_reads():
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
 
 
+def test_counter_shows_event_three_cycles_late():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.read(t0 + 3, 0x124, 0)
+    stim.window_start(t0 + 2 * PERIOD, 1)
+    stim.read(t0 + 2 * PERIOD + 4, 0x124, 0)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    # First access in T0 + 2 and T0 + 3
+    assert reads[(t0 + 3, 0x124)] == (0, 0)
+    assert reads[(t0 + 2 * PERIOD + 4, 0x124)] == (2, 2)
+
+
 def test_unwritten_rows_read_undefined():
     stim = StimWriter()
     cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1), (ADDR_TBL_DATA, 0x03050608),
