@@ -324,10 +324,11 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 ``make test`` runs them at full size and a small set at the small size (two ports of eight
 channels, two cores of four lanes), with coverage on as described under coverage below. The
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
-reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
-skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
-reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows, the
-random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
+pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
+skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
+step_budget_decision_cycle, membrane_flip_windows, the random tests, gsn_wrap and
+hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -365,10 +366,20 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        steps with a trigger latency of 600 cycles, hot and stuck channels and settings away from
        their reset values. The reset falls in window 4, after the records and triggers of windows
        0 and 1 (compared with the model) and while the record of window 2 waits on TREADY and its
-       trigger is pending. During init the test reads every counter, IRQ_STATUS, every
-       MASK_STATUS and STUCK_STATUS word and every live register and shadow against the model's
-       reset state. A hit in cycle 0 carries the tag of the window open at the reset and is
-       rejected, and the first window after the reset takes that tag again
+       trigger is pending. Every counter and IRQ_STATUS are read between the release of the
+       last step of window 2 and the reset, against the model's ranges. During init the test
+       reads every counter, IRQ_STATUS, every MASK_STATUS and STUCK_STATUS word and every live
+       register and shadow against the model's reset state. A hit in cycle 0 carries the tag of
+       the window open at the reset and is rejected, and the first window after the reset takes
+       that tag again
+   * - reset_after_write_back
+     - a reset at the edge of the comparison margin. Two shower windows of four steps run at
+       TRIG_LATENCY 0, so the trigger of window 1 issues in ``E + 3`` of its last step, and the
+       reset is placed in ``E + 6`` from that trigger. The readout write-back in ``E + 5`` is
+       then the last cycle before the reset. Every counter and IRQ_STATUS are read before the
+       last step starts. All eight steps, both records and both triggers must match the model,
+       the sequencer's own report and the model must both end the last step in ``E``, and one
+       window after the reset is compared in full. Full and small size
    * - random_showers, trained_showers
      - the team's showers and noise on fixed seeds, with a template and with the trained model
    * - lane_intake_four_ports, three_live_windows
@@ -546,7 +557,8 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
        its channels (6 at the small size) in every step but skips steps 2 to 4 and hits every
        channel of step 5 from its second cycle, so ``hit_ready`` must fall at least once, within
-       ``T_ready`` for ``k = 4``. Full and small size
+       ``T_ready`` for ``k = 4``. Every counter and IRQ_STATUS are read just before the reset,
+       against the model's ranges. Full and small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four
@@ -572,8 +584,10 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
        from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
        because they need the full-size flip probes or a backlog. The scrubber's SEC and DED have
-       no defined cycle and are only checked to set. TRIG_DROP is not provoked, because it cannot
-       act within the limits. Full and small size
+       no defined cycle, and the specification gives neither the order nor the rate of its walk,
+       so no bound follows from it. They are only checked to set within the test's limit of
+       40000 cycles, with IRQ_STATUS polled every 64 cycles. TRIG_DROP is not provoked, because
+       it cannot act within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
@@ -907,16 +921,16 @@ made of:
 - Software load: STATUS and one counter are read every 150 to 650 cycles while traffic runs.
 
 ``random_traffic_reset`` resets the engine for 1 to 10 cycles once the third to seventh window
-has been queued, at a random cycle between the start of that window and RELEASE_DELAY after its
-end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
-record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
-a hit waits in cycle 0 after the reset. The test then brings the engine up again with fresh
-settings and noise and runs the remaining windows. Before that, while init runs, it reads
-every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words of the channels that were
-hot or stuck before the reset, at most 40 reads, so the session keeps the cycles it had without
-them. The model compares the traffic before the reset as a segment of its own (records
-transferred, triggers issued, finished steps and register reads) and the traffic after it in
-full.
+has been queued. From a random cycle between the start of that window and RELEASE_DELAY after
+its end, half of the time TREADY is held low until a record waits, so the reset meets a pending
+record. The test then reads every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words
+of the hot and stuck channels, at most 40 reads, and resets the engine after them. Half of the
+time ``rst_n`` falls in the access phase of an APB read, and half of the time a hit waits in
+cycle 0 after the reset. The test then brings the engine up again with fresh settings and noise
+and runs the remaining windows. Before that, while init runs, it makes the same reads again, so
+the session keeps the cycles it had without them. The model compares the traffic before the
+reset as a segment of its own (records transferred, triggers issued, finished steps and register
+reads, the counter reads included) and the traffic after it in full.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.

@@ -71,6 +71,7 @@ TESTS = [
     ("record_fifo_full", 92, 200000),
     ("reset_mid_traffic", 93, 300000),
     ("tag_survives_reset", 94, 300000),
+    ("reset_after_write_back", 95, 300000),
     ("random_showers", 101, 200000),
     ("random_showers", 102, 200000),
     ("trained_showers", 111, 200000),
@@ -134,7 +135,8 @@ KNOWN_ISSUES = {}
 # GSN wrap takes 66,038 steps, so it runs at the small size only, and so does the hold behind a
 # full descriptor queue, which needs pools that never fill.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
-               "load_paused_vs_running", "reset_mid_traffic", "random_traffic",
+               "load_paused_vs_running", "reset_mid_traffic", "reset_after_write_back",
+               "random_traffic",
                "random_traffic_reset", "stuck_clear_queue_limit",
                "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
                "port_skew_quiet", "port_skew_random", "pool_read_back_to_back",

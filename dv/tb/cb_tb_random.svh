@@ -241,6 +241,13 @@
       apb.lock.get(1);
       apb.lock.put(1);
 
+      // Counters and the status words of the hot and stuck channels, before the reset and
+      // again while init runs
+      foreach (shower.hot[i]) words.push_back(shower.hot[i] / 32);
+      foreach (shower.stuck[i]) words.push_back(shower.stuck[i] / 32);
+      words = words.unique();
+      read_engine_state(words);
+
       // Half the time rst_n falls in the access phase of an APB read
       if ($urandom_range(1)) begin
         fork
@@ -269,11 +276,7 @@
         dig[0].presenting = 1;
       end
 
-      // Counters and the status words of the channels that were hot or stuck before the reset
-      foreach (shower.hot[i]) words.push_back(shower.hot[i] / 32);
-      foreach (shower.stuck[i]) words.push_back(shower.stuck[i] / 32);
-      words = words.unique();
-      read_reset_state(words);
+      read_engine_state(words);
     endtask
 
     // PAUSE set over the start of the last queued window, which is refused

@@ -689,6 +689,7 @@ package cb_tb_tests_pkg;
         "record_fifo_full": test_record_fifo_full();
         "reset_mid_traffic": test_reset_mid_traffic();
         "tag_survives_reset": test_tag_survives_reset();
+        "reset_after_write_back": test_reset_after_write_back();
         "random_showers": test_random_showers();
         "trained_showers": test_trained_showers();
         "lane_intake_four_ports": test_lane_intake();
@@ -1484,10 +1485,12 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // RESET
     // ========================================================================
-    // Counters, interrupt status and the given MASK_STATUS and STUCK_STATUS words, read from
-    // cycle 0 while init runs. Up to 42 reads end before init does, so the first STATUS poll
-    // after them falls on the cycle it would have without them.
-    task read_reset_state(int words[$]);
+    localparam int StateReadCycles = 3 * (NumCounters + 1) + 8;  // counters and IRQ_STATUS
+
+    // Every counter, IRQ_STATUS and the given MASK_STATUS and STUCK_STATUS words. Read from cycle
+    // 0 while init runs, up to 42 of them end before init does, so the first STATUS poll after
+    // them falls on the cycle it would have without them.
+    task read_engine_state(int words[$]);
       bit [31:0] value;
       for (int i = 0; i < NumCounters; i++) apb.get(RegCounters + 16'(4 * i), value);
       apb.get(RegIrqStatus, value);
@@ -1506,6 +1509,14 @@ package cb_tb_tests_pkg;
       foreach (regs[i]) apb.get(regs[i], value);
     endtask
 
+    // State reads that end before the given cycle, so a reset planned for it stays there
+    task read_state_before(int cycle, int words[$]);
+      wait_until(cycle - StateReadCycles - 6 * words.size());
+      read_engine_state(words);
+      check(vif.next_cycle < cycle, $sformatf("state reads end in cycle %0d, planned before %0d",
+                                              vif.next_cycle, cycle));
+    endtask
+
     // Windows of four steps with a trigger latency above the release delay. The reset falls in
     // window 4, after the records and triggers of windows 0 and 1, while the record of window 2
     // waits on TREADY and its trigger is still pending. Both are lost. Hot and stuck channels
@@ -1513,6 +1524,7 @@ package cb_tb_tests_pkg;
     task test_reset_mid_traffic();
       int open_tag;
       int words[$];
+      int none[$];
       bit [31:0] value;
       bring_up(4);
       apb.set(RegMaskCfg, 6 | 2 << 8 | 3 << 16);
@@ -1528,6 +1540,7 @@ package cb_tb_tests_pkg;
       open_tag = (timing.tag + (1 << TagW) - 1) % (1 << TagW);
       wait_until(win_t0[2] + 4 * period + release_delay);
       sink.hold_until = 1 << 30;
+      read_state_before(win_t0[2] + 4 * period + trig_latency - 20, none);
       wait_until(win_t0[2] + 4 * period + trig_latency - 20);
       check(vif.m_axis_tvalid, "no record waits at the reset");
       apb.get(counter_addr("TRIGGERS"), value);
@@ -1543,7 +1556,7 @@ package cb_tb_tests_pkg;
       dig[0].presenting = 1;
       apb.read_expect(RegId, 32'hCB5E_0100, .what("in cycle 0"));
       for (int k = 0; k < (num_channels() + 31) / 32; k++) words.push_back(k);
-      read_reset_state(words);
+      read_engine_state(words);
       read_reset_registers();
       sink.ready_percent = 100;
       stim_end = 0;
@@ -1569,6 +1582,55 @@ package cb_tb_tests_pkg;
       bring_up(8);
       check(timing.tag != 0, "tag restarted at zero");
       showers(2);
+      expect_nonzero = '{"BINNED"};
+    endtask
+
+    // Two windows of four steps at TRIG_LATENCY 0, so the trigger of window 1 issues in E + 3 of
+    // its last step. The reset falls in E + 6, found from that trigger, which leaves the readout
+    // write-back in E + 5 as the last cycle before it. Every step of both windows, the record
+    // in E + 4 and both triggers must match the model.
+    task test_reset_after_write_back();
+      int none[$];
+      int last_gsn = 2 * 4 - 1;
+      int issue;
+      int model_start;
+      int model_cycles;
+      bring_up(4);
+      shower.kind = ShowerWide;
+      shower.centre = num_channels() / 2;
+      shower.peak = 200;
+      repeat (2) void'(window());
+      read_state_before(win_t0[1] + 4 * period + release_delay, none);
+      while (obs_trig.size() < 2 && vif.next_cycle < win_t0[1] + 4 * period + 4 * release_delay)
+        @(negedge vif.clk);
+      check(obs_trig.size() == 2, $sformatf("%0d triggers before the reset, expected 2",
+                                            obs_trig.size()));
+      if (obs_trig.size() < 2) return;
+      issue = obs_trig[1];
+      wait_until(issue + 2);
+      check(vif.next_cycle == issue + 2, $sformatf(
+            "the reset cannot fall in cycle %0d, the next free cycle is %0d", issue + 3,
+            vif.next_cycle + 1));
+      do_reset(4);
+
+      // The sequencer's own report and the model must both end the step in I - 3
+      if (!$test$plusargs("ports_only")) begin
+        cb_hook_collector ended = segments[segments.size()-1].hooks;
+        int k = ended.step_gsn.size() - 1;
+        check(k >= 0 && ended.step_gsn[k] == last_gsn &&
+              ended.step_start[k] + ended.step_cycles[k] == issue - 3, $sformatf(
+              "the last step reported before the reset is not GSN %0d ending in %0d", last_gsn,
+              issue - 3));
+      end
+      if (pass == 2) begin
+        check(model_step(last_gsn, model_start, model_cycles) &&
+              model_start + model_cycles == issue - 3, $sformatf(
+              "the model's segment 0 does not end step %0d in %0d", last_gsn, issue - 3));
+      end
+
+      stim_end = 0;
+      bring_up(4);
+      void'(window());
       expect_nonzero = '{"BINNED"};
     endtask
 
@@ -2809,6 +2871,7 @@ package cb_tb_tests_pkg;
     task test_reset_queue_one_cycle();
       int t0;
       int tag;
+      int none[$];
       queue_bring_up(QueueResetLength, QueueLongestLatency, tag, t0, 0);
       for (int s = 0; s < length; s++) begin
         if (s > QueueResetBurst - HoldMaxGap && s < QueueResetBurst) continue;
@@ -2820,6 +2883,7 @@ package cb_tb_tests_pkg;
           dig[0].push(t0 + s * period + 1 + ch, hit_word(tag, ch, s, hold_amp(ch, s)));
         end
       end
+      read_state_before(t0 + QueueResetStep * period + period / 2, none);
       wait_until(t0 + QueueResetStep * period + period / 2);
       do_reset(1);
       stim_end = 0;
