@@ -414,8 +414,9 @@
       commit();
     endtask
 
-    // The scrubber's events have no defined cycle, so only the setting is checked. The rows of
-    // input 20 (two flipped bits in core 0) and 90 (one in core 2) are still flipped.
+    // The scrubber's events have no defined cycle, and neither the order nor the rate of its
+    // walk is specified, so no bound follows and only the setting is checked. The rows of input
+    // 20 (two flipped bits in core 0) and 90 (one in core 2) are still flipped.
     task irq_scrub(int index);
       int from;
       bit [31:0] data;
