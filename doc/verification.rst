@@ -80,11 +80,19 @@ A few points of the model need care when reading its results:
   test. A merge changes an update that the model has already made, so the model then runs the
   log again with the merge in place.
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
-  its own. For a segment that a reset ends in cycle ``r``, the model writes the records
-  transferred and the triggers issued up to ``r - 1``, the register reads made before it, and the
-  STEP, MEM, SPK and RO lines of the steps that ended by ``r - 13``, so that every hook of the
-  step has been written. The later steps are skipped, and the segment has no counter lines. When a
-  pool could fill before the reset, the segment is compared only up to that cycle (a CUT line).
+  its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
+  transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
+  counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended by
+  ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
+  specification places is the readout write-back in ``E + 5`` (compare in ``E - 2``, write-back
+  seven cycles later), after the record push and the trigger arrival in ``E + 3``, so a step that
+  ended by ``r - 6`` is complete in ``r - 1``. The later steps are skipped. The segment has no
+  CNT lines, because the reset clears the counters, so a test that wants them reads them before
+  the reset. When a pool could fill before the reset, the segment is compared only up to that
+  cycle (a CUT line).
+- The specification gates only ``hit_ready``, ``m_axis_tvalid`` and ``pready`` with ``rst_n``. It
+  does not say whether ``trigger`` pulses in cycle ``r`` when a trigger issues then, so that cycle
+  is left out of the comparison. A record cannot be transferred in it, because TVALID is low.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -97,13 +105,15 @@ gives the cycle in which a read completes. The model predicts the read from the 
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
 bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
-so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. Shadows, live registers,
-the table staging words, ID, COMMIT and TBL_CMD are exact. PSLVERR is expected exactly on unmapped
-and unaligned addresses, whose read data is not compared.
+so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``, and every other counter
+follows the same rule. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
+are exact. PSLVERR is expected exactly on unmapped and unaligned addresses, whose read data is not
+compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
-is compared against a range. The upper end counts the events that the model places before
-``c``. The lower end counts those that the specification guarantees to be counted by then:
+is compared against a range. The upper end counts the events that the model places by
+``c - 3``. The lower end counts those that the specification guarantees to be counted by
+``c - 3``, from the cycles below:
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +123,7 @@ is compared against a range. The upper end counts the events that the model plac
      - Counted by
    * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
        TRIGGERS, TRIG_DROPPED
-     - the cycle after the event, exactly
+     - the event's own cycle, exactly
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
      - the release of the step in progress when the hit was accepted
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
@@ -314,10 +324,11 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 ``make test`` runs them at full size and a small set at the small size (two ports of eight
 channels, two cores of four lanes), with coverage on as described under coverage below. The
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
-reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
-skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
-reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows, the
-random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
+pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
+skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
+step_budget_decision_cycle, membrane_flip_windows, the random tests, gsn_wrap and
+hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -355,10 +366,20 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        steps with a trigger latency of 600 cycles, hot and stuck channels and settings away from
        their reset values. The reset falls in window 4, after the records and triggers of windows
        0 and 1 (compared with the model) and while the record of window 2 waits on TREADY and its
-       trigger is pending. During init the test reads every counter, IRQ_STATUS, every
-       MASK_STATUS and STUCK_STATUS word and every live register and shadow against the model's
-       reset state. A hit in cycle 0 carries the tag of the window open at the reset and is
-       rejected, and the first window after the reset takes that tag again
+       trigger is pending. Every counter and IRQ_STATUS are read between the release of the
+       last step of window 2 and the reset, against the model's ranges. During init the test
+       reads every counter, IRQ_STATUS, every MASK_STATUS and STUCK_STATUS word and every live
+       register and shadow against the model's reset state. A hit in cycle 0 carries the tag of
+       the window open at the reset and is rejected, and the first window after the reset takes
+       that tag again
+   * - reset_after_write_back
+     - a reset at the edge of the comparison margin. Two shower windows of four steps run at
+       TRIG_LATENCY 0, so the trigger of window 1 issues in ``E + 3`` of its last step, and the
+       reset is placed in ``E + 6`` from that trigger. The readout write-back in ``E + 5`` is
+       then the last cycle before the reset. Every counter and IRQ_STATUS are read before the
+       last step starts. All eight steps, both records and both triggers must match the model,
+       the sequencer's own report and the model must both end the last step in ``E``, and one
+       window after the reset is compared in full. Full and small size
    * - random_showers, trained_showers
      - the team's showers and noise on fixed seeds, with a template and with the trained model
    * - lane_intake_four_ports, three_live_windows
@@ -543,8 +564,9 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
        its channels (6 at the small size) in every step but skips steps 2 to 4 and hits every
        channel of step 5 from its second cycle. Port 0 must then hold ``hit_ready`` low for
-       longer than one seal, and every run must stay within ``T_ready`` for ``k = 4``. Full and
-       small size
+       longer than one seal, and every run must stay within ``T_ready`` for ``k = 4``. Every
+       counter and IRQ_STATUS are read just before the reset, against the model's ranges. Full
+       and small size
    * - read_edges
      - the cycles a register read sees. ACCEPTED is read four times in a row with hits in every
        cycle from ``c - 4`` of the first read to ``c`` of the last, on one port or on one to four
@@ -570,8 +592,10 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
        from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
        because they need the full-size flip probes or a backlog. The scrubber's SEC and DED have
-       no defined cycle and are only checked to set. TRIG_DROP is not provoked, because it cannot
-       act within the limits. Full and small size
+       no defined cycle, and the specification gives neither the order nor the rate of its walk,
+       so no bound follows from it. They are only checked to set within the test's limit of
+       40000 cycles, with IRQ_STATUS polled every 64 cycles. TRIG_DROP is not provoked, because
+       it cannot act within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
@@ -914,16 +938,16 @@ made of:
 - Software load: STATUS and one counter are read every 150 to 650 cycles while traffic runs.
 
 ``random_traffic_reset`` resets the engine for 1 to 10 cycles once the third to seventh window
-has been queued, at a random cycle between the start of that window and RELEASE_DELAY after its
-end. Half of the time TREADY is then held low until a record waits, so the reset meets a pending
-record. Half of the time ``rst_n`` falls in the access phase of an APB read, and half of the time
-a hit waits in cycle 0 after the reset. The test then brings the engine up again with fresh
-settings and noise and runs the remaining windows. Before that, while init runs, it reads
-every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words of the channels that were
-hot or stuck before the reset, at most 40 reads, so the session keeps the cycles it had without
-them. The model compares the traffic before the reset as a segment of its own (records
-transferred, triggers issued, finished steps and register reads) and the traffic after it in
-full.
+has been queued. From a random cycle between the start of that window and RELEASE_DELAY after
+its end, half of the time TREADY is held low until a record waits, so the reset meets a pending
+record. The test then reads every counter, IRQ_STATUS and the MASK_STATUS and STUCK_STATUS words
+of the hot and stuck channels, at most 40 reads, and resets the engine after them. Half of the
+time ``rst_n`` falls in the access phase of an APB read, and half of the time a hit waits in
+cycle 0 after the reset. The test then brings the engine up again with fresh settings and noise
+and runs the remaining windows. Before that, while init runs, it makes the same reads again, so
+the session keeps the cycles it had without them. The model compares the traffic before the
+reset as a segment of its own (records transferred, triggers issued, finished steps and register
+reads, the counter reads included) and the traffic after it in full.
 
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.

@@ -26,7 +26,7 @@ DESC_DEPTH = 32
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
 MEMBRANE_WRITE_BACK = 7  # a layer's membrane rows are written back in f + 7 of its compare
-HOOK_LAG = 12  # the testbench's hooks of a step, the readout write-back last, are in by E + 12
+STEP_TAIL = 5  # readout write-back, the last result of a step: compare E - 2, write-back 7 later
 
 # Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
 # descriptor queue from filling only with one parameter set.
@@ -1508,6 +1508,9 @@ class Engine:
 
     def counter_range(self, name, cycle):
         """Smallest and largest value a counter can show in cycle."""
+        # ACCEPTED is counted COUNTER_LAG - 1 cycles late already, the others in their own cycle
+        if name != "ACCEPTED":
+            cycle -= COUNTER_LAG - 1
         if name == "STEP_MAX":
             value = max([cycles for decision, cycles in self.step_max if decision < cycle],
                         default=0)
@@ -1713,10 +1716,11 @@ class Engine:
 
     def cut_lines(self, cut):
         """Results of a run that a reset ends after cycle cut, as far as they are complete by
-        then: records transferred, triggers issued, steps whose hooks have all been written and
-        the register reads. Counters are not read before a reset."""
+        then: records transferred, triggers issued, steps whose readout write-back is done and
+        the register reads, counter reads included."""
         lines = ["CUT %d" % cut]
-        done = [step.gsn for step in self.steps if step.end is not None and step.end + HOOK_LAG <= cut]
+        done = [step.gsn for step in self.steps
+                if step.end is not None and step.end + STEP_TAIL <= cut]
         first = max(done) + 1 if done else 0
         lines += self.step_lines(lambda step, decision: step.gsn < first)
         lines.append("SKIP %d %d" % (first, SKIP_ALL))

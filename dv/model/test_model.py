@@ -366,11 +366,12 @@ def test_reset_segments(tmp_path):
             current = int(line.split()[1])
         else:
             segments.setdefault(current, []).append(line.split()[0])
-    # The second window of the first segment ends after the reset, so only its steps that are
-    # done come out, and no counter is read
+    # The second window of the first segment ends after the reset. Its step 0 ends in cut - 5,
+    # so its readout write-back falls in the last cycle before the reset and it comes out. Its
+    # step 1 does not, and no counter line is written.
     assert sorted(segments) == [0, 1]
     assert segments[0].count("REC") == 1 and segments[0].count("TRIG") == 1
-    assert segments[0].count("STEP") == 2 and "CNT" not in segments[0]
+    assert segments[0].count("STEP") == 3 and "CNT" not in segments[0]
     assert "CUT" in segments[0] and "SKIP" in segments[0] and "RDCNT" in segments[0]
     assert segments[1].count("REC") == 1 and "CNT" in segments[1]
 
@@ -732,6 +733,20 @@ def test_register_reads():
     value, mask, _ = reads[(t0 + 50, 0x008)]
     assert value & mask == (1 << 1 | 1 << 16) & mask  # WINDOW_OPEN, one entry
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
+
+
+def test_counter_shows_event_three_cycles_late():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.read(t0 + 3, 0x124, 0)
+    stim.window_start(t0 + 2 * PERIOD, 1)
+    stim.read(t0 + 2 * PERIOD + 4, 0x124, 0)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    # First access in T0 + 2 and T0 + 3
+    assert reads[(t0 + 3, 0x124)] == (0, 0)
+    assert reads[(t0 + 2 * PERIOD + 4, 0x124)] == (2, 2)
 
 
 def test_unwritten_rows_read_undefined():
