@@ -35,7 +35,10 @@ module cb_hit_port_fv
     input logic [TblDataW-1:0] tbl_wdata,
 
     // SAMPLE SINK
-    input logic smp_ready
+    input logic smp_ready,
+
+    // WATCHED CHANNEL
+    input logic [$clog2(ChPerPort)-1:0] watch_channel
 );
 
   localparam int NumCh = NumPorts * ChPerPort;
@@ -225,31 +228,147 @@ module cb_hit_port_fv
   end
 
   // ==========================================================================
+  // PORT STATE
+  // ==========================================================================
+  localparam int ChHitsW = 11;  // hits of one channel in one step, as the conditioner keeps them
+
+  logic [1:0][ChPerPort-1:0][ChHitsW-1:0] acc_hits;
+  logic [1:0][ChPerPort-1:0]              touched;
+  logic [ChPerPort-1:0]                   chan_mapped;
+  logic [ChPerPort-1:0][InW-1:0]          chan_input;
+  logic                                   cur_bank;
+  logic      [1:0]                        seal_state;
+  logic                                   seal_start;
+  logic                                   flush_active;
+  logic                                   pick_valid;
+  logic                                   pick_seal;
+  logic      [ChLocalW-1:0]               pick_channel;
+  logic      [ChHitsW-1:0]                pick_hits;
+  logic                                   smp_load;
+  logic      [GsnW-1:0]                   flush_gsn;
+  logic      [HitsW-1:0]                  flush_masked;
+  logic      [HitsW-1:0]                  masked_count;
+  logic                                   cond_pop;
+  logic      [ChLocalW-1:0]               pop_channel;
+  logic                                   h1_valid;
+  logic      [ChLocalW-1:0]               h1_channel;
+  logic                                   h2_valid;
+  logic      [ChLocalW-1:0]               h2_channel;
+  logic                                   flush_busy;
+  logic                                   token_out;  // seal token waiting at the output
+  logic                                   data_out;  // data sample waiting at the output
+  logic      [5:0]                        ingest_load;  // FIFO entries and hits ahead of it
+  logic      [2:0]                        ingest_pulses;
+  logic                                   cond_pulse;
+  logic                                   pulses;
+
+  // Hits are the low bits of an accumulator word
+  for (genvar ch = 0; ch < ChPerPort; ch++) begin : g_acc
+    assign acc_hits[0][ch] = u_port.u_conditioner.g_bank[0].u_acc.mem[ch][ChHitsW-1:0];
+    assign acc_hits[1][ch] = u_port.u_conditioner.g_bank[1].u_acc.mem[ch][ChHitsW-1:0];
+  end
+
+  assign touched = u_port.u_conditioner.touched;
+  assign chan_mapped = u_port.u_conditioner.chan_mapped;
+  assign chan_input = u_port.u_conditioner.u_chan_map.mem;
+  assign cur_bank = u_port.u_conditioner.cur_bank;
+  assign seal_state = u_port.u_conditioner.seal_state;
+  assign seal_start = u_port.u_conditioner.seal_start;
+  assign flush_active = u_port.u_conditioner.flush_active;
+  assign pick_valid = u_port.u_conditioner.pick_valid;
+  assign pick_seal = u_port.u_conditioner.pick_seal;
+  assign pick_channel = u_port.u_conditioner.pick_channel;
+  assign pick_hits = acc_hits[!cur_bank][pick_channel];
+  assign smp_load = u_port.u_conditioner.smp_load;
+  assign flush_gsn = u_port.u_conditioner.flush_gsn;
+  assign flush_masked = u_port.u_conditioner.flush_masked;
+  assign masked_count = u_port.u_conditioner.masked_count;
+  assign cond_pop = u_port.u_conditioner.pop;
+  assign pop_channel = u_port.u_conditioner.ing.channel;
+  assign h1_valid = u_port.u_conditioner.h1_valid;
+  assign h1_channel = u_port.u_conditioner.h1_channel;
+  assign h2_valid = u_port.u_conditioner.h2_valid;
+  assign h2_channel = u_port.u_conditioner.h2_channel;
+  assign flush_busy = flush_active | pick_valid;
+  assign token_out = smp.valid & (smp.data.kind == SmpSeal);
+  assign data_out = smp.valid & (smp.data.kind == SmpData);
+
+  assign ingest_load = 6'(u_port.u_ingest.count) + 6'(u_port.u_ingest.s1_valid) +
+      6'(u_port.u_ingest.s2_valid);
+  assign ingest_pulses = 3'(stat.rej_parity[Port]) + 3'(stat.rej_range[Port]) +
+      3'(stat.rej_timestamp[Port]) + 3'(stat.rej_duplicate[Port]);
+  assign cond_pulse = stat.rej_threshold[Port] | stat.masked[Port];
+  assign pulses = (ingest_pulses != '0) | cond_pulse;
+
+  // ==========================================================================
   // CONSERVATION
   // ==========================================================================
+  // The balance is kept in two parts that meet where the conditioner takes a hit from the
+  // ingest FIFO. The conditioner part is kept for one channel, picked freely and then held,
+  // because an invariant summed over all channels did not close within ten minutes. Every
+  // channel can be picked, so the parts add up to the whole port.
   logic                       accept;
-  logic        [         3:0] resolved_now;
-  logic        [   HitsW-1:0] sampled_now;
-  logic signed [BalanceW-1:0] outstanding;  // accepted minus resolved
+  logic                       both_pulses;  // threshold and masked pulse together
+  logic                       watch_pop;
+  logic                       watch_resolved;
+  logic        [   HitsW-1:0] watch_sampled;
+  logic        [ChLocalW-1:0] pulse_channel;  // channel of the conditioner's pulse
+  logic        [ChLocalW-1:0] sample_channel;  // channel of the data sample at the output
+  logic signed [BalanceW-1:0] ingest_outstanding;  // accepted minus rejected and taken
+  logic signed [BalanceW-1:0] watch_outstanding;  // taken minus resolved, watched channel
   logic                       port_idle;
   logic                       idle_before;
+  logic        [BalanceW-1:0] ingest_held;
+  logic        [BalanceW-1:0] watch_held;
 
   assign accept = hit.valid & hit.ready;
-  assign resolved_now = 4'(stat.rej_parity[Port]) + 4'(stat.rej_range[Port]) +
-      4'(stat.rej_timestamp[Port]) + 4'(stat.rej_duplicate[Port]) +
-      4'(stat.rej_threshold[Port]) + 4'(stat.masked[Port]);
-  assign sampled_now = (smp.valid && smp.ready && smp.data.kind == SmpData) ? smp.data.hits : '0;
+  assign both_pulses = stat.rej_threshold[Port] & stat.masked[Port];
+  assign watch_pop = cond_pop & (pop_channel == watch_channel);
+  assign watch_resolved = cond_pulse & (pulse_channel == watch_channel);
+  assign watch_sampled = (smp.ready && data_out && sample_channel == watch_channel) ?
+      smp.data.hits : '0;
   assign port_idle = ingest_idle & conditioner_idle;
 
   always_ff @(posedge clk) begin
+    pulse_channel <= h2_channel;
+    if (smp_load && !pick_seal) sample_channel <= pick_channel;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      outstanding <= '0;
-      idle_before <= 1'b0;
+      ingest_outstanding <= '0;
+      watch_outstanding  <= '0;
+      idle_before        <= 1'b0;
     end else begin
-      outstanding <= outstanding + BalanceW'(accept) - BalanceW'(resolved_now) -
-          BalanceW'(sampled_now);
+      ingest_outstanding <= ingest_outstanding + BalanceW'(accept) - BalanceW'(ingest_pulses) -
+          BalanceW'(cond_pop);
+      watch_outstanding <= watch_outstanding + BalanceW'(watch_pop) -
+          BalanceW'(watch_resolved) - BalanceW'(watch_sampled);
       idle_before <= port_idle;
     end
+  end
+
+  assign ingest_held = BalanceW'(ingest_load) + BalanceW'(ingest_pulses);
+
+  always_comb begin
+    watch_held = BalanceW'(h1_valid && h1_channel == watch_channel) +
+        BalanceW'(h2_valid && h2_channel == watch_channel) + BalanceW'(watch_resolved);
+    if (touched[0][watch_channel]) watch_held = watch_held + BalanceW'(acc_hits[0][watch_channel]);
+    if (touched[1][watch_channel]) watch_held = watch_held + BalanceW'(acc_hits[1][watch_channel]);
+    if (pick_valid && !pick_seal && pick_channel == watch_channel) begin
+      watch_held = watch_held + BalanceW'(pick_hits);
+    end
+    if (data_out && sample_channel == watch_channel) begin
+      watch_held = watch_held + BalanceW'(smp.data.hits);
+    end
+  end
+
+  logic [ChLocalW-1:0] past_watch_channel;
+
+  always_ff @(posedge clk) past_watch_channel <= watch_channel;
+
+  always_comb begin
+    if (started) assume (watch_channel == past_watch_channel);
   end
 
   // ==========================================================================
@@ -294,12 +413,40 @@ module cb_hit_port_fv
   end
 
   // ==========================================================================
+  // STEP LIMIT
+  // ==========================================================================
+  // A hit arrives from the start of its step up to the step's timer seal, at most
+  // STEP_PERIOD + HIT_LATENCY = 2046 cycles, so a step brings at most 2046 hits to the port.
+  // The free timer does not keep this, so the limit is assumed on the hits that the
+  // conditioner takes in its open step. Past it a channel's sum saturates at 2047 hits.
+  localparam int StepHitsMax = 2046;
+
+  logic [               11:0] step_pops;
+  logic [ChPerPort-1:0][11:0] channel_pops;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seal_start) begin
+      step_pops    <= '0;
+      channel_pops <= '0;
+    end else if (cond_pop) begin
+      step_pops <= step_pops + 1'b1;
+      channel_pops[pop_channel] <= channel_pops[pop_channel] + 1'b1;
+    end
+  end
+
+  always_comb assume (step_pops <= 12'(StepHitsMax));
+
+  // ==========================================================================
   // PROPERTIES
   // ==========================================================================
+  // The a_ assertions are the properties, the h_ assertions the invariants that make them
+  // inductive.
   always_comb begin
     if (rst_n) begin
-      a_never_over_resolved : assert (outstanding >= 0);
-      if (port_idle && idle_before) a_conserved_at_rest : assert (outstanding == 0);
+      a_never_over_resolved : assert (ingest_outstanding >= 0 && watch_outstanding >= 0);
+      if (port_idle && idle_before) begin
+        a_conserved_at_rest : assert (ingest_outstanding == 0 && watch_outstanding == 0);
+      end
       if (started && past_rst_n && past_smp_valid && !past_smp_ready) begin
         a_sample_held : assert (smp.valid && smp.data == past_smp_data);
       end
@@ -313,6 +460,129 @@ module cb_hit_port_fv
       a_seal_lag :
       assert (steps_ahead < GsnW'(StepSlots) &&
                            !(seal_take && stat.masked[Port] && cond_open[1:0] == next_seal[1:0]));
+    end
+  end
+
+  // HIT BALANCE
+  always_comb begin
+    if (rst_n) begin
+      h_ingest_balance : assert (ingest_outstanding == $signed(ingest_held));
+      h_watch_balance : assert (watch_outstanding == $signed(watch_held));
+      h_ingest_load :
+      assert (ingest_load <= 6'(16) && (!u_port.u_ingest.ready_q || ingest_load <= 6'(15)));
+      h_one_pulse : assert (!both_pulses);
+      if (idle_before) h_quiet : assert (!pulses);
+      h_open_masked :
+      assert (BalanceW'(masked_count) + BalanceW'(h1_valid) + BalanceW'(h2_valid) <=
+              BalanceW'(step_pops));
+    end
+  end
+
+  // SEAL AND FLUSH
+  always_comb begin
+    if (rst_n) begin
+      h_seal_state : assert (seal_state != 2'd3);
+      if (seal_state != 2'd0) begin
+        h_sealing :
+        assert (flush_gsn == cond_open && !h1_valid && !h2_valid &&
+                !u_port.u_conditioner.masked_q && masked_count == '0 && step_pops == '0 &&
+                touched[cur_bank] == '0);
+      end
+      if (seal_state == 2'd1) h_seal_read : assert (flush_active && !pick_valid);
+      if (seal_state == 2'd2) h_seal_apply : assert (pick_valid);
+      if (!flush_active) h_flushed : assert (touched[!cur_bank] == '0);
+      if (pick_valid && pick_seal) h_flush_end : assert (!flush_active);
+      if (pick_valid && !pick_seal) begin
+        h_pick :
+        assert (flush_active && !touched[!cur_bank][pick_channel] && pick_hits != '0 &&
+                chan_mapped[pick_channel]);
+      end
+      if (data_out) h_data_out : assert (flush_busy && smp.data.gsn == flush_gsn);
+    end
+  end
+
+  // SAMPLE ORDER
+  always_comb begin
+    if (rst_n) begin
+      if (flush_busy && !token_out) h_flush_next : assert (next_seal == flush_gsn);
+      if (flush_busy && token_out) h_flush_behind : assert (next_seal + 1'b1 == flush_gsn);
+      if (!flush_busy && token_out) h_token_last : assert (next_seal == flush_gsn);
+      if (!flush_busy && !smp.valid) h_stream_empty : assert (next_seal == cond_open);
+      if (seal_state == 2'd0 && (flush_busy || token_out)) begin
+        h_open_after : assert (cond_open == flush_gsn + 1'b1);
+      end
+    end
+  end
+
+  // MASKED COUNTS
+  always_comb begin
+    if (rst_n) begin
+      if (token_out) begin
+        h_token_masked : assert (BalanceW'(smp.data.hits) == masked_step[next_seal[1:0]]);
+      end
+      if (flush_busy) begin
+        h_flush_masked : assert (BalanceW'(flush_masked) == masked_step[flush_gsn[1:0]]);
+      end
+      if (seal_state == 2'd0) begin
+        h_open_masked_step :
+        assert (masked_step[cond_open[1:0]] + BalanceW'(u_port.u_conditioner.masked_q) ==
+                BalanceW'(masked_count));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < StepSlots; i++) begin : g_slot
+    logic [1:0] offset;  // steps after the oldest unsealed one
+
+    assign offset = 2'(i) - next_seal[1:0];
+
+    always_comb begin
+      if (rst_n && GsnW'(offset) > steps_ahead) h_slot_free : assert (masked_step[i] == '0);
+    end
+  end
+
+  // CHANNELS
+  for (genvar ch = 0; ch < ChPerPort; ch++) begin : g_channel
+    always_comb begin
+      if (rst_n) begin
+        h_channel_open :
+        assert (BalanceW'(touched[cur_bank][ch] ? acc_hits[cur_bank][ch] : '0) +
+                BalanceW'(h1_valid && h1_channel == ChLocalW'(ch)) +
+                BalanceW'(h2_valid && h2_channel == ChLocalW'(ch)) <=
+                BalanceW'(channel_pops[ch]) && channel_pops[ch] <= step_pops);
+        if (chan_mapped[ch]) h_input : assert (chan_input[ch] < InW'(NumCh));
+        if (touched[0][ch]) h_touched_0 : assert (acc_hits[0][ch] != '0 && chan_mapped[ch]);
+        if (touched[1][ch]) h_touched_1 : assert (acc_hits[1][ch] != '0 && chan_mapped[ch]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (h1_valid && !u_port.u_conditioner.h1_blocked) begin
+        h_h1_mapped : assert (chan_mapped[h1_channel]);
+      end
+      if (h2_valid && !u_port.u_conditioner.h2_blocked) begin
+        h_h2_mapped : assert (chan_mapped[h2_channel]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COVER POINTS
+  // ==========================================================================
+  logic watch_sample_seen;  // a data sample of the watched channel was taken
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watch_sample_seen <= 1'b0;
+    else if (watch_sampled != '0) watch_sample_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_pileup : cover (watch_sampled >= HitsW'(2));
+      c_masked_seal : cover (seal_take && smp.data.hits != '0);
+      c_rest : cover (port_idle && idle_before && watch_sample_seen);
     end
   end
 

@@ -1,8 +1,8 @@
-# Bounded: depth 20, which takes a hit through a timer seal and the flush of a step with a few
-# channels
+# Unbounded: 1-induction over the invariants of the harness, with the hit balance split at the
+# ingest FIFO and kept per channel for the conditioner.
 [options]
-mode bmc
-depth 20
+mode prove
+depth 1
 timeout 600
 
 [engines]

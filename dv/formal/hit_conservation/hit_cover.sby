@@ -1,0 +1,29 @@
+# Reachability through the hit_conservation harness: a watched channel's sample with two hits,
+# a seal token with masked hits, and the port at rest after a sample of the watched channel.
+[options]
+mode cover
+depth 20
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top cb_hit_port_fv cb_pkg.sv cb_hit_if.sv cb_sample_if.sv cb_timer_if.sv cb_cfg_if.sv cb_tbl_if.sv cb_stat_if.sv cb_ingest_if.sv cb_ram_ff.sv cb_ram_1p.sv cb_hit_ingest.sv cb_noise_conditioner.sv cb_hit_port.sv cb_hit_port_fv.sv
+prep -top cb_hit_port_fv
+
+[files]
+../../../rtl/pkg/cb_pkg.sv
+../../../rtl/if/cb_hit_if.sv
+../../../rtl/if/cb_sample_if.sv
+../../../rtl/if/cb_timer_if.sv
+../../../rtl/if/cb_cfg_if.sv
+../../../rtl/if/cb_tbl_if.sv
+../../../rtl/if/cb_stat_if.sv
+../../../rtl/if/cb_ingest_if.sv
+../../../rtl/mem/cb_ram_ff.sv
+../../../rtl/mem/cb_ram_1p.sv
+../../../rtl/hit/cb_hit_ingest.sv
+../../../rtl/hit/cb_noise_conditioner.sv
+../../../rtl/hit/cb_hit_port.sv
+cb_hit_port_fv.sv
