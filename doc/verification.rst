@@ -1121,7 +1121,7 @@ left to a top-level test.
 Formal proofs
 -------------
 
-``make formal`` runs seven SymbiYosys proofs and one cover run at two ports of eight channels and
+``make formal`` runs seven SymbiYosys proofs and two cover runs at two ports of eight channels and
 two cores of four lanes, two at a time. It runs every ``.sby`` file in the folders of
 ``dv/formal``. Each harness drives its unit from free inputs that keep the interface rules
 and states its properties as immediate assertions. The same properties are concurrent assertions
@@ -1131,7 +1131,10 @@ popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal
 Every proof has a time limit in its ``.sby`` file, and a proof that runs out of time fails, as
 does a cover run that leaves a cover point unreached.
 The run times below are from one ``make formal`` with two proofs in parallel on the shared
-machine under load, which took about 13 minutes and passed all seven proofs and the cover run.
+machine under load, which took about 13 minutes and passed all seven proofs and the cover run,
+with ``hit_conservation`` still bounded at depth 20. The unbounded ``hit_conservation`` and
+``hit_cover`` were run later on their own, one at a time on the loaded machine, and their rows
+give those runs. A full ``make formal`` has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -1149,11 +1152,18 @@ machine under load, which took about 13 minutes and passed all seven proofs and 
      - unbounded
      - 22 s
    * - hit_conservation
-     - every accepted hit of a port ends exactly once, the sample stream keeps its protocol and
-       every seal token carries exactly the masked hits of its step
-     - smtbmc bitwuzla
+     - every accepted hit of a port ends exactly once, in the conditioner on its own channel,
+       the sample stream keeps its protocol and every seal token carries exactly the masked
+       hits of its step
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 109 s
+   * - hit_cover
+     - the hit_conservation harness takes a pile-up sample of the watched channel and a seal
+       token with masked hits, and comes to rest after a sample of the watched channel
+     - smtbmc bitwuzla, cover
      - 20
-     - 254 s
+     - 59 s
    * - bin_conservation
      - every hit count taken by the binner in a sample passes its sample queue and is written
        exactly once into the descriptor queue, as total or masked hits
@@ -1208,10 +1218,10 @@ at the sample stream between the conditioner and the binner and at the entry wri
 descriptor queue:
 
 - ``hit_conservation`` takes one port with a free window timer. Accepted hits equal rejected,
-  masked and sampled hits at rest. It also proves what the binner part assumes of each port: a
-  sample holds until it is taken, samples carry the step that the port flushes, seals come once
-  per step in order, a data sample has hits and an existing input, and a seal token carries the
-  masked hits of its own step. Table writes come only while the port is idle and no hit is
+  masked and sampled hits at rest, as two balances that meet at the ingest FIFO. It also proves
+  what the binner part assumes of each port: a sample holds until it is taken, samples carry the
+  step that the port flushes, seals come once per step in order, a data sample has hits and an
+  existing input, and a seal token carries the masked hits of its own step. Table writes come only while the port is idle and no hit is
   offered, as the paused condition guarantees.
 - ``bin_conservation`` and ``bin_release`` share one harness. It takes the whole binner (both
   sample queues, the crossbar, both pooling lanes with their partial tables, flush and both radix
@@ -1228,7 +1238,9 @@ descriptor queue:
 Together with the ingest and conditioner counters, the descriptors' total and masked hits plus the
 rejected hits equal the accepted hits. ``bin_conservation`` and ``queue_conservation`` are both
 unbounded, so the binner part holds from the samples to the popped descriptors for a run of any
-length. ``bin_release`` checks the same path in one harness, bounded.
+length. ``bin_release`` checks the same path in one harness, bounded. ``hit_conservation`` is
+unbounded too, within the step limit given below, so conservation holds from the hit port to the
+popped descriptors for a run of any length.
 
 Two abstractions keep the binner part within reach of the solver. The window timer is cut at its
 step info, time and release outputs, which become free values. It carries no hit count, and free
@@ -1289,13 +1301,64 @@ idle sample queue writes a sample into its head in the cycle that the crossbar b
 so the lanes see it in the same cycle, but the cover has not been repeated with the sample
 queues.
 
-``hit_conservation`` is bounded as well. With the free timer a step can seal one cycle after its
-first hit, so depth 20 takes hits through a timer seal and the flush of two or three channels (a
-cover run reaches a seal after two data samples in cycle 18). It does not reach the step that the
-specification allows at this size. From a hit in ``T0 + 1``, a step at the minimum STEP_PERIOD of
-72 with HIT_LATENCY 0 is sealed in ``T0 + 72``, its last seal token reaches the binner by
-``T0 + 86`` (6 + ChPerPort cycles) and its descriptor is queued by ``T0 + 123`` (3 * ChPerPort + 13
-cycles), which is 126 cycles from reset with a one-cycle init.
+``hit_conservation`` is a 1-induction with bitwuzla over invariants on the port's own state,
+read by name. The balance is split where the conditioner takes a hit from the ingest FIFO. The
+ingest part counts the accepted hits against the four ingest rejections and the hits that the
+conditioner takes. The conditioner part counts the hits taken against the threshold rejections,
+the masked hits and the hit counts of the data samples, for one channel that a free input picks
+and then holds. Any channel can be picked, so the two parts add up to the balance of the whole
+port, and a hit counted on the wrong channel fails the proof. An earlier form with one balance
+summed over the accumulators of all eight channels ran for ten minutes without a result, with
+bitwuzla on the full port and with bitwuzla and yices with the ingest checks and the mask state
+cut to free values. It was not repeated with the final set of invariants. The split form
+closed in 90 s and 109 s in two runs through ``run_formal.py``, under a fifth of its 600 s limit.
+
+The invariants are:
+
+- The ingest part equals the hits in the two check stages, the FIFO entries and the rejection
+  pulses. These places hold at most 16 hits, and at most 15 while ``hit_ready`` is high.
+- The conditioner part equals the watched channel's hits in the two pipeline stages and its
+  pulse, its accumulator entries in both banks where they are marked touched, the picked entry
+  and the data sample at the output. A touched or picked entry holds at least one hit and belongs
+  to a mapped channel, and a mapped channel's input exists.
+- A seal is in its read or apply cycle only with the pipeline empty, the masked count cleared,
+  no entry of the new bank touched and the flush of that step started. The bank being flushed has
+  no touched entry left once the flush has picked its seal token, and a picked channel is no
+  longer marked touched.
+- The output holds at most the seal token of one step while the next step is flushed, so the
+  conditioner's open step is at most two steps past the next seal token expected. For each of
+  these steps the harness count of masked hits equals the count that the conditioner keeps for
+  it (in the seal token, as the flushed step's count or as the open count), and the slots of
+  later steps are zero.
+- The hits of the open step in each channel, with those in the pipeline, are at most the hits
+  taken for that channel in the step. The masked count is at most the hits taken in the step.
+
+The last invariant needs a limit of the specification. A channel's accumulator keeps 11 bits
+and saturates at 2047 hits. A hit arrives from the start of its step until the step's timer
+seal, at most STEP_PERIOD + HIT_LATENCY = 2046 cycles later, so a port takes at most 2046 hits
+of one step. The free timer of the harness does not keep this limit, and a channel that took
+2048 hits in one step would leave one of them out of its sample (found by reading the
+conditioner, not by a run). The earlier bounded proof at depth 20 could not reach such a step.
+The harness therefore assumes that the conditioner takes at most 2046 hits in one step. This is
+an assumption on the port's internal handshake. That the window timer keeps it follows from the
+specification and is not proved.
+
+The ingest decisions themselves are not checked here, only that every accepted hit takes exactly
+one of them. A run of the same induction with the ingest check results, the ingest step numbers
+and the mask state cut to free values passed in 97 s, so the properties do not depend on them.
+
+``hit_cover`` runs the same harness in cover mode. A seal token with masked hits is taken in
+cycle 12, a data sample of two hits of the watched channel in cycle 13, and the port comes to
+rest after a sample of the watched channel in cycle 15.
+
+Each of three planted faults in a copy of the port made the induction fail within 10 s. A seal
+that starts with hits still in the pipeline fails ``h_sealing``, a flush that reads the bank
+being filled fails ``a_sample_input``, and a ready that leaves out the hit in the capture stage
+fails ``h_ingest_load``. Bounded runs of the same harness with only the ``a_`` properties fail
+``a_seal_carries_masked`` in cycle 10 with the first fault and ``a_sample_input`` in cycle 12 with
+the second. With the third they did not fail up to cycle 20, and the run reached its 400 s limit
+in cycle 21. The FIFO overflows only once 16 hits wait behind a stalled conditioner, which a
+bounded run this short is not expected to reach.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~

@@ -237,28 +237,28 @@ module cb_hit_port_fv
   logic [ChPerPort-1:0]                   chan_mapped;
   logic [ChPerPort-1:0][InW-1:0]          chan_input;
   logic                                   cur_bank;
-  logic      [1:0]                        seal_state;
+  logic [1:0]                             seal_state;
   logic                                   seal_start;
   logic                                   flush_active;
   logic                                   pick_valid;
   logic                                   pick_seal;
-  logic      [ChLocalW-1:0]               pick_channel;
-  logic      [ChHitsW-1:0]                pick_hits;
+  logic [ChLocalW-1:0]                    pick_channel;
+  logic [ChHitsW-1:0]                     pick_hits;
   logic                                   smp_load;
-  logic      [GsnW-1:0]                   flush_gsn;
-  logic      [HitsW-1:0]                  flush_masked;
-  logic      [HitsW-1:0]                  masked_count;
+  logic [GsnW-1:0]                        flush_gsn;
+  logic [HitsW-1:0]                       flush_masked;
+  logic [HitsW-1:0]                       masked_count;
   logic                                   cond_pop;
-  logic      [ChLocalW-1:0]               pop_channel;
+  logic [ChLocalW-1:0]                    pop_channel;
   logic                                   h1_valid;
-  logic      [ChLocalW-1:0]               h1_channel;
+  logic [ChLocalW-1:0]                    h1_channel;
   logic                                   h2_valid;
-  logic      [ChLocalW-1:0]               h2_channel;
+  logic [ChLocalW-1:0]                    h2_channel;
   logic                                   flush_busy;
   logic                                   token_out;  // seal token waiting at the output
   logic                                   data_out;  // data sample waiting at the output
-  logic      [5:0]                        ingest_load;  // FIFO entries and hits ahead of it
-  logic      [2:0]                        ingest_pulses;
+  logic [5:0]                             ingest_load;  // FIFO entries and hits ahead of it
+  logic [2:0]                             ingest_pulses;
   logic                                   cond_pulse;
   logic                                   pulses;
 
