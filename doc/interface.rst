@@ -1107,7 +1107,8 @@ Notes on the reference cycles:
   With ``r`` the set cycle of STUCK, a STUCK_STATUS read whose first access cycle is ``c`` sees
   the new stuck bit exactly when ``c >= r - 3``.
 - The scrubber walks the rows only in free datapath cycles, so its events have no defined cycle.
-  A test can expect them only after the scrub has passed the row.
+  A test can expect them only after the scrub has passed the row, and with the synapse memory
+  idle the walk bound under Errors gives the latest cycle.
 
 Events that meet in one cycle have these outcomes:
 
@@ -1204,7 +1205,14 @@ every access and only the rows its events need (Wrec rows only when the carry is
 
 A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. The datapath read has
 absolute priority over the scrubber, which walks the rows only in free cycles while CTRL.SCRUB_EN
-is 1.
+is 1. Each core's scrubber reads the core's rows in ascending order and goes on after the last row
+with row 0. It continues from where it stopped when SCRUB_EN is cleared and set again, and starts
+at row 0 after reset. A row takes at most 4 cycles, write-back included, when the core's synapse
+memory has no datapath read or table access. With the memory idle from the cycle ``c`` in which
+the write that sets SCRUB_EN completes, every row of a core with ``N`` rows is read by
+``c + 4 * N + 2``, and a flipped bit found in a row read in cycle ``t`` sets SCRUB_CORRECTED or
+SCRUB_DED and interrupt status SEC or DED by ``t + 16``. ``N`` counts the rows that the core holds
+under Arithmetic, 448 in cores 0 to 3, 320 in core 4 and 256 in the others at full size.
 
 A layer's fire compare in cycle ``f`` reads the layer's membrane rows, and the decay unit writes
 the updated rows back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f``
