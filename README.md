@@ -268,8 +268,9 @@ Each line is a failing test, a missed target or a weakness found while building 
   It takes release times as free inputs, so it says nothing about release timing, and it runs at
   two lanes. Its run time (about 460 to 590 s here) is about half of its 1200 s limit, so a much
   slower machine could turn it into a time-out, which fails `make formal`. Hit conservation
-  through the port is proved to depth 20 only. The property also runs as concurrent SVA in every
-  simulation.
+  through the port is proved unbounded only under the assumption that the conditioner takes at
+  most 2046 hits of one step, which the window timer's seal gives by the specification but which
+  is not proved. The property also runs as concurrent SVA in every simulation.
 - The stage 3 bound `T_hold` is bounded from the latest end of step `G - 37` for any number of
   queued steps: 273 cycles at full size with one parameter set, at most 2674 after a drop of
   RELEASE_DELAY (4095 followed by `P = 72`) and 51 at small size. It holds only while every
@@ -281,14 +282,19 @@ Each line is a failing test, a missed target or a weakness found while building 
   specification gives only an upper limit.
 - The three-cycle credit per step in the `HL_eff` release minimum is derived from the stage
   lengths, and the tests at the minimum run it only for their own traffic. The tail of `T_hold`
-  (`4 * ChPerPort + 17`) was counted stage by stage from the RTL. The queue peak of 975 entries
-  is not reached by a test (858 at full size and 117 of 117 at small size in the binner unit test
-  `queue_quiet_port_full_depth`).
+  (`4 * ChPerPort + 17`) was counted stage by stage from the RTL. The depth count of 975 queue
+  entries cannot be reached outside a hold, because the release of the partial tables bounds the
+  peak at 932. The binner unit test `queue_late_ports_peak` reaches 921 at full size and 117 of
+  117 at small size, and it requires more than 910, a figure that a faster lane within the
+  specification could miss.
 - `hit_ready` cannot fall for long in `pool_stall_overload`, because with one parameter set at
   `P = 186` its sample queues cannot fill, so its `T_hold` limit (273) cannot fail. In
   `batch_seal_dense_steps` at small size the longest run equals `T_ready` (28 of 28), so the bound
-  is met with no margin there, and in `lane_hold_short_period` at small size the run lasts only
-  2 cycles.
+  is met with no margin there. `lane_hold_short_period` at small size now sends port 0's hits
+  back to back and reaches 16 of 16, also with no margin. The tests that must drop `hit_ready`
+  require a run longer than one seal (3 cycles), a floor from the specification's seal length
+  rather than a bound of each test, so a shorter burst run would still pass (6 cycles in
+  `reset_queue_one_cycle` at small size).
 - The minimum number of release misses that `skew_latency_drop_below` requires (32 at full size,
   38 seen, 8 at small size, 12 seen) reads the specification's `n + 3` pass lengths as exact. The
   model's RELEASE_MISS range still starts at 0 there, because it uses only seal cycles.
@@ -311,11 +317,15 @@ Each line is a failing test, a missed target or a weakness found while building 
   it, so its start is taken from the trigger pin and checked against the sequencer's own step
   report through a hook, not against the model. DED, SEC, PARITY and DEGRADED are checked at
   full size only.
-- The reset tests compare the traffic before a reset with the model only for steps that ended
-  at least 12 cycles before it, a margin taken from the testbench's hooks rather than from the
-  specification. No counter is compared for the part before the reset.
-- The planted-fault operator `stick` writes `'0` whatever the type of the net, so it can draw a
-  row that does not build on an enumerated register (m45, retired).
+- The reset tests compare a step before a reset once its readout write-back in `E + 5` is done
+  (`E <= r - 6`, from the specification), and read every counter and IRQ_STATUS just before the
+  reset. The margin's edge is run by one step per size (`reset_after_write_back`). The
+  specification does not say whether `trigger` can pulse in the first cycle of a reset, so that
+  cycle is not compared.
+- The fault runner switches a continuous assignment through a width cast, which does not build
+  on an enum target. The stick operator casts its constant to the enum type, and no row of
+  another operator has such a target, but a later draw could pick one. The drawer now takes the
+  target types from slang's AST, so a draw depends on the slang version.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
 - The membrane flip tests flip bit 0 of slot 0 while the membranes hold 0, one flip per case and
