@@ -112,6 +112,35 @@ gls:
 pnr-report:
 	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))
 
+# CROSSING PATHS AFTER LAYOUT
+# LAYOUTS lists finished layouts as <partition>=<flow work directory>, and PORT_DELAYS_<partition>
+# adds port delays to one of them. Every partition is timed in its own OpenSTA run, one at a time.
+LAYOUTS ?=
+CROSSING_OUT ?= $(BUILD)/crossing
+
+.PHONY: crossing
+crossing:
+	@rm -rf $(CROSSING_OUT) && mkdir -p $(CROSSING_OUT)
+	@for entry in $(LAYOUTS); do \
+	  key=$${entry%%=*}; dir=$${entry#*=}; out=$(CROSSING_OUT)/$$key; \
+	  spefs=($$dir/results/ihp-sg13g2/*/base/6_final.spef); \
+	  if [ ! -f syn/config_$$key.mk ]; then \
+	    echo "missing {no partition $$key}" > $$out.txt; \
+	  elif [ $${#spefs[@]} -ne 1 ] || [ ! -f "$${spefs[0]}" ] || \
+	    [ ! -f "$${spefs[0]%.spef}.v" ]; then \
+	    echo "missing {no single 6_final.spef with its 6_final.v under $$dir/results}" > $$out.txt; \
+	  else \
+	    echo "timing $$key from $$dir"; delays=PORT_DELAYS_$$key; \
+	    PARTITION=$$key PORT_TIMES=$$out.txt PORT_DELAYS="$${!delays}" SDC=syn/constraint.sdc \
+	      SPEF=$${spefs[0]} NETLIST=$${spefs[0]%.spef}.v \
+	      STA_TOP=$$(awk '$$2 == "DESIGN_NAME" {print $$4}' syn/config_$$key.mk) \
+	      sta -no_init -exit syn/port_paths.tcl > $$out.log 2>&1 || echo "timing of $$key failed"; \
+	  fi; \
+	done
+	set -o pipefail; CROSSING_DIR=$(CROSSING_OUT) \
+	  CROSSING_GIVEN="$(foreach e,$(LAYOUTS),$(firstword $(subst =, ,$(e))))" \
+	  sta -no_init -exit syn/port_paths.tcl 2>&1 | tee $(CROSSING_OUT)/crossing.txt
+
 area:
 	python3 syn/flow_report.py area $(SYNTH_WORK)/reports/ihp-sg13g2/cb_snn/base/synth_stat.txt
 
