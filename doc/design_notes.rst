@@ -317,6 +317,121 @@ the registers must take the status bits from their port into flip-flops within 0
 ingest drives ``ing_gsn`` from a flip-flop, and the registers' netlist needs 0.32 ns for the
 status bits, but neither layout was timed against these times.
 
+Crossing paths after layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each layout is timed against the crossing times of its own ports only, and the ingest, sequencer
+and registers keep the 40% budgets. ``make crossing`` times the finished layouts against each other at the
+ports of the crossing table above. Every partition named in ``LAYOUTS`` is timed in its own
+OpenSTA run from its final netlist (``6_final.v``) and extracted parasitics (``6_final.spef``),
+with this revision's ``syn/constraint.sdc`` and propagated clocks. Setup is taken at the slow
+corner and hold at the fast corner. The flow extracts one parasitic corner, and we read it for
+both, as the flow does.
+
+.. code-block:: sh
+
+   make crossing LAYOUTS="lane=<flow work directory> binner=<flow work directory> ..."
+
+The partition keys are those of ``syn/units.txt``, and the results are written to
+``$(BUILD)/crossing``. ``syn/sta_load.tcl`` loads synthesized and laid-out netlists alike. It
+reads the SPEF and propagates the clocks when ``SPEF`` is set. ``PORT_DELAYS`` adds maximum port
+delays as pairs of port and crossing fraction, set like the SDC's crossing times, so a layout can
+also be timed against the crossing time that the other side of a port is held to
+(``PORT_DELAYS_<key>`` in ``make crossing``). The final netlist leaves out the antenna diodes and
+other physical-only cells that the SPEF still names, and the warnings about them are suppressed.
+
+For every port of a crossing pair ``syn/port_paths.tcl`` writes the worst bit of two figures:
+
+- At a driver's output, the latest arrival at the slow corner and the earliest at the fast
+  corner.
+- At a receiver's input, the latest and earliest arrival that still meet every setup and hold
+  check behind the port. The arrival is taken at the SDC's external delay, ahead of the
+  ``sg13g2_buf_2`` driving cell.
+
+Times count from the clock edge at the partition's clock port and include the partition's own
+clock tree. We assume that the block's tree brings the edge to every partition's clock port at
+the same time, so any skew between two partitions adds directly to their margins. The receiver's
+required time is the period minus its latest arrival. A pair fits when the driver's arrival and
+the receiver's required time add up to no more than the period, and when the driver's earliest
+arrival is no earlier than the earliest the receiver allows. The uncertainty (0.2 ns for setup,
+0.1 ns for hold) is counted once, on the receiver's side. Each side of a bus takes its own worst
+bit, which may not be the same bit, so the sum is an upper bound. The delay of the driving cell
+is counted on top of the driver's output stage into its 0.01 pF load and stands in for the wire
+between the partitions, which neither SPEF contains.
+
+Some crossing ports reach another crossing port of the same partition in the same cycle, for
+example ``in_data`` to ``in_ready`` in the lane and ``lane_ready`` to ``lane_valid`` in the
+binner. A port's own figure covers only its paths to or from flip-flops, macros and ports outside
+the crossing table. A path through the partition to another crossing port is followed into the
+partner partition with its longest and shortest delay, instead of stopping at the SDC's crossing
+time. The handshake from the binner's ``lane_data`` through the lane's ``in_ready`` and the
+binner's ``lane_valid`` to the lane's flip-flops is therefore checked as one path. The report
+marks figures that came through such a path with ``*``.
+
+The check runs on any subset of the partitions. A partition that is not given, has no single
+``6_final.spef`` with its ``6_final.v`` under ``results/``, or whose run fails is listed as
+missing. Every pair that depends on it, also through another partition, is then not timed, and
+``make crossing`` fails. It passes only when every pair fits or has no timing path at all (an
+unloaded input or a constant output).
+
+The worst slacks of our runs equal those of the flow's final report (``6_corner_slack.rpt``) for
+both layouts that had finished, readout and output (setup +0.615 ns slow, hold +0.000 ns fast) and
+the first run of pooling lane 0 on 02789ce (setup +0.243 ns slow, hold -0.071 ns fast). Its second
+run, with hold repaired to a 0.45 ns margin at the clock tree stage, will give other figures.
+Readout and output has no crossing port. Every pair of the lane has its partner in the binner front
+end or the sequencer, so no pair was timed yet. The lane's own figures are below, in ns after the
+edge at its clock port. For an input the required time is given in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 30 26
+
+   * - Lane port
+     - Pair
+     - Latest, slow
+     - Earliest, fast
+   * - ``pool_rd_en``
+     - sequencer to lane
+     - 10.056 (0.344)
+     - 0.461
+   * - ``pool_rd_addr``
+     - sequencer to lane
+     - 10.393 (0.007)
+     - 0.500
+   * - ``in_data``
+     - binner to lane
+     - 6.066 (4.334)
+     - 0.429
+   * - ``in_valid``
+     - binner to lane
+     - 8.701 (1.699)
+     - 0.252
+   * - ``done_ready``
+     - binner to lane
+     - 10.092 (0.308)
+     - 0.369
+   * - ``in_ready``
+     - lane to binner
+     - 2.777
+     - 0.999
+   * - ``done_valid``
+     - lane to binner
+     - 2.167
+     - 0.840
+   * - ``pool_stall``
+     - lane to binner
+     - 6.138
+     - 1.173
+
+The pool read address needs almost none of the period on the lane's side. Its path to the pool
+macro takes 1.26 ns, including a 0.61 ns hold buffer at the port, but the macro's clock arrives
+0.91 ns after the edge and its library gives the address a setup time of -0.54 ns at the slow
+corner. The path from ``in_data`` to ``in_ready`` takes 1.117 ns at the slow corner and at least
+0.273 ns at the fast corner, on top of the binner's arrival at ``lane_data``. The registers, the
+binner front end and core slice 0 had not finished, and the sequencer's, hit ingest's and noise
+conditioner's layouts were not available to read, so ``window_tag`` to ``cfg_ws_accept``, the
+registers' status bits and ``ing_gsn`` are still not timed after layout.
+
 Sample queues ahead of the pooling lanes
 ----------------------------------------
 
