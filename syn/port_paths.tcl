@@ -315,7 +315,8 @@ proc pair_report {dir given} {
 }
 
 if {[info exists ::env(CROSSING_DIR)]} {
-  exit [pair_report $::env(CROSSING_DIR) [split [string trim $::env(CROSSING_GIVEN)]]]
+  set given [expr {[info exists ::env(CROSSING_GIVEN)] ? $::env(CROSSING_GIVEN) : ""}]
+  exit [pair_report $::env(CROSSING_DIR) $given]
 }
 
 source [file join [file dirname [info script]] sta_load.tcl]
