@@ -321,8 +321,8 @@ Crossing paths after layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each layout is timed against the crossing times of its own ports only, and the ingest, sequencer
-and registers keep the 40% budgets. ``make crossing`` times the finished layouts against each other at the
-ports of the crossing table above. Every partition named in ``LAYOUTS`` is timed in its own
+and registers keep the 40% budgets. ``make crossing`` times the finished layouts against each other
+at the ports of the crossing table above. Every partition named in ``LAYOUTS`` is timed in its own
 OpenSTA run from its final netlist (``6_final.v``) and extracted parasitics (``6_final.spef``),
 with this revision's ``syn/constraint.sdc`` and propagated clocks. Setup is taken at the slow
 corner and hold at the fast corner. The flow extracts one parasitic corner, and we read it for
@@ -431,6 +431,12 @@ corner. The path from ``in_data`` to ``in_ready`` takes 1.117 ns at the slow cor
 binner front end and core slice 0 had not finished, and the sequencer's, hit ingest's and noise
 conditioner's layouts were not available to read, so ``window_tag`` to ``cfg_ws_accept``, the
 registers' status bits and ``ing_gsn`` are still not timed after layout.
+
+We also ran ``syn/port_paths.tcl`` by hand on the flow's synthesized netlists of the binner front
+end and the registers, which have ideal clocks with the 0.9 ns latency, and paired them with the
+lane's layout. ``cfg_ws_accept`` arrives at 8.599 ns and the registers allow ``ws_accept`` until
+8.366 ns, so that pair misses setup by 0.233 ns. Every other pair among the three fits, with at
+least +1.992 ns for setup and +0.062 ns for hold, and ``ws_refuse`` has no load in the registers.
 
 Sample queues ahead of the pooling lanes
 ----------------------------------------
