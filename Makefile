@@ -124,8 +124,8 @@ crossing:
 	@for entry in $(LAYOUTS); do \
 	  key=$${entry%%=*}; dir=$${entry#*=}; out=$(CROSSING_OUT)/$$key; \
 	  spefs=($$dir/results/ihp-sg13g2/*/base/6_final.spef); \
-	  if [ ! -f syn/config_$$key.mk ]; then \
-	    echo "missing {no partition $$key}" > $$out.txt; \
+	  if [[ " $(PNR_DESIGNS) " != *" $$key "* ]]; then \
+	    echo "missing {no partition $$key in syn/units.txt}" > $$out.txt; \
 	  elif [ $${#spefs[@]} -ne 1 ] || [ ! -f "$${spefs[0]}" ] || \
 	    [ ! -f "$${spefs[0]%.spef}.v" ]; then \
 	    echo "missing {no single 6_final.spef with its 6_final.v under $$dir/results}" > $$out.txt; \
