@@ -337,8 +337,8 @@ The partition keys are those of ``syn/units.txt``, and the results are written t
 reads the SPEF and propagates the clocks when ``SPEF`` is set. ``PORT_DELAYS`` adds maximum port
 delays as pairs of port and crossing fraction, set like the SDC's crossing times, so a layout can
 also be timed against the crossing time that the other side of a port is held to
-(``PORT_DELAYS_<key>`` in ``make crossing``). The final netlist leaves out the antenna diodes and
-other physical-only cells that the SPEF still names, and the warnings about them are suppressed.
+(``PORT_DELAYS_<key>`` in ``make crossing``). The final netlist leaves out the antenna diodes,
+which the SPEF still names, and the warnings about them are suppressed.
 
 For every port of a crossing pair ``syn/port_paths.tcl`` writes the worst bit of two figures:
 

@@ -38,8 +38,8 @@ if {$sta_layout} {
   if {$spef_design ne $sta_top} {
     error "sta_load.tcl: SPEF is for design '$spef_design', not $sta_top"
   }
-  # The final netlist leaves out the physical-only cells (antenna diodes, fill, tap), which the
-  # SPEF still names. Those warnings are suppressed, and the annotation count is logged instead.
+  # The final netlist leaves out the physical-only cells, and the SPEF still names the antenna
+  # diodes among them. Those warnings are suppressed, and the annotation count is logged instead.
   suppress_msg 1648 1650
   read_spef $::env(SPEF)
   unsuppress_msg 1648 1650
