@@ -174,7 +174,8 @@ The values below are not predicted, and each is checked from the specification i
    * - the PARITY bit of IRQ_STATUS for a flip in a core that also hosts layer 2 or the
        readout, between the set cycles of the core's first and last compare
      - the specification does not give the layer of a membrane slot
-     - membrane_flip_windows at small size (``irq`` must rise within the range)
+     - membrane_flip_windows at small size and membrane_flip_traffic (``irq`` must rise within
+       the range)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed
@@ -316,8 +317,8 @@ channels, two cores of four lanes), with coverage on as described under coverage
 small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
 skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
-reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows, the
-random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows,
+membrane_flip_traffic, the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -594,6 +595,24 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        every flip one time unit after the edge, behind the RAM's own write. Every case flips bit 0
        of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
        and small size
+   * - membrane_flip_traffic
+     - membrane flips of any slot and bit, drawn from the seed (175 and 176), several per window.
+       First four three-step windows feed lanes 0 to 3 of every core in every step, so layer 1
+       holds nonzero membranes and no neuron fires (``D = 18 + n_in`` must match the model, and
+       the model's layer 1 membranes of each flipped core must be nonzero after step 0). Up to
+       four flips per window land in step 1 where every layer of their core loses them: ``f``
+       to ``f + 6`` in a core with layer 1 alone, ``f2`` to ``f1 + 6`` in a core that also
+       hosts layer 2. The readout core has no such cycle and is left out. PARITY_ERRORS,
+       IRQ_STATUS and ``irq`` must stay unchanged, no record may be poisoned, and the nonzero
+       membranes, spikes and records must match the model. Then eight pairs of one-step quiet
+       windows F and N with L1_THR, L2_THR and RO_THR at 32767 and the readout counting
+       spikes. A corrupted zero membrane then reads below the threshold for any single flipped
+       bit, and the last-step write-back stores 0. The cases cycle through a flip read by F
+       (from ``S - 8`` to the core's first compare), one read by N (7 to 21 cycles after the
+       core's last compare in F), both and neither, each with one or two lost flips in F, in
+       any core. F and N must be poisoned as read, PARITY_ERRORS must grow by the reads, and
+       ``irq`` must rise from three cycles after the first compare of the reading step in the
+       flipped core to three cycles after its last. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

@@ -735,6 +735,7 @@ package cb_tb_tests_pkg;
         "irq_set_cycles": test_irq_set_cycles();
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
         "membrane_flip_windows": test_membrane_flip_windows();
+        "membrane_flip_traffic": test_membrane_flip_traffic();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3437,6 +3438,286 @@ package cb_tb_tests_pkg;
               "record %0d of window %0d poisoned %0d, expected %0d", i, rec[55:48], rec[61],
               poisoned[i]));
       end
+      expect_nonzero = '{"PARITY_ERRORS"};
+    endtask
+
+    // ========================================================================
+    // MEMBRANE FLIPS UNDER TRAFFIC
+    // ========================================================================
+    localparam int FlipTrafficCases = 4;
+    localparam int FlipTrafficSteps = 3;
+    localparam int FlipTrafficLanes = 4;  // lanes fed in every core and step
+    localparam int FlipTrafficDraws = 4;
+    localparam int FlipQuietCases = 8;
+    localparam int FlipQuietThr = 32767;
+    localparam int FlipReadLead = 8;  // earliest read flip before S
+    localparam int FlipLateSpread = 14;
+
+    typedef struct {
+      int cycle;
+      int core;
+      int slot;
+      int bit_index;
+    } membrane_flip_t;
+
+    function automatic bit has_text(string text, string part);
+      for (int i = 0; i + part.len() <= text.len(); i++) begin
+        if (text.substr(i, i + part.len() - 1) == part) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void membrane_size(int core, output int depth, output int width);
+      depth = 0;
+      width = 0;
+      foreach (ff_probes[k]) begin
+        if (has_text(k, $sformatf("g_core[%0d].", core)) && has_text(k, "u_membrane")) begin
+          depth = ff_probes[k].depth();
+          width = ff_probes[k].width();
+        end
+      end
+    endfunction
+
+    // Fire compares of the layers a core hosts, for a step with no spike events
+    function void core_compares(int core, int start, int n_in, output int first,
+                                output int last);
+      first = start + n_in + 6;
+      if (core < num_cores / 2) last = first + 5;
+      else if (core == num_cores / 2) last = start + 18 + n_in - 2;
+      else last = first;
+    endfunction
+
+    function automatic bit draw_flip(int core, int earliest, int latest,
+                                     ref membrane_flip_t flips[$]);
+      int depth;
+      int width;
+      membrane_flip_t flip;
+      membrane_size(core, depth, width);
+      if (depth == 0 || width == 0) begin
+        tb_error($sformatf("membrane store of core %0d not found", core));
+        return 0;
+      end
+      flip.core = core;
+      flip.cycle = earliest + int'($urandom_range(latest - earliest));
+      flip.slot = int'($urandom_range(depth - 1));
+      flip.bit_index = int'($urandom_range(width - 1));
+
+      // The probe of a store applies one flip per edge
+      foreach (flips[i]) if (flips[i].core == core && flips[i].cycle == flip.cycle) return 0;
+      flips.push_back(flip);
+      return 1;
+    endfunction
+
+    task apply_flips(membrane_flip_t flips[$], string what);
+      flips.sort() with (item.cycle);
+      foreach (flips[i]) begin
+        wait_until(flips[i].cycle);
+        check(vif.next_cycle == flips[i].cycle, $sformatf(
+              "%s: flip in cycle %0d, planned for %0d", what, vif.next_cycle, flips[i].cycle));
+        void'(flip_membrane_bit(flips[i].core, flips[i].slot, flips[i].bit_index));
+      end
+    endtask
+
+    // The model's stored layer 1 membranes of a core after a step
+    function bit model_core_nonzero(int gsn, int core);
+      string key = $sformatf("MEM L1 %0d", gsn);
+      string words[$];
+      if (model_board == null || !model_board.exp_lines.exists(key)) return 0;
+      split(model_board.exp_lines[key], words);
+      for (int l = 0; l < core_lanes; l++) begin
+        if (core * core_lanes + l < words.size() && words[core * core_lanes + l].atohex() != 0)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Part one feeds lanes 0 to 3 of every core with quiet hits in every step of a three-step
+    // window, so layer 1 holds nonzero membranes and no neuron fires. Flips of any slot and bit
+    // land where every layer of their core loses them in step 1. Part two runs one-step quiet
+    // windows with every threshold at 32767 and the readout counting spikes, so a corrupted zero
+    // membrane cannot fire and the last-step write-back stores 0. Each case there flips one bit
+    // read by F, one read by N, both or neither, and one or two lost bits.
+    task test_membrane_flip_traffic();
+      bit poisoned[$];
+      bit [31:0] counted = 0;
+      int n_in = num_cores * FlipTrafficLanes;
+      fork
+        watch_irq();
+      join_none
+      bring_up(FlipTrafficSteps);
+      apb.set(RegL1Cfg, layer_cfg('h80));
+      apb.set(RegL2Cfg, layer_cfg('h80));
+      commit();
+
+      // NONZERO MEMBRANES, LOST FLIPS
+      for (int i = 0; i < FlipTrafficCases; i++) begin
+        string what = $sformatf("membrane flip under traffic, case %0d", i);
+        membrane_flip_t flips[$];
+        int lossy[$];
+        int from;
+        int t0;
+        int tag;
+        int gsn;
+        int start;
+        int first;
+        int last;
+        int push;
+        bit [31:0] count;
+
+        irq_only(IrqParity, from);
+        irq_open(FlipTrafficSteps, t0, tag, gsn);
+        for (int s = 0; s < FlipTrafficSteps; s++) begin
+          int k = 0;
+          for (int c = 0; c < num_cores; c++) begin
+            for (int l = 0; l < FlipTrafficLanes; l++) begin
+              irq_hit(tag, 2 * (c * core_lanes + l), s, IrqQuietAmp, t0 + s * period + 10 + k);
+              k++;
+            end
+          end
+          model_agrees(gsn + s, idle_start(t0, s), 18 + n_in, what);
+        end
+        start = idle_start(t0, 1);
+        push = idle_start(t0, FlipTrafficSteps - 1) + 18 + n_in + 3;
+
+        // Cores in which both layers lose a flip
+        for (int c = 0; c < num_cores; c++) begin
+          core_compares(c, start, n_in, first, last);
+          if (last <= first + FlipWriteBack - 1) lossy.push_back(c);
+        end
+        for (int j = 0; j < FlipTrafficDraws; j++) begin
+          int core = lossy[$urandom_range(lossy.size() - 1)];
+          core_compares(core, start, n_in, first, last);
+          void'(draw_flip(core, last, first + FlipWriteBack - 1, flips));
+        end
+        apply_flips(flips, what);
+
+        expect_status(push + 1, IrqParity, 0, what);
+        read_at(push + 4, counter_addr("PARITY_ERRORS"), count);
+        check(count == counted, $sformatf("%s: PARITY_ERRORS %0d, expected %0d", what, count,
+                                          counted));
+        counted = count;
+        expect_irq(from, push + 4, 0, what);
+        foreach (flips[j]) begin
+          $display("FLIP %s: core %0d slot %0d bit %0d in cycle %0d, S %0d, lost", what,
+                   flips[j].core, flips[j].slot, flips[j].bit_index, flips[j].cycle, start);
+          if (pass == 2) check(model_core_nonzero(gsn, flips[j].core), $sformatf(
+              "%s: layer 1 of core %0d holds only zeros after step 0", what, flips[j].core));
+        end
+        poisoned.push_back(0);
+      end
+
+      // QUIET WINDOWS, READ AND LOST FLIPS
+      wait_until(vif.next_cycle + 8);
+      apb.set(RegWinLength, 1);
+      apb.set(RegL1Thr, FlipQuietThr);
+      apb.set(RegL2Thr, FlipQuietThr);
+      apb.set(RegRoCfg, layer_cfg('h80) | 32'(1) << CfgSpikeMode);
+      apb.set(RegRoThr, FlipQuietThr);
+      commit();
+      for (int i = 0; i < FlipQuietCases; i++) begin
+        string what = $sformatf("membrane flip in a quiet window, case %0d", i);
+        bit read_f = i[0];
+        bit read_n = i[1];
+        membrane_flip_t flips[$];
+        int lossy[$];
+        int from;
+        int t0_f;
+        int t0_n;
+        int tag_f;
+        int tag_n;
+        int gsn_f;
+        int gsn_n;
+        int start;
+        int next_start;
+        int first;
+        int last;
+        int set_first = -1;
+        int set_last = -1;
+        int push;
+        int rise = -1;
+        bit [31:0] count;
+
+        irq_only(IrqParity, from);
+        irq_open(1, t0_f, tag_f, gsn_f);
+        irq_open(1, t0_n, tag_n, gsn_n);
+        start = idle_start(t0_f, 0);
+        next_start = idle_start(t0_n, 0);
+        push = quiet_push(t0_n, 1);
+        model_agrees(gsn_f, start, 18, what);
+        model_agrees(gsn_n, next_start, 18, what);
+
+        // Read by F, before the core's first compare
+        if (read_f) begin
+          int core = int'($urandom_range(num_cores - 1));
+          core_compares(core, start, 0, first, last);
+          void'(draw_flip(core, start - FlipReadLead, first - 1, flips));
+          set_first = first + 3;
+          set_last = last + 3;
+        end
+
+        // Lost in F
+        for (int c = 0; c < num_cores; c++) begin
+          core_compares(c, start, 0, first, last);
+          if (last <= first + FlipWriteBack - 1) lossy.push_back(c);
+        end
+        for (int j = 0; j <= int'($urandom_range(1)); j++) begin
+          int core = lossy[$urandom_range(lossy.size() - 1)];
+          core_compares(core, start, 0, first, last);
+          void'(draw_flip(core, last, first + FlipWriteBack - 1, flips));
+        end
+
+        // Read by N, after the core's last write-back in F
+        if (read_n) begin
+          int core = int'($urandom_range(num_cores - 1));
+          core_compares(core, start, 0, first, last);
+          void'(draw_flip(core, last + FlipWriteBack, last + FlipWriteBack + FlipLateSpread,
+                          flips));
+          if (!read_f) begin
+            core_compares(core, next_start, 0, first, last);
+            set_first = first + 3;
+            set_last = last + 3;
+          end
+        end
+        apply_flips(flips, what);
+
+        // Status, counter and pin
+        expect_status(push + 1, IrqParity, read_f || read_n, what);
+        read_at(push + 4, counter_addr("PARITY_ERRORS"), count);
+        check(count == counted + read_f + read_n, $sformatf(
+              "%s: PARITY_ERRORS %0d, expected %0d", what, count, counted + read_f + read_n));
+        counted = count;
+        if (read_f || read_n) begin
+          expect_irq(from, set_first - 1, 0, what);
+          rise = irq_rise(set_first, set_last);
+          check(rise >= 0, $sformatf("%s: irq did not rise from %0d to %0d", what, set_first,
+                                     set_last));
+          if (rise >= 0) expect_irq(rise, push + 4, 1, what);
+        end else begin
+          expect_irq(from, push + 4, 0, what);
+        end
+        foreach (flips[j]) begin
+          $display("FLIP %s: core %0d slot %0d bit %0d in cycle %0d, S of F %0d, S of N %0d",
+                   what, flips[j].core, flips[j].slot, flips[j].bit_index, flips[j].cycle,
+                   start, next_start);
+        end
+        $display("FLIP %s: F %s, N %s, irq in %0d", what, read_f ? "poisoned" : "clean",
+                 read_n ? "poisoned" : "clean", rise);
+        poisoned.push_back(read_f);
+        poisoned.push_back(read_n);
+      end
+
+      // Poisoned flag of every record
+      wait_records(poisoned.size());
+      foreach (obs_rec[i]) begin
+        bit [63:0] rec;
+        void'($sscanf(obs_rec[i], "%h", rec));
+        if (i >= poisoned.size()) break;
+        check(rec[55:48] == 8'(i) && rec[61] == poisoned[i], $sformatf(
+              "record %0d of window %0d poisoned %0d, expected %0d", i, rec[55:48], rec[61],
+              poisoned[i]));
+      end
+      check(obs_rec.size() == poisoned.size(), $sformatf("%0d records, expected %0d",
+                                                         obs_rec.size(), poisoned.size()));
       expect_nonzero = '{"PARITY_ERRORS"};
     endtask
 
