@@ -596,23 +596,24 @@ membrane_flip_traffic, the random tests, gsn_wrap and hold_small_drop. The last 
        of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
        and small size
    * - membrane_flip_traffic
-     - membrane flips of any slot and bit, drawn from the seed (175 and 176), several per window.
-       First four three-step windows feed lanes 0 to 3 of every core in every step, so layer 1
-       holds nonzero membranes and no neuron fires (``D = 18 + n_in`` must match the model, and
-       the model's layer 1 membranes of each flipped core must be nonzero after step 0). Up to
-       four flips per window land in step 1 where every layer of their core loses them: ``f``
-       to ``f + 6`` in a core with layer 1 alone, ``f2`` to ``f1 + 6`` in a core that also
-       hosts layer 2. The readout core has no such cycle and is left out. PARITY_ERRORS,
-       IRQ_STATUS and ``irq`` must stay unchanged, no record may be poisoned, and the nonzero
-       membranes, spikes and records must match the model. Then eight pairs of one-step quiet
-       windows F and N with L1_THR, L2_THR and RO_THR at 32767 and the readout counting
-       spikes. A corrupted zero membrane then reads below the threshold for any single flipped
-       bit, and the last-step write-back stores 0. The cases cycle through a flip read by F
-       (from ``S - 8`` to the core's first compare), one read by N (7 to 21 cycles after the
-       core's last compare in F), both and neither, each with one or two lost flips in F, in
-       any core. F and N must be poisoned as read, PARITY_ERRORS must grow by the reads, and
-       ``irq`` must rise from three cycles after the first compare of the reading step in the
-       flipped core to three cycles after its last. Full and small size
+     - membrane flips of any store, slot and bit of a core, drawn from the seed (175 and 176),
+       several per window, at STEP_PERIOD 200. First four three-step windows give every layer 1
+       neuron one quiet hit per step, so layer 1 holds nonzero membranes and no neuron fires
+       (``D = 18 + n_in`` must match the model, and the model's layer 1 membranes of each
+       flipped core must all be nonzero after step 0). Up to four flips per window land in step
+       1 where every layer of their core loses them: ``f`` to ``f + 6`` in a core with layer 1
+       alone, ``f2`` to ``f1 + 6`` in a core that also hosts layer 2. The readout core has no
+       such cycle and is left out. PARITY_ERRORS, IRQ_STATUS and ``irq`` must stay unchanged,
+       no record may be poisoned, and the membranes, spikes and records must match the model.
+       Then eight pairs of one-step quiet windows F and N run with L1_THR, L2_THR and RO_THR at
+       32767 and the readout counting spikes, so a zero membrane with one flipped bit stays
+       below every threshold and the last-step write-back stores 0. The cases cycle through a
+       flip read by F (from ``S - 8`` to the core's first compare), one read by N (7 to 21
+       cycles after the core's last compare in F), both and neither, each with one or two lost
+       flips in F. The eight read flips are spread evenly over the cores. F and N must be
+       poisoned as read, PARITY_ERRORS must grow by the number of reads, and ``irq`` must rise
+       from three cycles after the first compare of the reading step in the flipped core to
+       three cycles after its last. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

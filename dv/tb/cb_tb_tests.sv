@@ -3446,7 +3446,7 @@ package cb_tb_tests_pkg;
     // ========================================================================
     localparam int FlipTrafficCases = 4;
     localparam int FlipTrafficSteps = 3;
-    localparam int FlipTrafficLanes = 4;  // lanes fed in every core and step
+    localparam int FlipTrafficPeriod = 200;  // holds a step with every layer 1 neuron fed
     localparam int FlipTrafficDraws = 4;
     localparam int FlipQuietCases = 8;
     localparam int FlipQuietThr = 32767;
@@ -3456,6 +3456,7 @@ package cb_tb_tests_pkg;
     typedef struct {
       int cycle;
       int core;
+      int group;
       int slot;
       int bit_index;
     } membrane_flip_t;
@@ -3467,15 +3468,42 @@ package cb_tb_tests_pkg;
       return 0;
     endfunction
 
-    function void membrane_size(int core, output int depth, output int width);
+    function string membrane_key(int core, int group);
+      foreach (ff_probes[k]) begin
+        if (has_text(k, $sformatf("g_core[%0d].", core)) &&
+            has_text(k, $sformatf("g_membrane[%0d].u_membrane", group)))
+          return k;
+      end
+      return "";
+    endfunction
+
+    function void membrane_size(int core, output int groups, output int depth, output int width);
+      groups = 0;
       depth = 0;
       width = 0;
-      foreach (ff_probes[k]) begin
-        if (has_text(k, $sformatf("g_core[%0d].", core)) && has_text(k, "u_membrane")) begin
-          depth = ff_probes[k].depth();
-          width = ff_probes[k].width();
-        end
+      while (membrane_key(core, groups) != "") begin
+        depth = ff_probes[membrane_key(core, groups)].depth();
+        width = ff_probes[membrane_key(core, groups)].width();
+        groups++;
       end
+    endfunction
+
+    // The MFLIP line numbers the slots of a core's stores one store after the other, so the
+    // model tells flips of equal slot and bit in different stores apart
+    function bit flip_membrane_store(membrane_flip_t flip);
+      string key = membrane_key(flip.core, flip.group);
+      int depth;
+      if (key == "") begin
+        tb_error($sformatf("membrane store %0d of core %0d not found", flip.group, flip.core));
+        return 0;
+      end
+      depth = ff_probes[key].depth();
+      $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", key, depth,
+               ff_probes[key].width(), flip.slot, flip.bit_index, vif.next_cycle);
+      stim($sformatf("MFLIP %0d %0d %0d %0d", vif.next_cycle, flip.core,
+                     flip.group * depth + flip.slot, flip.bit_index));
+      ff_probes[key].flip(flip.slot, flip.bit_index);
+      return 1;
     endfunction
 
     // Fire compares of the layers a core hosts, for a step with no spike events
@@ -3489,21 +3517,26 @@ package cb_tb_tests_pkg;
 
     function automatic bit draw_flip(int core, int earliest, int latest,
                                      ref membrane_flip_t flips[$]);
+      int groups;
       int depth;
       int width;
       membrane_flip_t flip;
-      membrane_size(core, depth, width);
-      if (depth == 0 || width == 0) begin
+      membrane_size(core, groups, depth, width);
+      if (groups == 0 || depth == 0 || width == 0) begin
         tb_error($sformatf("membrane store of core %0d not found", core));
         return 0;
       end
       flip.core = core;
       flip.cycle = earliest + int'($urandom_range(latest - earliest));
+      flip.group = int'($urandom_range(groups - 1));
       flip.slot = int'($urandom_range(depth - 1));
       flip.bit_index = int'($urandom_range(width - 1));
 
       // The probe of a store applies one flip per edge
-      foreach (flips[i]) if (flips[i].core == core && flips[i].cycle == flip.cycle) return 0;
+      foreach (flips[i]) begin
+        if (flips[i].core == core && flips[i].group == flip.group && flips[i].cycle == flip.cycle)
+          return 0;
+      end
       flips.push_back(flip);
       return 1;
     endfunction
@@ -3514,24 +3547,24 @@ package cb_tb_tests_pkg;
         wait_until(flips[i].cycle);
         check(vif.next_cycle == flips[i].cycle, $sformatf(
               "%s: flip in cycle %0d, planned for %0d", what, vif.next_cycle, flips[i].cycle));
-        void'(flip_membrane_bit(flips[i].core, flips[i].slot, flips[i].bit_index));
+        void'(flip_membrane_store(flips[i]));
       end
     endtask
 
-    // The model's stored layer 1 membranes of a core after a step
+    // Every stored layer 1 membrane of a core after a step, as the model has it
     function bit model_core_nonzero(int gsn, int core);
       string key = $sformatf("MEM L1 %0d", gsn);
       string words[$];
       if (model_board == null || !model_board.exp_lines.exists(key)) return 0;
       split(model_board.exp_lines[key], words);
+      if (words.size() < (core + 1) * core_lanes) return 0;
       for (int l = 0; l < core_lanes; l++) begin
-        if (core * core_lanes + l < words.size() && words[core * core_lanes + l].atohex() != 0)
-          return 1;
+        if (words[core * core_lanes + l].atohex() == 0) return 0;
       end
-      return 0;
+      return 1;
     endfunction
 
-    // Part one feeds lanes 0 to 3 of every core with quiet hits in every step of a three-step
+    // Part one feeds every layer 1 neuron with a quiet hit in every step of a three-step
     // window, so layer 1 holds nonzero membranes and no neuron fires. Flips of any slot and bit
     // land where every layer of their core loses them in step 1. Part two runs one-step quiet
     // windows with every threshold at 32767 and the readout counting spikes, so a corrupted zero
@@ -3540,11 +3573,12 @@ package cb_tb_tests_pkg;
     task test_membrane_flip_traffic();
       bit poisoned[$];
       bit [31:0] counted = 0;
-      int n_in = num_cores * FlipTrafficLanes;
+      int n_in = num_cores * core_lanes;
+      int readers[$];
       fork
         watch_irq();
       join_none
-      bring_up(FlipTrafficSteps);
+      bring_up(FlipTrafficSteps, FlipTrafficPeriod);
       apb.set(RegL1Cfg, layer_cfg('h80));
       apb.set(RegL2Cfg, layer_cfg('h80));
       commit();
@@ -3567,12 +3601,8 @@ package cb_tb_tests_pkg;
         irq_only(IrqParity, from);
         irq_open(FlipTrafficSteps, t0, tag, gsn);
         for (int s = 0; s < FlipTrafficSteps; s++) begin
-          int k = 0;
-          for (int c = 0; c < num_cores; c++) begin
-            for (int l = 0; l < FlipTrafficLanes; l++) begin
-              irq_hit(tag, 2 * (c * core_lanes + l), s, IrqQuietAmp, t0 + s * period + 10 + k);
-              k++;
-            end
+          for (int n = 0; n < n_in; n++) begin
+            irq_hit(tag, 2 * n, s, IrqQuietAmp, t0 + s * period + 10 + n);
           end
           model_agrees(gsn + s, idle_start(t0, s), 18 + n_in, what);
         end
@@ -3598,10 +3628,14 @@ package cb_tb_tests_pkg;
         counted = count;
         expect_irq(from, push + 4, 0, what);
         foreach (flips[j]) begin
-          $display("FLIP %s: core %0d slot %0d bit %0d in cycle %0d, S %0d, lost", what,
-                   flips[j].core, flips[j].slot, flips[j].bit_index, flips[j].cycle, start);
-          if (pass == 2) check(model_core_nonzero(gsn, flips[j].core), $sformatf(
-              "%s: layer 1 of core %0d holds only zeros after step 0", what, flips[j].core));
+          $display("FLIP %s: core %0d store %0d slot %0d bit %0d in cycle %0d, S %0d, lost",
+                   what, flips[j].core, flips[j].group, flips[j].slot, flips[j].bit_index,
+                   flips[j].cycle, start);
+          if (pass == 2) begin
+            check(model_core_nonzero(gsn, flips[j].core), $sformatf(
+                  "%s: layer 1 of core %0d holds a zero membrane after step 0", what,
+                  flips[j].core));
+          end
         end
         poisoned.push_back(0);
       end
@@ -3614,6 +3648,10 @@ package cb_tb_tests_pkg;
       apb.set(RegRoCfg, layer_cfg('h80) | 32'(1) << CfgSpikeMode);
       apb.set(RegRoThr, FlipQuietThr);
       commit();
+
+      // One read flip per case and kind, spread over the cores
+      for (int i = 0; i < FlipQuietCases; i++) readers.push_back(i % num_cores);
+      readers.shuffle();
       for (int i = 0; i < FlipQuietCases; i++) begin
         string what = $sformatf("membrane flip in a quiet window, case %0d", i);
         bit read_f = i[0];
@@ -3648,7 +3686,7 @@ package cb_tb_tests_pkg;
 
         // Read by F, before the core's first compare
         if (read_f) begin
-          int core = int'($urandom_range(num_cores - 1));
+          int core = readers.pop_front();
           core_compares(core, start, 0, first, last);
           void'(draw_flip(core, start - FlipReadLead, first - 1, flips));
           set_first = first + 3;
@@ -3668,7 +3706,7 @@ package cb_tb_tests_pkg;
 
         // Read by N, after the core's last write-back in F
         if (read_n) begin
-          int core = int'($urandom_range(num_cores - 1));
+          int core = readers.pop_front();
           core_compares(core, start, 0, first, last);
           void'(draw_flip(core, last + FlipWriteBack, last + FlipWriteBack + FlipLateSpread,
                           flips));
@@ -3696,9 +3734,9 @@ package cb_tb_tests_pkg;
           expect_irq(from, push + 4, 0, what);
         end
         foreach (flips[j]) begin
-          $display("FLIP %s: core %0d slot %0d bit %0d in cycle %0d, S of F %0d, S of N %0d",
-                   what, flips[j].core, flips[j].slot, flips[j].bit_index, flips[j].cycle,
-                   start, next_start);
+          $display("FLIP %s: core %0d store %0d slot %0d bit %0d in cycle %0d, S %0d and %0d",
+                   what, flips[j].core, flips[j].group, flips[j].slot, flips[j].bit_index,
+                   flips[j].cycle, start, next_start);
         end
         $display("FLIP %s: F %s, N %s, irq in %0d", what, read_f ? "poisoned" : "clean",
                  read_n ? "poisoned" : "clean", rise);
