@@ -318,7 +318,8 @@ small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, stuck_clear_queue_limit, the lane_hold, port_skew, pool_read,
 skew_latency_drop and batch_seal tests, skew_latency_rise_miss, skew_quiet_port_longest_latency,
 reset_queue_one_cycle, irq_set_cycles, step_budget_decision_cycle, membrane_flip_windows,
-membrane_flip_traffic, the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+membrane_flip_traffic, the random tests, gsn_wrap and hold_small_drop. The last two run at the
+small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -613,7 +614,12 @@ membrane_flip_traffic, the random tests, gsn_wrap and hold_small_drop. The last 
        flips in F. The eight read flips are spread evenly over the cores. F and N must be
        poisoned as read, PARITY_ERRORS must grow by the number of reads, and ``irq`` must rise
        from three cycles after the first compare of the reading step in the flipped core to
-       three cycles after its last. Full and small size
+       three cycles after its last. Full and small size. It passes at full size and fails at
+       small size with both seeds. There a flip of slot 1 of core 0 in ``f2`` or ``f1 + 6`` is
+       seen three cycles after the readout compare and changes the readout class values, a
+       read flip of that slot sets PARITY in the same cycle instead of by ``f2 + 3``. In one
+       case of each seed a read flip of slot 1 of core 1 is not seen at all, and in both cases
+       slot 1 of core 0 has a flip of the same bit before the readout compare
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
