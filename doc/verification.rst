@@ -616,10 +616,8 @@ small size only.
        from three cycles after the first compare of the reading step in the flipped core to
        three cycles after its last. Full and small size. It passes at full size and fails at
        small size with both seeds. There a flip of slot 1 of core 0 in ``f2`` or ``f1 + 6`` is
-       seen three cycles after the readout compare and changes the readout class values, a
-       read flip of that slot sets PARITY in the same cycle instead of by ``f2 + 3``. In one
-       case of each seed a read flip of slot 1 of core 1 is not seen at all, and in both cases
-       slot 1 of core 0 has a flip of the same bit before the readout compare
+       seen in ``E + 1``, three cycles after the readout compare, and changes the readout class
+       values. With seed 175 a flip of that slot in ``E + 3`` of F is not seen by N
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

@@ -3656,6 +3656,7 @@ package cb_tb_tests_pkg;
         string what = $sformatf("membrane flip in a quiet window, case %0d", i);
         bit read_f = i[0];
         bit read_n = i[1];
+        int lost = 1 + int'($urandom_range(1));
         membrane_flip_t flips[$];
         int lossy[$];
         int from;
@@ -3698,7 +3699,7 @@ package cb_tb_tests_pkg;
           core_compares(c, start, 0, first, last);
           if (last <= first + FlipWriteBack - 1) lossy.push_back(c);
         end
-        for (int j = 0; j <= int'($urandom_range(1)); j++) begin
+        for (int j = 0; j < lost; j++) begin
           int core = lossy[$urandom_range(lossy.size() - 1)];
           core_compares(core, start, 0, first, last);
           void'(draw_flip(core, last, first + FlipWriteBack - 1, flips));
@@ -3738,8 +3739,8 @@ package cb_tb_tests_pkg;
                    what, flips[j].core, flips[j].group, flips[j].slot, flips[j].bit_index,
                    flips[j].cycle, start, next_start);
         end
-        $display("FLIP %s: F %s, N %s, irq in %0d", what, read_f ? "poisoned" : "clean",
-                 read_n ? "poisoned" : "clean", rise);
+        $display("FLIP %s: F expected %s, N expected %s, irq in %0d", what,
+                 read_f ? "poisoned" : "clean", read_n ? "poisoned" : "clean", rise);
         poisoned.push_back(read_f);
         poisoned.push_back(read_n);
       end
