@@ -184,7 +184,8 @@ The values below are not predicted, and each is checked from the specification i
    * - the PARITY bit of IRQ_STATUS for a flip in a core that also hosts layer 2 or the
        readout, between the set cycles of the core's first and last compare
      - the specification does not give the layer of a membrane slot
-     - membrane_flip_windows at small size (``irq`` must rise within the range)
+     - membrane_flip_windows at small size and membrane_flip_traffic (``irq`` must rise within
+       the range)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed
@@ -327,8 +328,8 @@ small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
 pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
-step_budget_decision_cycle, membrane_flip_windows, the random tests, gsn_wrap and
-hold_small_drop. The last two run at the small size only.
+step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, the random tests,
+gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -619,6 +620,28 @@ hold_small_drop. The last two run at the small size only.
        every flip one time unit after the edge, behind the RAM's own write. Every case flips bit 0
        of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
        and small size
+   * - membrane_flip_traffic
+     - membrane flips of any store, slot and bit of a core, drawn from the seed (175 and 176),
+       several per window, at STEP_PERIOD 200. First four three-step windows give every layer 1
+       neuron one quiet hit per step, so layer 1 holds nonzero membranes and no neuron fires
+       (``D = 18 + n_in`` must match the model, and the model's layer 1 membranes of each
+       flipped core must all be nonzero after step 0). Up to four flips per window land in step
+       1 where every layer of their core loses them: ``f`` to ``f + 6`` in a core with layer 1
+       alone, ``f2`` to ``f1 + 6`` in a core that also hosts layer 2. The readout core has no
+       such cycle and is left out. PARITY_ERRORS, IRQ_STATUS and ``irq`` must stay unchanged,
+       no record may be poisoned, and the membranes, spikes and records must match the model.
+       Then eight pairs of one-step quiet windows F and N run with L1_THR, L2_THR and RO_THR at
+       32767 and the readout counting spikes, so a zero membrane with one flipped bit stays
+       below every threshold and the last-step write-back stores 0. The cases cycle through a
+       flip read by F (from ``S - 8`` to the core's first compare), one read by N (7 to 21
+       cycles after the core's last compare in F), both and neither, each with one or two lost
+       flips in F. The eight read flips are spread evenly over the cores. F and N must be
+       poisoned as read, PARITY_ERRORS must grow by the number of reads, and ``irq`` must rise
+       from three cycles after the first compare of the reading step in the flipped core to
+       three cycles after its last. Full and small size. It passes at full size and fails at
+       small size with both seeds. There a flip of slot 1 of core 0 in ``f2`` or ``f1 + 6`` is
+       seen in ``E + 1``, three cycles after the readout compare, and changes the readout class
+       values. With seed 175 a flip of that slot in ``E + 3`` of F is not seen by N
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

@@ -125,11 +125,16 @@ TESTS = [
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
+    ("membrane_flip_traffic", 175, 200000),
+    ("membrane_flip_traffic", 176, 200000),
 ]
 
-# Tests that fail on the current design for a listed reason. They still run and print their
-# result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {}
+# Tests that fail on the current design for a listed reason, by name and size. They still run
+# and print their result, but they do not fail the run; the README lists the same issues.
+KNOWN_ISSUES = {
+    ("membrane_flip_traffic", "small"): "flips of slot 1 of core 0 are seen at the readout "
+                                         "compare and missed by the next window, cause not found",
+}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only, and so does the hold behind a
@@ -145,7 +150,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "batch_seal_dense_steps",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
-               "step_budget_decision_cycle", "membrane_flip_windows"]
+               "step_budget_decision_cycle", "membrane_flip_windows",
+               "membrane_flip_traffic"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical
@@ -362,7 +368,7 @@ def main():
             ok, reason = results[(small, name, seed)]
             print(f"{'PASS' if ok else 'FAIL'} {name} seed {seed}{label}" +
                   ("" if ok else f": {reason}"))
-            if not ok and name in KNOWN_ISSUES:
+            if not ok and (name, "small" if small else "full") in KNOWN_ISSUES:
                 known.append(name)
                 continue
             passed += ok
@@ -375,7 +381,8 @@ def main():
                         if line.startswith("TARGET "):
                             print(f"{name}{label}: {line[7:].strip()}")
         for name in known:
-            print(f"KNOWN ISSUE {name}{label}: {KNOWN_ISSUES[name]}")
+            print(f"KNOWN ISSUE {name}{label}: "
+                  f"{KNOWN_ISSUES[(name, 'small' if small else 'full')]}")
         print(f"{len(known)} known issues")
         summary = f"{passed} passed, {failed} failed"
         print(summary if len(sizes) == 1 else f"{summary}, {'small' if small else 'full'} size")
