@@ -170,7 +170,8 @@ The values below are not predicted, and each is checked from the specification i
        CTRL.SCRUB_EN has been set
      - the scrubber's progress depends on free datapath cycles
      - load_meets_scrub (no datapath correction and no double error, at most one scrub
-       correction per flipped bit)
+       correction per flipped bit), scrub_walk_bound (the walk bound with the synapse memory
+       idle)
    * - PSLVERR read data
      - not defined
      - reg_pslverr (PSLVERR itself is compared)
@@ -327,8 +328,8 @@ small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
 pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
-step_budget_decision_cycle, membrane_flip_windows, the random tests, gsn_wrap and
-hold_small_drop. The last two run at the small size only.
+step_budget_decision_cycle, membrane_flip_windows, scrub_walk_bound, the random tests, gsn_wrap
+and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -591,11 +592,10 @@ hold_small_drop. The last two run at the small size only.
        cycles across it. The model leaves that step out, so its S and D are compared with the
        sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
        from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
-       because they need the full-size flip probes or a backlog. The scrubber's SEC and DED have
-       no defined cycle, and the specification gives neither the order nor the rate of its walk,
-       so no bound follows from it. They are only checked to set within the test's limit of
-       40000 cycles, with IRQ_STATUS polled every 64 cycles. TRIG_DROP is not provoked, because
-       it cannot act within the limits. Full and small size
+       because they need the full-size flip probes or a backlog. Here the scrubber's SEC and DED
+       are only checked to set within the test's limit of 40000 cycles, with IRQ_STATUS polled
+       every 64 cycles, and scrub_walk_bound checks the walk bound. TRIG_DROP is not provoked,
+       because it cannot act within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
@@ -619,6 +619,21 @@ hold_small_drop. The last two run at the small size only.
        every flip one time unit after the edge, behind the RAM's own write. Every case flips bit 0
        of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
        and small size
+   * - scrub_walk_bound
+     - the scrubber's walk bound with the synapse memory idle. With the engine paused and no
+       traffic, one bit is flipped in the last row of one core and two bits of one half row in
+       the last row of another. CTRL.SCRUB_EN is then set by a write that completes in ``c``,
+       and no table access follows until the case ends. At full size the cases are SEC in core 0
+       and DED in core 4, then SEC in core 7 and DED in core 2. At small size the row map gives
+       28 rows in core 0 and 20 in core 1, and the cases are SEC in core 0 and DED in core 1,
+       then the reverse. Each case runs twice after a reset, so the walk starts at row 0. One run
+       reads IRQ_STATUS and the other SCRUB_CORRECTED and SCRUB_DED in turn, every three cycles
+       from ``c + 2``. One read per event has its first access exactly in ``c + 4 * N + 18`` for the
+       ``N`` rows of the event's core and must show the event. SCRUB_CORRECTED must move by
+       exactly one, SCRUB_DED by at least one, and ``irq`` must rise after the last IRQ_STATUS
+       read with neither bit and no later than the first with one. The counters are held to the
+       same cycle as the status bits, because the specification gives ``t + 16`` for both and
+       we read it as the cycle from which the counter shows the event. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

@@ -125,6 +125,7 @@ TESTS = [
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
+    ("scrub_walk_bound", 175, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason. They still run and print their
@@ -145,7 +146,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "batch_seal_dense_steps",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
-               "step_budget_decision_cycle", "membrane_flip_windows"]
+               "step_budget_decision_cycle", "membrane_flip_windows",
+               "scrub_walk_bound"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -414,9 +414,9 @@
       commit();
     endtask
 
-    // The scrubber's events have no defined cycle, and neither the order nor the rate of its
-    // walk is specified, so no bound follows and only the setting is checked. The rows of input
-    // 20 (two flipped bits in core 0) and 90 (one in core 2) are still flipped.
+    // Only the setting is checked here, with a coarse poll. The walk bound is checked by
+    // scrub_walk_bound. The rows of input 20 (two flipped bits in core 0) and 90 (one in core 2)
+    // are still flipped.
     task irq_scrub(int index);
       int from;
       bit [31:0] data;
@@ -580,4 +580,222 @@
         end
       end
       expect_nonzero = '{"STEP_OVERRUN"};
+    endtask
+
+    // ========================================================================
+    // SCRUBBER WALK BOUND
+    // ========================================================================
+    localparam int ScrubRowCycles = 4;
+    localparam int ScrubWalkSlack = 2;
+    localparam int ScrubEventCycles = 16;
+    localparam int ScrubReadSpacing = 3;  // back-to-back reads with one wait state
+    localparam int ScrubSecBit = 5;
+    localparam int ScrubDedBits[2] = '{3, 20};
+
+    typedef enum int {
+      ScrubReadStatus,
+      ScrubReadCounters
+    } scrub_read_e;
+
+    // Latest cycle in which an event of the core's walk may set its counter and status bit
+    function int scrub_bound(int core, int enable_cycle);
+      return enable_cycle + ScrubRowCycles * syn_rows(core) + ScrubWalkSlack + ScrubEventCycles;
+    endfunction
+
+    // At small size the synapse macros are shallower than flip_weight_bit expects, so they are
+    // found here by their place in the core and mapped to the same bit numbers
+    function bit scrub_flip(int core, int row, int bit_index);
+      string key = $sformatf("g_core[%0d].u_core.u_syn.", core);
+      cb_mem_handle halves[$];
+      cb_mem_handle checks[$];
+      if (ch_per_port == ChPerPortFull) return flip_weight_bit(core, bit_index, row);
+      foreach (mem_probes[k]) begin
+        bit in_syn = 0;
+        for (int i = 0; i + key.len() <= k.len(); i++) begin
+          if (k.substr(i, i + key.len() - 1) == key) in_syn = 1;
+        end
+        if (!in_syn || mem_probes[k].depth() < syn_rows(core)) continue;
+        if (mem_probes[k].width() == 64) halves.push_back(mem_probes[k]);
+        else if (mem_probes[k].width() == 16) checks.push_back(mem_probes[k]);
+      end
+      if (halves.size() != 2 || checks.size() != 1) begin
+        tb_error($sformatf("synapse macros of core %0d not found (%0d data, %0d check)", core,
+                           halves.size(), checks.size()));
+        return 0;
+      end
+
+      stim($sformatf("FLIP %0d %0d %0d %0d", vif.cycle_now, core, bit_index, row));
+      if (bit_index < 64) halves[0].flip(row, bit_index);
+      else if (bit_index < 72) checks[0].flip(row, bit_index - 64);
+      else if (bit_index < 136) halves[1].flip(row, bit_index - 72);
+      else checks[0].flip(row, bit_index - 136 + 8);
+      return 1;
+    endfunction
+
+    task scrub_restore_row(int core, int row);
+      bit err;
+      bit [31:0] words[4];
+      for (int w = 0; w < 4; w++) begin
+        for (int b = 0; b < 4; b++) words[w][8*b+:8] = 8'(weight(core, row, 4 * w + b));
+      end
+      apb.table_write(TblWeight, core * 512 + row, words, 4, err);
+      check(!err, $sformatf("weight row %0d of core %0d refused on restore", row, core));
+    endtask
+
+    // One flipped bit in the last row of sec_core and two in the last row of ded_core, found by
+    // a walk that starts at row 0 after reset with the synapse memory idle. Event 0 is SEC and
+    // event 1 is DED. Either IRQ_STATUS or the two counters are read every three cycles, and
+    // exactly once with the first access in each event's bound.
+    task scrub_case(int sec_core, int ded_core, scrub_read_e mode);
+      int core[2] = '{sec_core, ded_core};
+      int row[2];
+      int irq_bit[2] = '{IrqSec, IrqDed};
+      bit [15:0] count_addr[2];
+      string name[2] = '{"SEC", "DED"};
+      string what;
+      bit [31:0] base[2];
+      bit [31:0] data;
+      int enable_cycle;
+      int bound[2];
+      int seen[2] = '{-1, -1};  // first read that shows the event
+      int unseen[2] = '{-1, -1};  // last read that does not
+      bit at_bound[2];
+      int quiet_read = -1;  // last IRQ_STATUS read with neither bit
+      int exact_cycle[$];
+      int exact_event[$];
+      int cycle;
+      int limit;
+      int polls = 0;
+      int from;
+      int rise;
+
+      count_addr[0] = counter_addr("SCRUB_CORRECTED");
+      count_addr[1] = counter_addr("SCRUB_DED");
+      foreach (core[k]) row[k] = syn_rows(core[k]) - 1;
+      what = $sformatf("scrub walk, SEC in core %0d row %0d, DED in core %0d row %0d, %s", core[0],
+                       row[0], core[1], row[1], mode == ScrubReadStatus ? "IRQ_STATUS" :
+                       "counters");
+
+      // Flips with the scrubber off and the engine paused
+      apb.set(RegCtrl, 1 << CtrlPause);
+      foreach (base[k]) apb.get(count_addr[k], base[k]);
+      void'(scrub_flip(core[0], row[0], ScrubSecBit));
+      foreach (ScrubDedBits[i]) void'(scrub_flip(core[1], row[1], ScrubDedBits[i]));
+      apb.set(RegIrqEnable, 0);
+      apb.set(RegIrqStatus, 32'hFFF);
+      apb.set(RegIrqEnable, 1 << IrqSec | 1 << IrqDed);
+      from = vif.cycle_now + 1;
+
+      enable_cycle = vif.next_cycle + 4;
+      write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
+      foreach (bound[k]) bound[k] = scrub_bound(core[k], enable_cycle);
+      check(bound[0] - bound[1] >= ScrubReadSpacing || bound[1] - bound[0] >= ScrubReadSpacing,
+            $sformatf("%s: bounds %0d and %0d too close for two reads", what, bound[0], bound[1]));
+      if (bound[0] <= bound[1]) begin
+        exact_cycle = '{bound[0], bound[1]};
+        exact_event = '{0, 1};
+      end else begin
+        exact_cycle = '{bound[1], bound[0]};
+        exact_event = '{1, 0};
+      end
+      limit = exact_cycle[1] + ScrubRowCycles * syn_rows(0);
+
+      // Reads from the first free read slot after the enable
+      cycle = enable_cycle + 2;
+      while (cycle <= limit && !apb.aborted) begin
+        int event_index = -1;
+        int read_cycle = cycle;
+        bit exact = 0;
+        bit [15:0] addr = RegIrqStatus;
+        if (exact_cycle.size() > 0 && exact_cycle[0] < cycle + ScrubReadSpacing) begin
+          read_cycle = exact_cycle.pop_front();
+          event_index = exact_event.pop_front();
+          exact = 1;
+        end
+        if (mode == ScrubReadCounters) begin
+          if (!exact) event_index = (seen[0] >= 0) ? 1 : (seen[1] >= 0) ? 0 : polls % 2;
+          addr = count_addr[event_index];
+        end
+        read_at(read_cycle, addr, data);
+        polls++;
+        foreach (seen[k]) begin
+          bit shown;
+          if (mode == ScrubReadStatus) shown = data[irq_bit[k]];
+          else if (k == event_index) shown = data > base[k];
+          else continue;
+          if (shown && seen[k] < 0) seen[k] = read_cycle;
+          if (!shown) unseen[k] = read_cycle;
+          if (exact && k == event_index) at_bound[k] = shown;
+        end
+        if (mode == ScrubReadStatus && !data[IrqSec] && !data[IrqDed]) quiet_read = read_cycle;
+        cycle = read_cycle + ScrubReadSpacing;
+        if (seen[0] >= 0 && seen[1] >= 0 && exact_cycle.size() == 0) break;
+      end
+
+      // Walk stopped, then the results
+      apb.set(RegCtrl, 1 << CtrlPause);
+      foreach (seen[k]) begin
+        string event_what = $sformatf("%s: %s in core %0d", what, name[k], core[k]);
+        check(at_bound[k], $sformatf(
+              "%s not shown by the read with its first access in the bound c + %0d (c = %0d)",
+              event_what, bound[k] - enable_cycle, enable_cycle));
+        check(unseen[k] < seen[k] || seen[k] < 0, $sformatf(
+              "%s shown in c + %0d but not in c + %0d", event_what, seen[k] - enable_cycle,
+              unseen[k] - enable_cycle));
+        if (seen[k] >= 0) begin
+          $display("SCRUB %s: first shown in c + %0d, last not shown in c + %0d, bound c + %0d",
+                   event_what, seen[k] - enable_cycle, unseen[k] - enable_cycle,
+                   bound[k] - enable_cycle);
+        end else begin
+          $display("SCRUB %s: not shown by c + %0d, bound c + %0d", event_what,
+                   unseen[k] - enable_cycle, bound[k] - enable_cycle);
+        end
+      end
+
+      // One correction, which the write-back removes, and at least one pass over the DED row
+      apb.get(count_addr[0], data);
+      check(data == base[0] + 1, $sformatf("%s: SCRUB_CORRECTED moved from %0d to %0d, expected +1",
+                                           what, base[0], data));
+      apb.get(count_addr[1], data);
+      check(data > base[1], $sformatf("%s: SCRUB_DED moved from %0d to %0d", what, base[1], data));
+
+      // irq follows the first bit to set
+      if (mode == ScrubReadStatus) begin
+        int first = (seen[0] >= 0 && (seen[1] < 0 || seen[0] < seen[1])) ? seen[0] : seen[1];
+        wait_cycles(2);
+        rise = irq_rise(from, vif.cycle_now - 1);
+        check(rise >= 0 && rise > quiet_read && (first < 0 || rise <= first), $sformatf(
+              "%s: irq rose in %0d, IRQ_STATUS clear in the read of %0d and set in that of %0d",
+              what, rise, quiet_read, first));
+        if (rise >= 0) expect_irq(rise, vif.cycle_now - 1, 1, what);
+      end
+
+      scrub_restore_row(core[0], row[0]);
+      scrub_restore_row(core[1], row[1]);
+    endtask
+
+    // Both sizes. At full size the rows are 448 in cores 0 to 3, 320 in core 4 and 256 in the
+    // others. At small size they are 28 in core 0 and 20 in core 1. Each case runs twice, once
+    // for IRQ_STATUS and once for the counters, with a reset before each so that every walk
+    // starts at row 0.
+    task test_scrub_walk_bound();
+      int ro_core = num_cores / 2;
+      int sec_core[2] = '{0, num_cores - 1};
+      int ded_core[2] = '{ro_core, (num_cores > 2) ? 2 : 0};
+      fork
+        watch_irq();
+      join_none
+      wait_init();
+      load_weights();
+      for (int c = 0; c < 2; c++) begin
+        for (int m = 0; m < 2; m++) begin
+          if (c + m > 0) begin
+            do_reset(8);
+            wait_init();
+          end
+          scrub_case(sec_core[c], ded_core[c], m == 0 ? ScrubReadStatus : ScrubReadCounters);
+          if (apb.aborted) return;
+        end
+      end
+      expect_nonzero = '{"SCRUB_CORRECTED", "SCRUB_DED"};
     endtask

@@ -736,6 +736,7 @@ package cb_tb_tests_pkg;
         "irq_set_cycles": test_irq_set_cycles();
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
         "membrane_flip_windows": test_membrane_flip_windows();
+        "scrub_walk_bound": test_scrub_walk_bound();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
