@@ -127,6 +127,7 @@ TESTS = [
     ("membrane_flip_windows", 174, 200000),
     ("membrane_flip_traffic", 175, 200000),
     ("membrane_flip_traffic", 176, 200000),
+    ("scrub_walk_bound", 177, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -134,6 +135,10 @@ TESTS = [
 KNOWN_ISSUES = {
     ("membrane_flip_traffic", "small"): "flips of slot 1 of core 0 are seen at the readout "
                                          "compare and missed by the next window, cause not found",
+    ("scrub_walk_bound", "full"): "SCRUB_DED does not move in the counter runs after the first "
+                                  "case's rows are reloaded, cause not found",
+    ("scrub_walk_bound", "small"): "the scrubber of core 0 shows no flip in rows 20 to 27, cause "
+                                   "not found",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
@@ -151,7 +156,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_queue_one_cycle", "skew_quiet_port_longest_latency",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
                "step_budget_decision_cycle", "membrane_flip_windows",
-               "membrane_flip_traffic"]
+               "membrane_flip_traffic",
+               "scrub_walk_bound"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -737,6 +737,7 @@ package cb_tb_tests_pkg;
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
         "membrane_flip_windows": test_membrane_flip_windows();
         "membrane_flip_traffic": test_membrane_flip_traffic();
+        "scrub_walk_bound": test_scrub_walk_bound();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
