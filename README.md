@@ -310,8 +310,17 @@ Each line is a failing test, a missed target or a weakness found while building 
   `HL_eff` minimum. Through any of them it checks only what they cannot change, and everything
   again after the engine has drained. The values that the model does not predict are listed in
   `doc/verification.rst` with the test that checks each.
-- The scrubber's SEC and DED interrupt events have no specified cycle, because the scrubber walks
-  the rows only in free datapath cycles, so `irq_set_cycles` checks only that they set. TRIG_DROP
+- `scrub_walk_bound` fails at both sizes and is listed in `dv/run_top.py` as a known issue, so it
+  does not fail `make test`. The specification now bounds the scrubber's walk with the synapse
+  memory idle (every row by `c + 4 * N + 2`, the event by 16 cycles after the row's read). At full
+  size every IRQ_STATUS read meets the bound, but a DED row that the test reloads through
+  TBL_CMD is found as DED again by a later walk, and SCRUB_DED then does not move in the
+  counter runs. At small size the scrubber of core 0 shows flips in rows 0 to 19 and none in
+  rows 20 to 27 of its 28. A probe outside the committed test also lost a DED in core 1 that was
+  found in the same row and walk as a SEC in core 0. Whether the RTL (walk length, table write
+  of a row, event merge across cores) or the test is at fault was not found, and the core and
+  registers layouts of this revision run on the RTL as it is. `irq_set_cycles` checks only that
+  the scrubber's SEC and DED set. TRIG_DROP
   cannot be provoked within the specification's limits and is checked only to stay clear. The
   release-miss step of `irq_set_cycles` lies below the `HL_eff` minimum, where the model skips
   it, so its start is taken from the trigger pin and checked against the sequencer's own step
