@@ -192,8 +192,9 @@ the other four.
      - Crossing time
      - Reason
    * - ``ing_gsn``, ingest to conditioner
-     - 0.15
-     - The ingest drives it straight from its head register.
+     - 0.19
+     - The ingest drives it straight from its head register, and its layout brings it out 1.94 ns
+       after the edge.
    * - ``ing_ready``, conditioner to ingest
      - 0.4
      - The ingest keeps its own input budget.
@@ -312,10 +313,13 @@ it, but their layout runs with the 40% input budget and is not held to that. The
 sta`` has no port on this path and judges it as a whole.
 
 Two crossing times rest on the RTL of a partition whose layout is finished or running, not on
-its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.56 ns after the edge, and
+its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.98 ns after the edge, and
 the registers must take the status bits from their port into flip-flops within 0.84 ns. The
-ingest drives ``ing_gsn`` from a flip-flop, and the registers' netlist needs 0.32 ns for the
-status bits, but neither layout was timed against these times.
+ingest drives ``ing_gsn`` from a flip-flop. ``make crossing`` on the ingest layout gives its
+latest bit at 1.94 ns (``ing_gsn[3]``), later than the 1.56 ns of the first crossing time of 0.15,
+which was therefore moved to 0.19 before the conditioner's first layout with crossing times. The
+registers' netlist needs 0.32 ns for the status bits, and their layout was not timed against the
+crossing time.
 
 Crossing paths after layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

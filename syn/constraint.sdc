@@ -48,7 +48,7 @@ set_load 0.01 [all_outputs]
 # receiver's input delay are taken from it. Minimum delays stay as above.
 set crossings {
   cb_noise_conditioner_flat {
-    ing_gsn         input  0.15
+    ing_gsn         input  0.19
     ing_ready       output 0.4
   }
   cb_binner_flat {

@@ -246,9 +246,11 @@ Each line is a failing test, a missed target or a weakness found while building 
   crossing, most of it the synthesis buffer tree behind the accept, which the layout rebuilds.
   The registers' side of that path needs 2.73 ns in synthesis, 0.33 ns more than the crossing
   leaves it, and their layout runs with the 40% budget. Two crossing times rest on the RTL of a
-  finished or running layout, not on its constraints: the ingest's `ing_gsn` (1.56 ns after the
-  edge) and the status bits that the registers take at their port (0.84 ns). Neither layout was
-  timed against them.
+  finished layout, not on its constraints: the ingest's `ing_gsn` and the status bits that the
+  registers take at their port (0.84 ns). `make crossing` on the ingest layout of this revision
+  brings `ing_gsn` out 1.94 ns after the edge, later than the 1.56 ns that its first crossing
+  time (0.15) gave the conditioner, so that time is now 0.19 (1.98 ns). The conditioner has
+  not been laid out against it. The registers' side is not timed yet.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
   the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
   the flow adds hold buffers behind the outputs there, and in pooling lane 0 it left 12 output
