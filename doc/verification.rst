@@ -1570,8 +1570,10 @@ of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.
 
 The figures below come from ``make coverage`` on the data of one ``make test`` of the current
 RTL, with every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the
-exclusions as they stand. The run of ``.ci/run`` on this revision passed 97 top-level tests at
-full size, 36 at the small size and 10,501 unit checks, and hit all 54 cover points.
+exclusions as they stand. The run of ``.ci/run`` on this revision passed 100 top-level tests at
+full size, 37 at the small size and 10,503 unit checks, and hit all 54 cover points. The four
+failing runs of known issues (``scrub_walk_bound`` at both sizes, ``membrane_flip_traffic`` at
+small size with two seeds) ran with coverage as well, and their data is merged.
 
 .. list-table::
    :header-rows: 1
