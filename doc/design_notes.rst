@@ -431,10 +431,13 @@ The pool read address needs almost none of the period on the lane's side. Its pa
 macro takes 1.26 ns, including a 0.61 ns hold buffer at the port, but the macro's clock arrives
 0.91 ns after the edge and its library gives the address a setup time of -0.54 ns at the slow
 corner. The path from ``in_data`` to ``in_ready`` takes 1.117 ns at the slow corner and at least
-0.273 ns at the fast corner, on top of the binner's arrival at ``lane_data``. The registers, the
-binner front end and core slice 0 had not finished, and the sequencer's, hit ingest's and noise
-conditioner's layouts were not available to read, so ``window_tag`` to ``cfg_ws_accept``, the
-registers' status bits and ``ing_gsn`` are still not timed after layout.
+0.273 ns at the fast corner, on top of the binner's arrival at ``lane_data``. On the layouts of
+the sequencer, hit ingest 0 and the lane's second run, ``ing_gsn`` leaves the ingest 1.94 ns
+after the edge, and the sequencer brings ``pool_rd_en`` out by 3.90 ns and ``pool_rd_addr`` by
+4.52 ns, against the 6.24 ns of their crossing time. Every pair still lacks one side, because the
+binner front end, the registers and the noise conditioner have no finished layout, so
+``make crossing`` fails and ``window_tag`` to ``cfg_ws_accept`` and the registers' status bits
+are not timed after layout.
 
 We also ran ``syn/port_paths.tcl`` by hand on the flow's synthesized netlists of the binner front
 end and the registers, which have ideal clocks with the 0.9 ns latency, and paired them with the

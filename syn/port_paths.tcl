@@ -1,8 +1,9 @@
 # CROSSING PAIRS
 # Driver partition and port, receiver partition and port, and the crossing time of the SDC as a
-# fraction of the period. The sequencer, ingest and registers keep their own port budgets.
+# fraction of the period, repeated from syn/constraint.sdc. The sequencer, ingest and registers
+# keep their own port budgets.
 set crossing_pairs {
-  ingest ing_gsn        cond   ing_gsn       0.15
+  ingest ing_gsn        cond   ing_gsn       0.19
   cond   ing_ready      ingest ing_ready     0.4
   binner desc_valid     seq    desc_valid    0.4
   binner desc_head      seq    desc_head     0.4

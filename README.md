@@ -123,7 +123,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of this revision passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns) and hit ingest 0 (setup +2.31 ns, hold +0.05 ns) finished with no DRC violation or antenna net. Readout and output finished with no DRC violation or antenna net (setup +0.62 ns, hold +0.00 ns). Pooling lane 0 finished with no DRC violation or antenna net and setup +0.24 ns, but hold -0.07 ns at the fast corner. The registers had reached 0 routing violations and were in the flow's last stages at landing, core slice 0 was stopped in pin access, and the noise conditioner and binner front end were not run on this revision | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). REGS_RESULT Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -196,52 +196,57 @@ thousands of violations on IHP SG13G2, as the flow's own designs for this platfo
 removes most of them from its third to fifth iteration.
 
 Each run was made on a copy of main at the revision given, and the partition's RTL, its wrapper,
-its flow settings and its constraints are unchanged from that revision to this one. The runs
-shared the machine with each other, a full synthesis, the gate-level runs and `.ci/run`, so
-their times say little. The peak memory of a run was at most 2.0 GB (pooling lane 0). The
+its flow settings and its constraints are unchanged from that revision to this one, except for
+the lane's hold margin after its first run and the conditioner's `ing_gsn` crossing time after
+its runs. The runs shared the machine with each other, the gate-level runs and `.ci/run`, so
+their times say little. The peak memory of a run was at most 2.8 GB (core slice 0 in detailed
+routing). The
 lane's macro script has since moved its grid and placement procedures into the shared
 `syn/macros_common.tcl`, and its macro placement at floorplan was compared and is the same.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 55ffc02, finished, met |
-| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on f2ba157, finished, met |
-| pooling lane 0 | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
+| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 0cdee78 (and 55ffc02, same figures), finished, met |
+| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 0cdee78 (and f2ba157, same figures), finished, met |
+| pooling lane 0, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
+| pooling lane 0, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
-| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 0 violations at the end of the first detailed routing pass, before the antenna check | unfinished | `make pnr-regs` on 71cfa0f, in the flow's antenna and final stages when this revision landed |
-| core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-core` on 71cfa0f, stopped in the router's pin access, because it could not finish before this revision landed |
-| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. Not run on this revision |
-| binner front end | 43,923 at global routing | 3.26 mm² | 70.2% at global routing | -2.53 ns at global routing | +0.17 ns at global routing | not routed | not routed | the flow to global routing only, on the balanced floorplan with the earlier SDC and window timer, no overflow. Not run on this revision |
+| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | REGS_DRC | unfinished | REGS_RUN |
+| core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 19,755 violations at 90% of the first detailed routing pass | not routed | `make pnr-core` on 71cfa0f, resumed from its global routing and stopped in the first pass of detailed routing, because its later passes could not finish before this revision landed |
+| binner front end | 45,036 at global routing | 3.25 mm² | 69.9% at global routing | +0.01 ns at global routing | +0.19 ns at global routing | 18,905 violations after the first detailed routing pass | not routed | `make pnr-binner` on 7789ea9, stopped in the second pass of detailed routing, because it could not finish before this revision landed |
+| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. A run on 0cdee78 at low priority was stopped in global routing, and the `ing_gsn` crossing time has changed since |
 
 `make pnr-report` reports only the finished runs and fails on the others. Figures at global
-routing come from the flow's `5_1_grt.json`, worst over both corners. Pooling lane 0 misses hold
-at the fast corner by 0.07 ns at 12 endpoints, all flip-flop to output paths such as
-`pool_rd_data[23]`. The port's minimum output delay carries the 0.9 ns tree latency of the
-surrounding block also at the fast corner, where the lane's own tree is shorter, so the data
-leaves the lane 0.07 ns before the port requires it, and the flow's hold repair left these
-paths. This is the lane's first finished run. Its 0 DRC violations came after four iterations
-and an antenna repair that inserted 2 diodes.
+routing come from the flow's `5_1_grt.json` and `5_global_route.rpt`, worst over both corners.
 
-The noise conditioner and the binner front end have their crossing times since their last
-runs, and the binner has the balanced floorplan and the window timer's tag compare, so their
-earlier figures do not hold for this revision. The binner's figures at global routing above are
-from the earlier SDC, where its worst paths were the in-to-out paths from `window_tag`. With the
-crossing times and the new tag compare its synthesized netlist has -0.10 ns on `window_tag` to
-`cfg_ws_accept` and positive slack elsewhere (`syn/port_paths.tcl`).
+Pooling lane 0 has had its two runs and misses in both. The first run missed hold at the fast
+corner by 0.07 ns at 12 flip-flop to output paths such as `pool_rd_data[23]`. The lane skips the
+repair after global routing (the incremental router stopped with an internal error there), and
+its hold slack fell by up to 0.28 ns from the clock tree stage to the final report. The second
+run therefore repaired hold to a 0.45 ns margin at the clock tree stage (`syn/config_lane.mk`).
+Hold then holds at both corners, but the delay cells that the repair put on the path from
+`stage2_hits_q` to `flush_hits_q` (0.70 and 0.58 ns) leave it 0.30 ns short of setup at the slow
+corner, and with no repair after global routing nothing takes them out again. The best figure is
+the first run's -0.07 ns. The flush path itself needs about 9 ns, so a pipeline stage in the
+lane's flush sum, or a working repair after global routing, is the way to close it.
+
+The binner front end now has its crossing times, the balanced floorplan and the window timer's
+tag compare, and its worst setup slack at global routing went from -2.53 ns (earlier SDC and
+RTL) to +0.01 ns. The registers, core slice 0 and the binner front end shared the machine with
+up to four other layouts and `.ci/run`, and each pass of detailed routing took about an hour;
+core slice 0 needs a run with the machine to itself, resumed from its global routing.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- Not every partition is laid out, so release 1.0 is not declared. The sequencer and hit ingest 0
-  finished with no violation and positive slack at both corners. Pooling lane 0 finished with no DRC
-  violation or antenna net but misses hold at the fast corner by 0.07 ns at 12 flip-flop to output
-  paths, against a port minimum delay that carries the block's 0.9 ns tree latency at both corners.
-  Readout and output finished and met (hold +0.00 ns at the fast corner). The registers had reached
-  0 routing violations and were in the flow's antenna and final stages when this revision landed, so
-  they have no final figure. Core slice 0 was stopped in the router's pin access because it could
-  not finish before the landing, and the noise conditioner and binner front end have not been run
-  since their crossing times, the binner's balanced floorplan and the window timer change.
+- Not every partition is laid out, so release 1.0 is not declared. The sequencer, hit ingest 0
+  and readout and output finished with no violation and no negative slack at either corner.
+  Pooling lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and
+  setup at the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on
+  its flush path. REGS_KNOWN Core slice 0 and the binner front end were stopped in detailed
+  routing because they could not finish before this revision landed, and the noise conditioner
+  has not been routed with its crossing times.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
   `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
