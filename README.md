@@ -123,7 +123,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of this revision passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). REGS_RESULT Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). The registers reached 0 routing violations and were in the flow's antenna repair at landing. Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -211,7 +211,7 @@ lane's macro script has since moved its grid and placement procedures into the s
 | pooling lane 0, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
 | pooling lane 0, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
-| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | REGS_DRC | unfinished | REGS_RUN |
+| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 0 violations after detailed routing, in its antenna repair passes | unfinished | `make pnr-regs` on 71cfa0f, resumed from its global routing, in the flow's antenna repair when this revision landed |
 | core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 19,755 violations at 90% of the first detailed routing pass | not routed | `make pnr-core` on 71cfa0f, resumed from its global routing and stopped in the first pass of detailed routing, because its later passes could not finish before this revision landed |
 | binner front end | 45,036 at global routing | 3.25 mm² | 69.9% at global routing | +0.01 ns at global routing | +0.19 ns at global routing | 18,905 violations after the first detailed routing pass | not routed | `make pnr-binner` on 7789ea9, stopped in the second pass of detailed routing, because it could not finish before this revision landed |
 | noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. A run on 0cdee78 at low priority was stopped in global routing, and the `ing_gsn` crossing time has changed since |
@@ -244,7 +244,7 @@ Each line is a failing test, a missed target or a weakness found while building 
   and readout and output finished with no violation and no negative slack at either corner.
   Pooling lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and
   setup at the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on
-  its flush path. REGS_KNOWN Core slice 0 and the binner front end were stopped in detailed
+  its flush path. The registers reached 0 routing violations again and were in the flow's antenna repair when this revision landed, so they have no final figure. Core slice 0 and the binner front end were stopped in detailed
   routing because they could not finish before this revision landed, and the noise conditioner
   has not been routed with its crossing times.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
