@@ -240,13 +240,14 @@ core slice 0 needs a run with the machine to itself, resumed from its global rou
 
 Each line is a failing test, a missed target or a weakness found while building the block.
 
-- Not every partition is laid out, so release 1.0 is not declared. The sequencer, hit ingest 0
-  and readout and output finished with no violation and no negative slack at either corner.
-  Pooling lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and
-  setup at the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on
-  its flush path. The registers reached 0 routing violations again and were in the flow's antenna repair when this revision landed, so they have no final figure. Core slice 0 and the binner front end were stopped in detailed
-  routing because they could not finish before this revision landed, and the noise conditioner
-  has not been routed with its crossing times.
+- Not every partition is laid out, so release 1.0 is not declared. The sequencer, hit ingest 0 and
+  readout and output finished with no violation and no negative slack at either corner. Pooling
+  lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and setup at
+  the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on its flush
+  path. The registers reached 0 routing violations again and were in the flow's antenna repair
+  when this revision landed, so they have no final figure. Core slice 0 and the binner front end
+  were stopped in detailed routing because they could not finish before this revision landed, and
+  the noise conditioner has not been routed with its crossing times.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
   `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
