@@ -123,7 +123,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of this revision passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). The registers reached 0 routing violations and were in the flow's antenna repair at landing. Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). The registers finished with no DRC violation or antenna net and setup +0.63 ns, but hold -0.11 ns at the fast corner. Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -211,7 +211,7 @@ lane's macro script has since moved its grid and placement procedures into the s
 | pooling lane 0, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
 | pooling lane 0, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
-| registers | 44,998 at global routing | 1.21 mm² | 61.5% at global routing | +0.43 ns at global routing, worst over both corners | +0.20 ns at global routing | 0 violations after detailed routing, in its antenna repair passes | unfinished | `make pnr-regs` on 71cfa0f, resumed from its global routing, in the flow's antenna repair when this revision landed |
+| registers | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, resumed from its global routing, finished, not met (hold at the fast corner) |
 | core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 19,755 violations at 90% of the first detailed routing pass | not routed | `make pnr-core` on 71cfa0f, resumed from its global routing and stopped in the first pass of detailed routing, because its later passes could not finish before this revision landed |
 | binner front end | 45,036 at global routing | 3.25 mm² | 69.9% at global routing | +0.01 ns at global routing | +0.19 ns at global routing | 18,905 violations after the first detailed routing pass | not routed | `make pnr-binner` on 7789ea9, stopped in the second pass of detailed routing, because it could not finish before this revision landed |
 | noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. A run on 0cdee78 at low priority was stopped in global routing, and the `ing_gsn` crossing time has changed since |
@@ -230,6 +230,12 @@ corner, and with no repair after global routing nothing takes them out again. Th
 the first run's -0.07 ns. The flush path itself needs about 9 ns, so a pipeline stage in the
 lane's flush sum, or a working repair after global routing, is the way to close it.
 
+The registers' first finished run misses hold at the fast corner by 0.11 ns on flip-flop to output
+paths such as `cfg_stuck_clear[21]`, against the same port minimum delay as the lane's first run:
+it carries the block's 0.9 ns tree latency also at the fast corner, where the registers' own tree
+is shorter. The flow's hold repair at the clock tree stage left these paths. A clock latency per
+corner in the SDC, or the lane's larger hold margin, is the fix for their second run.
+
 The binner front end now has its crossing times, the balanced floorplan and the window timer's
 tag compare, and its worst setup slack at global routing went from -2.53 ns (earlier SDC and
 RTL) to +0.01 ns. The registers, core slice 0 and the binner front end shared the machine with
@@ -244,10 +250,11 @@ Each line is a failing test, a missed target or a weakness found while building 
   readout and output finished with no violation and no negative slack at either corner. Pooling
   lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and setup at
   the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on its flush
-  path. The registers reached 0 routing violations again and were in the flow's antenna repair
-  when this revision landed, so they have no final figure. Core slice 0 and the binner front end
-  were stopped in detailed routing because they could not finish before this revision landed, and
-  the noise conditioner has not been routed with its crossing times.
+  path. The registers finished with no DRC violation or antenna net but miss hold at the fast
+  corner by 0.11 ns on flip-flop to output paths such as `cfg_stuck_clear[21]`, the pattern of the
+  lane's first run. Core slice 0 and the binner front end were stopped in detailed routing because
+  they could not finish before this revision landed, and the noise conditioner has not been routed
+  with its crossing times.
 - Ports on a path that crosses a partition in one cycle now have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
   `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
@@ -261,9 +268,9 @@ Each line is a failing test, a missed target or a weakness found while building 
   not been laid out against it. The registers' side is not timed yet.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
   the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
-  the flow adds hold buffers behind the outputs there, and in pooling lane 0 it left 12 output
-  paths 0.07 ns short of hold. A latency per corner in the SDC would model the surrounding
-  block's faster tree.
+  the flow adds hold buffers behind the outputs there. In pooling lane 0 (first run) it left 12
+  output paths 0.07 ns short of hold, and in the registers output paths 0.11 ns short. A latency
+  per corner in the SDC would model the surrounding block's faster tree.
 - The pop path from the descriptor queue's head through the sequencer to the pool read of the
   lanes crosses three partitions in one cycle. The crossing times give the binner 40% of the
   period to bring the head out, the sequencer its own 20% and the lane 40% to its macro pins,
@@ -330,7 +337,7 @@ Each line is a failing test, a missed target or a weakness found while building 
   rows 20 to 27 of its 28. A probe outside the committed test also lost a DED in core 1 that was
   found in the same row and walk as a SEC in core 0. Whether the RTL (walk length, table write
   of a row, event merge across cores) or the test is at fault was not found, and the core and
-  registers layouts of this revision run on the RTL as it is. `irq_set_cycles` checks only that
+  registers layouts were made on the RTL as it is. `irq_set_cycles` checks only that
   the scrubber's SEC and DED set. TRIG_DROP
   cannot be provoked within the specification's limits and is checked only to stay clear. The
   release-miss step of `irq_set_cycles` lies below the `HL_eff` minimum, where the model skips
