@@ -990,7 +990,7 @@ of the hot and stuck channels, at most 40 reads, and resets the engine after the
 time ``rst_n`` falls in the access phase of an APB read, and half of the time a hit waits in
 cycle 0 after the reset. The test then brings the engine up again with fresh settings and noise
 and runs the remaining windows. Before that, while init runs, it makes the same reads again, so
-the session keeps the cycles it had without them. The model compares the traffic before the
+the run after the reset keeps the cycles it had without them. The model compares the traffic before the
 reset as a segment of its own (records transferred, triggers issued, finished steps and register
 reads, the counter reads included) and the traffic after it in full.
 
