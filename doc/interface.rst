@@ -772,14 +772,17 @@ first access cycle. By the rule at the top of this document, a read whose first 
 ``c`` therefore sees every change of STATUS, MASK_STATUS and STUCK_STATUS of the cycles up to
 ``c - 1``, its setup cycle included, and none of cycle ``c`` or later. An interrupt status bit is
 set in the set cycle that Interrupt status below gives for its event, and a read whose first
-access cycle is ``c`` sees the bit when that cycle is ``c`` or earlier. The scrubber's events have
-no defined set cycle.
+access cycle is ``c`` sees the bit when that cycle is ``c`` or earlier.
 
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an
 event of cycle ``t`` from cycle ``t + 3``. A read whose first access cycle is ``c`` returns
-ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. The cycle of the
-other counters' events is not specified more closely than their sections give it.
+ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. SCRUB_CORRECTED
+and SCRUB_DED show a scrubber event from the cycle in which it sets its IRQ_STATUS bit, so a read
+whose first access cycle is ``c`` counts the event exactly when that set cycle is ``c`` or
+earlier. They add one for every core with an event, also when several cores have one in the same
+cycle. The cycle of the other counters' events is not specified more closely than their sections
+give it.
 The wait states of each kind of access are:
 
 .. list-table::
@@ -1039,8 +1042,8 @@ already defines for the event.
      - ``t + 5``
    * - 0 DED
      - the scrubber finds two flipped bits
-     - none
-     - not defined
+     - the row's scrub read ``t``
+     - ``t + 5``
    * - 1 PARITY
      - a compare reads a membrane with a parity error
      - the layer's fire compare ``f``
@@ -1087,8 +1090,8 @@ already defines for the event.
      - ``t + 5``
    * - 11 SEC
      - the scrubber writes back a corrected row
-     - none
-     - not defined
+     - the write-back ``w``
+     - ``w + 3``
 
 Notes on the reference cycles:
 
@@ -1106,9 +1109,8 @@ Notes on the reference cycles:
 - A read whose first access cycle is ``u + 1`` is the first to see the STUCK_STATUS change.
   With ``r`` the set cycle of STUCK, a STUCK_STATUS read whose first access cycle is ``c`` sees
   the new stuck bit exactly when ``c >= r - 3``.
-- The scrubber walks the rows only in free datapath cycles, so its events have no defined cycle.
-  A test can expect them only after the scrub has passed the row, and with the synapse memory
-  idle the walk bound under Errors gives the latest cycle.
+- The scrub read ``t`` of a row and its write-back ``w`` are defined under Errors, which also
+  gives both cycles from the SCRUB_EN write when the synapse memory is idle.
 
 Events that meet in one cycle have these outcomes:
 
@@ -1203,16 +1205,55 @@ every access and only the rows its events need (Wrec rows only when the carry is
    * - membrane parity error
      - the window is poisoned, PARITY_ERRORS, interrupt status ``PARITY``
 
-A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. The datapath read has
-absolute priority over the scrubber, which walks the rows only in free cycles while CTRL.SCRUB_EN
-is 1. Each core's scrubber reads the core's rows in ascending order and goes on after the last row
-with row 0. It continues from where it stopped when SCRUB_EN is cleared and set again, and starts
-at row 0 after reset. A row takes at most 4 cycles, write-back included, when the core's synapse
-memory has no datapath read or table access. With the memory idle from the cycle ``c`` in which
-the write that sets SCRUB_EN completes, every row of a core with ``N`` rows is read by
-``c + 4 * N + 2``, and a flipped bit found in a row read in cycle ``t`` sets SCRUB_CORRECTED or
-SCRUB_DED and interrupt status SEC or DED by ``t + 16``. ``N`` counts the rows that the core holds
-under Arithmetic, 448 in cores 0 to 3, 320 in core 4 and 256 in the others at full size.
+A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. A table write of a row
+writes the data and fresh check bits of both halves, so a reloaded row reports no error until one
+of its bits changes again.
+
+Scrubber
+~~~~~~~~
+
+Each core has its own scrubber, which walks the core's rows while CTRL.SCRUB_EN is 1. It reads
+every row that the core holds (W1, then W2 and Wrec in cores 0 to 3 or W3 in core 4) in
+ascending order and goes on after the last row with row 0. ``N`` counts these rows, 448 in cores
+0 to 3, 320 in core 4 and 256 in the others at full size, and 28 in core 0 and 20 in core 1 at
+small size. The walk starts at row 0 after reset. When SCRUB_EN is cleared, the row in progress is
+finished, and a later set continues with the next row.
+
+The datapath read has absolute priority over the scrubber, and a table access comes before it.
+The scrubber therefore reads and writes only in cycles in which neither uses the core's synapse
+memory. A row read by the scrubber in cycle ``t`` (its scrub read) is decoded in ``t + 2``.
+
+- A row without an error, or with two flipped bits in a half row, takes 3 cycles. The next row can
+  be read from ``t + 3``.
+- A row with one flipped bit in one or both halves and two in neither is written back corrected,
+  with fresh check bits, in the first free cycle ``w`` from ``t + 3`` on. The next row can be read
+  from ``w + 1``. A load write to the row in ``t + 1`` to ``w`` cancels the write-back, and the
+  scrubber then reports nothing for the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Found in the scrub read ``t``
+     - Write-back
+     - IRQ_STATUS set cycle, and the counter from that cycle
+   * - one flipped bit in one or both halves
+     - in ``w``
+     - SEC in ``w + 3``, SCRUB_CORRECTED one higher from ``w + 3``
+   * - two flipped bits in a half row
+     - none
+     - DED in ``t + 5``, SCRUB_DED one higher from ``t + 5``
+
+With the synapse memory idle the walk has a fixed timing. Let the write that sets SCRUB_EN
+complete in cycle ``c``, and let the core's synapse memory have no datapath read or table access
+from ``c`` on. SCRUB_EN must have been 0 since reset, or since a write that completed in ``c - 4``
+or earlier with the memory idle from that write on. The first row of the walk is then read in
+``c + 2``. Every later row is read 3 cycles after
+the row before it, or 4 cycles after it when that row was written back, and a write-back is made
+in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
+``c + 2 + 3 * k + j``, where ``j`` counts the write-backs among the ``k`` rows before it, and every
+row of a core with ``N`` rows is read by ``c + 4 * N - 2``. A single flipped bit found in that
+row sets SEC in ``c + 8 + 3 * k + j`` and a double one sets DED in ``c + 7 + 3 * k + j``.
 
 A layer's fire compare in cycle ``f`` reads the layer's membrane rows, and the decay unit writes
 the updated rows back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f``
