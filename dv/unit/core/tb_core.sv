@@ -851,6 +851,33 @@ module tb_core;
     paused = 1'b0;
   endtask
 
+  // The walk covers the rows above W1 in every core, up to the last row it holds
+  task automatic test_scrub_upper_rows();
+    int before_sec[NumCores];
+    int before_ded[NumCores];
+    paused = 1'b1;
+    for (int c = 0; c < NumCores; c++) begin
+      before_sec[c] = cnt_scrub_sec[c];
+      before_ded[c] = cnt_scrub_ded[c];
+      for (int r = NumInputs; r < rows_of(c); r++) flip_bit(c, r, (r * 53 + c * 7) % 144);
+    end
+    scrub_en = 1'b1;
+    repeat (4 * MaxRows + 16) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (10) @(posedge clk);
+    ->verify_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      check(cnt_scrub_sec[c] - before_sec[c] == rows_of(c) - NumInputs, $sformatf(
+            "core %0d corrections above W1 %0d expected %0d", c, cnt_scrub_sec[c] - before_sec[c],
+            rows_of(c) - NumInputs));
+      check(cnt_scrub_ded[c] == before_ded[c], $sformatf("core %0d double errors above W1", c));
+      check(raw_bad[c] == 0, $sformatf("core %0d rows differing after the upper walk: %0d", c,
+                                       raw_bad[c]));
+    end
+    paused = 1'b0;
+  endtask
+
   // Reset in the middle of a step, a table read in the first cycle after it, then a window.
   // Per-neuron parameters rewritten between windows, and steps that alternate between the
   // scalar and the per-neuron set, so every compare follows a change of the selects.
@@ -1023,6 +1050,7 @@ module tb_core;
     paused = 1'b0;
     for (int w = 0; w < 6; w++) run_window(w % 3, $urandom_range(6, 1), 32);
     test_sec_sweep();
+    test_scrub_upper_rows();
     test_param_change();
     test_reset();
 
