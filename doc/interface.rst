@@ -1227,8 +1227,12 @@ memory. A row read by the scrubber in cycle ``t`` (its scrub read) is decoded in
   be read from ``t + 3``.
 - A row with one flipped bit in one or both halves and two in neither is written back corrected,
   with fresh check bits, in the first free cycle ``w`` from ``t + 3`` on. The next row can be read
-  from ``w + 1``. A load write to the row in ``t + 1`` to ``w`` cancels the write-back, and the
-  scrubber then reports nothing for the row.
+  from ``w + 1``.
+
+A load write to the row in ``t + 1`` or ``t + 2``, or in a later cycle before the write-back of a
+row that needs one, cancels the write-back and the event of the row. The scrubber then reports
+nothing for the row and goes on with the next row from ``t + 3``, or from the cycle after the load
+when that is later.
 
 .. list-table::
    :header-rows: 1

@@ -54,7 +54,8 @@ module cb_scrubber
   assign wdata = data_q;
   assign busy = state_q inside {ScrubWait, ScrubCheck, ScrubWrite};
 
-  // A table write to the row in flight makes its read data stale, so the write-back is dropped.
+  // A table write to the row in flight makes its read data stale, so the write-back and the
+  // row's event are dropped.
   assign cancel_now = busy & load_valid & (load_row == row_q);
 
   // ==========================================================================
@@ -95,7 +96,7 @@ module cb_scrubber
     end else begin
       state_q   <= state_d;
       scrub_sec <= wr_req & grant & ~cancel_q & ~cancel_now;
-      scrub_ded <= (state_q == ScrubCheck) & decoded_double;
+      scrub_ded <= (state_q == ScrubCheck) & decoded_double & ~cancel_q & ~cancel_now;
       if (advance) row_q <= (row_q == LastRow) ? '0 : row_q + 1'b1;
       if (state_q == ScrubRead) cancel_q <= 1'b0;
       else if (cancel_now) cancel_q <= 1'b1;
