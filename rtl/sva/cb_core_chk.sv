@@ -24,6 +24,8 @@ module cb_core_chk
     input logic                    scrub_write,
     input logic                    scrub_busy,
     input logic   [     SynAw-1:0] scrub_row,
+    input logic                    scrub_sec,
+    input logic                    scrub_ded,
     input logic   [     SynAw-1:0] tbl_row,
     input logic                    wgt_valid,
     input logic                    acc_valid,
@@ -126,6 +128,31 @@ module cb_core_chk
   assert property (scrub_write |-> scrub_busy);
 
   // ==========================================================================
+  // SCRUB EVENTS
+  // ==========================================================================
+  // The IRQ_STATUS set cycles of the scrubber count from these pulses: DED three cycles after
+  // the row's read, SEC one cycle after its write-back
+  logic scrub_read;
+  logic scrub_loaded_q;
+
+  assign scrub_read = scrub_access & !scrub_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || scrub_read) scrub_loaded_q <= 1'b0;
+    else if (scrub_busy && tbl_write && tbl_row == scrub_row) scrub_loaded_q <= 1'b1;
+  end
+
+  a_scrub_ded_from_read :
+  assert property (scrub_ded |-> $past(scrub_read, 3));
+  a_scrub_sec_from_writeback :
+  assert property (scrub_sec |-> $past(scrub_write));
+  a_scrub_writeback_counted :
+  assert property (scrub_write |=> scrub_sec);
+  a_scrub_ded_not_loaded :
+  assert property (scrub_ded |-> !$past(scrub_loaded_q) &&
+                                 !$past(tbl_write && tbl_row == scrub_row));
+
+  // ==========================================================================
   // RECURRENT CARRY
   // ==========================================================================
   // Set by the window's last readout compare, cleared by the next layer 2 compare.
@@ -187,6 +214,8 @@ bind cb_core_slice cb_core_chk #(
     .scrub_write (u_syn.scrub_grant & u_syn.scrub_wr_req),
     .scrub_busy  (u_syn.scrub_busy),
     .scrub_row   (SynAw'(u_syn.scrub_row)),
+    .scrub_sec   (u_syn.scrub_sec),
+    .scrub_ded   (u_syn.scrub_ded),
     .tbl_row     (u_syn.tbl_row),
     .wgt_valid   (wgt.valid),
     .acc_valid   (u_neuron.p3_valid_q),
