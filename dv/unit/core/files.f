@@ -15,5 +15,6 @@ rtl/core/cb_synapse_mem.sv
 rtl/core/cb_decay_unit.sv
 rtl/core/cb_neuron_core.sv
 rtl/core/cb_core_slice.sv
+rtl/regs/cb_counters.sv
 rtl/sva/cb_core_chk.sv
 dv/unit/core/tb_core.sv

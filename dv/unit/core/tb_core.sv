@@ -153,6 +153,60 @@ module tb_core;
   end
 
   // ==========================================================================
+  // COUNTERS
+  // ==========================================================================
+  // The counter bank takes the cores' error pulses, and every other source is held at zero
+  localparam int CntScrubCorrected = 25;
+  localparam int CntScrubDed = 26;
+
+  logic [28:0][31:0] counters;
+  logic [IrqW-1:0] irq_status;
+
+  assign stat.hit_accepted   = '0;
+  assign stat.rej_parity     = '0;
+  assign stat.rej_range      = '0;
+  assign stat.rej_timestamp  = '0;
+  assign stat.rej_duplicate  = '0;
+  assign stat.rej_threshold  = '0;
+  assign stat.masked         = '0;
+  assign stat.stuck_event    = '0;
+  assign stat.mask_state     = '0;
+  assign stat.stuck_state    = '0;
+  assign stat.win_opened     = 1'b0;
+  assign stat.win_refused    = 1'b0;
+  assign stat.release_miss   = 1'b0;
+  assign stat.pool_stall     = 1'b0;
+  assign stat.window_open    = 1'b0;
+  assign stat.backlog        = '0;
+  assign stat.step_done      = 1'b0;
+  assign stat.step_cycles    = '0;
+  assign stat.shed_step      = 1'b0;
+  assign stat.binned_hits    = '0;
+  assign stat.shed_hits      = '0;
+  assign stat.spikes_dropped = '0;
+  assign stat.seq_busy       = 1'b0;
+  assign stat.rec_written    = 1'b0;
+  assign stat.rec_dropped    = 1'b0;
+  assign stat.trig_issued    = 1'b0;
+  assign stat.trig_late      = 1'b0;
+  assign stat.trig_dropped   = 1'b0;
+  assign stat.degraded       = 1'b0;
+
+  cb_counters #(
+      .NumPorts(NumPorts),
+      .NumCores(NumCores)
+  ) u_counters (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stat        (stat),
+      .step_budget (16'hFFFF),
+      .irq_clear_en(1'b0),
+      .irq_clear   ('0),
+      .counters    (counters),
+      .irq_status  (irq_status)
+  );
+
+  // ==========================================================================
   // MODEL STATE
   // ==========================================================================
   logic      [127:0] wrow         [ NumCores] [MaxRows];
@@ -311,6 +365,67 @@ module tb_core;
       end
     end
   end
+
+  // ==========================================================================
+  // SCRUB MONITOR
+  // ==========================================================================
+  // The samples of cycle n are taken at the edge that ends it, with mon_cycle still n
+  typedef struct {
+    int cycle;
+    int value;
+  } change_t;
+
+  int      mon_cycle = 0;
+  int      scrub_read_cycle [NumCores][$];
+  int      scrub_read_row   [NumCores][$];
+  int      scrub_write_cycle[NumCores][$];
+  change_t sec_count_change [$];
+  change_t ded_count_change [$];
+  int      irq_sec_first = -1;
+  int      irq_ded_first = -1;
+  logic [31:0] last_sec_count = '0;
+  logic [31:0] last_ded_count = '0;
+
+  always @(posedge clk) mon_cycle <= mon_cycle + 1;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_scrub_mon
+    always @(posedge clk) begin
+      if (rst_n && g_core[c].u_core.u_syn.scrub_grant) begin
+        if (g_core[c].u_core.u_syn.scrub_wr_req) scrub_write_cycle[c].push_back(mon_cycle);
+        else begin
+          scrub_read_cycle[c].push_back(mon_cycle);
+          scrub_read_row[c].push_back(int'(g_core[c].u_core.u_syn.scrub_row));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (counters[CntScrubCorrected] != last_sec_count) begin
+        sec_count_change.push_back('{mon_cycle, int'(counters[CntScrubCorrected])});
+      end
+      if (counters[CntScrubDed] != last_ded_count) begin
+        ded_count_change.push_back('{mon_cycle, int'(counters[CntScrubDed])});
+      end
+      if (irq_status[IrqSec] && irq_sec_first < 0) irq_sec_first = mon_cycle;
+      if (irq_status[IrqDed] && irq_ded_first < 0) irq_ded_first = mon_cycle;
+    end
+    last_sec_count <= counters[CntScrubCorrected];
+    last_ded_count <= counters[CntScrubDed];
+  end
+
+  task automatic clear_scrub_log();
+    for (int c = 0; c < NumCores; c++) begin
+      scrub_read_cycle[c].delete();
+      scrub_read_row[c].delete();
+      scrub_write_cycle[c].delete();
+    end
+    sec_count_change.delete();
+    ded_count_change.delete();
+    irq_sec_first = -1;
+    irq_ded_first = -1;
+  endtask
 
   // ==========================================================================
   // TABLE ACCESS
@@ -878,6 +993,235 @@ module tb_core;
     paused = 1'b0;
   endtask
 
+  // A row reloaded through the table port while the scrubber holds it: the load lands in cycle
+  // t + d of the row's scrub read t. A load up to the decision (t + 2) or up to the write-back
+  // cancels the row's event, and a reloaded row never reports again.
+  task automatic test_scrub_reload();
+    int core;
+    int row;
+    int before_sec;
+    int before_ded;
+    int waited;
+    bit ded_row;
+    bit written;
+    logic [127:0] fresh;
+    core = NumCores - 1;
+    row = NumInputs - 3;
+    paused = 1'b1;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int d = 1; d <= 4; d++) begin
+        ded_row = kind == 1;
+        if (ded_row) begin
+          flip_bit(core, row, 72 + 9);
+          flip_bit(core, row, 72 + 50);
+        end else flip_bit(core, row, 136 + 2);
+        before_sec = cnt_scrub_sec[core];
+        before_ded = cnt_scrub_ded[core];
+
+        // Reach the row's scrub read, then load the row d cycles later
+        @(negedge clk);
+        scrub_en = 1'b1;
+        waited = 0;
+        while (!(g_core[NumCores-1].u_core.u_syn.scrub_grant &&
+                 !g_core[NumCores-1].u_core.u_syn.scrub_wr_req &&
+                 int'(g_core[NumCores-1].u_core.u_syn.scrub_row) == row) &&
+               waited < 8 * MaxRows) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat (d - 1) @(negedge clk);
+        fresh = random_row();
+        written = 1'b0;
+        fork
+          load_row(core, row, fresh);
+          begin
+            // The scrubber's write-back of this row, if it comes before the load
+            repeat (6) begin
+              @(posedge clk);
+              if (g_core[NumCores-1].u_core.u_syn.scrub_grant &&
+                  g_core[NumCores-1].u_core.u_syn.scrub_wr_req &&
+                  int'(g_core[NumCores-1].u_core.u_syn.scrub_row) == row)
+                written = 1'b1;
+            end
+          end
+        join
+
+        // One more walk over every row of the core with the row as loaded
+        repeat (4 * rows_of(core) + 20) @(posedge clk);
+        scrub_en = 1'b0;
+        repeat (10) @(posedge clk);
+        ->verify_event;
+        @(posedge clk);
+        check(raw_bad[core] == 0, $sformatf("%s row reloaded in t + %0d: %0d rows differ",
+                                            ded_row ? "DED" : "SEC", d, raw_bad[core]));
+        if (ded_row) begin
+          check(cnt_scrub_ded[core] - before_ded == (d <= 2 ? 0 : 1), $sformatf(
+                "DED row reloaded in t + %0d: %0d scrub double errors", d,
+                cnt_scrub_ded[core] - before_ded));
+          check(cnt_scrub_sec[core] == before_sec, $sformatf(
+                "DED row reloaded in t + %0d: corrections counted", d));
+        end else begin
+          check(cnt_scrub_sec[core] - before_sec == int'(written), $sformatf(
+                "SEC row reloaded in t + %0d: %0d corrections, write-back %0b", d,
+                cnt_scrub_sec[core] - before_sec, written));
+          check(written == (d == 4), $sformatf("SEC row reloaded in t + %0d: write-back %0b", d,
+                                               written));
+          check(cnt_scrub_ded[core] == before_ded, $sformatf(
+                "SEC row reloaded in t + %0d: double errors counted", d));
+        end
+      end
+    end
+    paused = 1'b0;
+  endtask
+
+  // After reset every scrubber starts at row 0 together, so rows with the same damage in every
+  // core report in the same cycle. Each row read, write-back, counter step and IRQ_STATUS set
+  // is held against the walk timing from the enable, with the memory idle.
+  task automatic test_scrub_event_cycles();
+    int enable_cycle;
+    int single_err[NumCores][MaxRows];
+    int double_err[NumCores][MaxRows];
+    int exp_sec_set[$];
+    int exp_ded_set[$];
+    int walked;
+    int wide_step;
+
+    // Reset, with the walk at row 0 in every core
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n     <= 1'b1;
+    init_busy <= 1'b1;
+    repeat (InitCycles) @(posedge clk);
+    init_busy <= 1'b0;
+    paused = 1'b1;
+    ->verify_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      check(raw_bad[c] == 0, $sformatf("core %0d clean before the timed walk", c));
+    end
+
+    // Same damage in every core, more in core 0, and the last row of each core
+    foreach (single_err[c, r]) begin
+      single_err[c][r] = 0;
+      double_err[c][r] = 0;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      flip_bit(c, 2, 5);
+      single_err[c][2] = 1;
+      flip_bit(c, 5, 72 + 3);
+      flip_bit(c, 5, 72 + 40);
+      double_err[c][5] = 1;
+      flip_bit(c, rows_of(c) - 1, 140);
+      single_err[c][rows_of(c)-1] = 1;
+    end
+    flip_bit(0, 7, 10);
+    flip_bit(0, 7, 72 + 11);
+    single_err[0][7] = 1;
+    flip_bit(0, 9, 20);
+    flip_bit(0, 9, 72 + 1);
+    flip_bit(0, 9, 72 + 2);
+    double_err[0][9] = 1;
+
+    clear_scrub_log();
+    @(negedge clk);
+    enable_cycle = mon_cycle - 1;
+    scrub_en = 1'b1;
+    repeat (4 * MaxRows + 40) @(posedge clk);
+    @(negedge clk);
+    scrub_en = 1'b0;
+    repeat (12) @(posedge clk);
+
+    // Every read and write-back of the walk, passes after the first included
+    for (int c = 0; c < NumCores; c++) begin
+      int t;
+      int w;
+      int bad;
+      int writes;
+      t = enable_cycle + 2;
+      bad = 0;
+      writes = 0;
+      walked = scrub_read_cycle[c].size();
+      for (int k = 0; k < walked; k++) begin
+        int r;
+        r = k % rows_of(c);
+        if (scrub_read_cycle[c][k] != t || scrub_read_row[c][k] != r) begin
+          if (bad == 0) begin
+            $display("core %0d read %0d: row %0d in c + %0d, expected row %0d in c + %0d", c, k,
+                     scrub_read_row[c][k], scrub_read_cycle[c][k] - enable_cycle, r,
+                     t - enable_cycle);
+          end
+          bad++;
+        end
+        if (double_err[c][r] != 0) begin
+          exp_ded_set.push_back(t + 5);
+          t += 3;
+        end else if (single_err[c][r] != 0) begin
+          w = t + 3;
+          if (writes >= scrub_write_cycle[c].size() || scrub_write_cycle[c][writes] != w) bad++;
+          writes++;
+          exp_sec_set.push_back(w + 3);
+          single_err[c][r] = 0;
+          t = w + 1;
+        end else t += 3;
+      end
+      check(walked > rows_of(c), $sformatf("core %0d walked %0d rows", c, walked));
+      check(bad == 0, $sformatf("core %0d: %0d reads or write-backs off the walk timing", c, bad));
+      check(writes == scrub_write_cycle[c].size(), $sformatf(
+            "core %0d: %0d write-backs, expected %0d", c, scrub_write_cycle[c].size(), writes));
+    end
+
+    // Counter steps and the first IRQ_STATUS sets
+    exp_sec_set.sort();
+    exp_ded_set.sort();
+    check(irq_sec_first == exp_sec_set[0], $sformatf("IRQ_STATUS SEC set in c + %0d, expected c + %0d",
+                                                     irq_sec_first - enable_cycle,
+                                                     exp_sec_set[0] - enable_cycle));
+    check(irq_ded_first == exp_ded_set[0], $sformatf("IRQ_STATUS DED set in c + %0d, expected c + %0d",
+                                                     irq_ded_first - enable_cycle,
+                                                     exp_ded_set[0] - enable_cycle));
+    wide_step = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      int expect_set[$];
+      change_t seen[$];
+      int bad;
+      int last;
+      expect_set = kind == 0 ? exp_sec_set : exp_ded_set;
+      seen = kind == 0 ? sec_count_change : ded_count_change;
+      bad = 0;
+      last = 0;
+      foreach (seen[i]) begin
+        int expected;
+        expected = 0;
+        foreach (expect_set[e]) expected += int'(expect_set[e] <= seen[i].cycle);
+        if (seen[i].value != expected) bad++;
+        if (seen[i].value - last == NumCores) wide_step++;
+        last = seen[i].value;
+      end
+      foreach (expect_set[e]) begin
+        bit found;
+        found = 0;
+        foreach (seen[i]) found |= seen[i].cycle == expect_set[e];
+        if (!found) bad++;
+      end
+      check(bad == 0 && seen.size() > 0, $sformatf(
+            "%s counter: %0d steps off the event set cycles", kind == 0 ? "SCRUB_CORRECTED" :
+            "SCRUB_DED", bad));
+      check(last == expect_set.size(), $sformatf("%s counter ends at %0d, expected %0d",
+                                                 kind == 0 ? "SCRUB_CORRECTED" : "SCRUB_DED",
+                                                 last, expect_set.size()));
+    end
+    check(wide_step >= 2, $sformatf(
+          "events of all %0d cores in one cycle counted in one step %0d times", NumCores, wide_step));
+
+    // Restore the damaged rows
+    for (int c = 0; c < NumCores; c++) load_row(c, 5, wrow[c][5]);
+    load_row(0, 9, wrow[0][9]);
+    ->verify_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) check(raw_bad[c] == 0, $sformatf("core %0d restored", c));
+    paused = 1'b0;
+  endtask
+
   // Reset in the middle of a step, a table read in the first cycle after it, then a window.
   // Per-neuron parameters rewritten between windows, and steps that alternate between the
   // scalar and the per-neuron set, so every compare follows a change of the selects.
@@ -1053,6 +1397,8 @@ module tb_core;
     test_scrub_upper_rows();
     test_param_change();
     test_reset();
+    test_scrub_reload();
+    test_scrub_event_cycles();
 
     repeat (20) @(posedge clk);
     for (int c = 0; c < NumCores; c++) begin
