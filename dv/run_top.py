@@ -135,10 +135,6 @@ TESTS = [
 KNOWN_ISSUES = {
     ("membrane_flip_traffic", "small"): "flips of slot 1 of core 0 are seen at the readout "
                                          "compare and missed by the next window, cause not found",
-    ("scrub_walk_bound", "full"): "SCRUB_DED does not move in the counter runs after the first "
-                                  "case's rows are reloaded, cause not found",
-    ("scrub_walk_bound", "small"): "the scrubber of core 0 shows no flip in rows 20 to 27, cause "
-                                   "not found",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
