@@ -171,8 +171,8 @@ module cb_synapse_mem_fv
   // ==========================================================================
   // SCRUB REFERENCE
   // ==========================================================================
-  // A scrub read opens a write-back window for its row. A table write to that row before the
-  // write-back makes the scrubbed copy stale.
+  // A scrub read opens a write-back window for its row. A table write to that row after the read
+  // makes the scrubbed copy stale, and neither a write-back nor a DED may follow it.
   logic             scrub_read;
   logic             window_open;
   logic [SynAw-1:0] window_row;
@@ -208,6 +208,7 @@ module cb_synapse_mem_fv
       a_writeback_while_busy :
       assert (!scrub_write || (scrub_busy && window_open && scrub_row == window_row));
       a_cancelled_no_writeback : assert (!scrub_write || !stale);
+      a_cancelled_no_ded : assert (!scrub_ded || !stale);
     end
   end
 
