@@ -1252,9 +1252,8 @@ With the synapse memory idle the walk has a fixed timing. Let the write that set
 complete in cycle ``c``, and let the core's synapse memory have no datapath read or table access
 from ``c`` on. SCRUB_EN must have been 0 since reset, or since a write that completed in ``c - 4``
 or earlier with the memory idle from that write on. The first row of the walk is then read in
-``c + 2``. Every later row is read 3 cycles after
-the row before it, or 4 cycles after it when that row was written back, and a write-back is made
-in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
+``c + 2``. Every later row is read 3 cycles after the row before it, or 4 cycles after it when
+that row was written back, and a write-back is made in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
 ``c + 2 + 3 * k + j``, where ``j`` counts the write-backs among the ``k`` rows before it, and every
 row of a core with ``N`` rows is read by ``c + 4 * N - 2``. A single flipped bit found in that
 row sets SEC in ``c + 8 + 3 * k + j`` and a double one sets DED in ``c + 7 + 3 * k + j``.
@@ -1290,7 +1289,7 @@ Requests that meet
      - The start is decided first. ``eos`` then applies to the window open in that cycle, which
        is the new one if it was accepted (a one-step window).
    * - load write and scrub write-back on one row
-     - The load write wins and the pending write-back is cancelled.
+     - The load write wins, and the pending write-back and the row's event are cancelled.
    * - pop and push at a full record FIFO
      - The pop completes and the pushed record is dropped.
    * - hit and timer seal of its step
