@@ -993,9 +993,9 @@ module tb_core;
     paused = 1'b0;
   endtask
 
-  // A row reloaded through the table port while the scrubber holds it: the load lands in cycle
-  // t + d of the row's scrub read t. A load up to the decision (t + 2) or up to the write-back
-  // cancels the row's event, and a reloaded row never reports again.
+  // A row is reloaded through the table port in cycle t + d of its scrub read t. A load up to
+  // the decision in t + 2, or up to the write-back, cancels the row's event, and a reloaded row
+  // never reports again.
   task automatic test_scrub_reload();
     int core;
     int row;
@@ -1029,6 +1029,7 @@ module tb_core;
           @(negedge clk);
           waited++;
         end
+        check(waited < 8 * MaxRows, $sformatf("scrub read of row %0d of core %0d", row, core));
         repeat (d - 1) @(negedge clk);
         fresh = random_row();
         written = 1'b0;
