@@ -1253,10 +1253,11 @@ complete in cycle ``c``, and let the core's synapse memory have no datapath read
 from ``c`` on. SCRUB_EN must have been 0 since reset, or since a write that completed in ``c - 4``
 or earlier with the memory idle from that write on. The first row of the walk is then read in
 ``c + 2``. Every later row is read 3 cycles after the row before it, or 4 cycles after it when
-that row was written back, and a write-back is made in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
-``c + 2 + 3 * k + j``, where ``j`` counts the write-backs among the ``k`` rows before it, and every
-row of a core with ``N`` rows is read by ``c + 4 * N - 2``. A single flipped bit found in that
-row sets SEC in ``c + 8 + 3 * k + j`` and a double one sets DED in ``c + 7 + 3 * k + j``.
+that row was written back, and a write-back is made in ``w = t + 3``. The ``k``-th row of the
+walk (``k = 0`` for the first) is therefore read in ``c + 2 + 3 * k + j``, where ``j`` counts the
+write-backs among the ``k`` rows before it, and every row of a core with ``N`` rows is read by
+``c + 4 * N - 2``. A single flipped bit found in that row sets SEC in ``c + 8 + 3 * k + j`` and a
+double one sets DED in ``c + 7 + 3 * k + j``.
 
 A layer's fire compare in cycle ``f`` reads the layer's membrane rows, and the decay unit writes
 the updated rows back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f``
