@@ -22,9 +22,3 @@ export PLACE_DENSITY = 0.55
 export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
   -exclude bottom:1335-2080 -exclude top:0-745 -exclude top:1335-2080
-
-# The port minimum delays carry the 0.9 ns tree latency of the surrounding block at both
-# corners, and the 0.2 ns margin of common.mk left flip-flop to output paths up to 0.11 ns short
-# of hold at the fast corner after routing (registers, pooling lane). Partitions laid out since
-# then repair hold at the clock tree stage and after global routing to 0.45 ns, as the lane does.
-export HOLD_SLACK_MARGIN = 0.45

@@ -15,9 +15,3 @@ export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_cond.tcl
 
 # The 785 um wide history macro covers the bottom edge up to Metal4 from the left corner
 export PLACE_PINS_ARGS = -exclude bottom:0-830
-
-# The port minimum delays carry the 0.9 ns tree latency of the surrounding block at both
-# corners, and the 0.2 ns margin of common.mk left flip-flop to output paths up to 0.11 ns short
-# of hold at the fast corner after routing (registers, pooling lane). Partitions laid out since
-# then repair hold at the clock tree stage and after global routing to 0.45 ns, as the lane does.
-export HOLD_SLACK_MARGIN = 0.45

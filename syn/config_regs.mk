@@ -11,9 +11,3 @@ export DIE_AREA = 0 0 1140 1140
 export CORE_AREA = 20 20 1120 1120
 export REMOVE_ABC_BUFFERS = 1
 export PLACE_DENSITY = 0.65
-
-# The port minimum delays carry the 0.9 ns tree latency of the surrounding block at both
-# corners, and the 0.2 ns margin of common.mk left flip-flop to output paths up to 0.11 ns short
-# of hold at the fast corner after routing (registers, pooling lane). Partitions laid out since
-# then repair hold at the clock tree stage and after global routing to 0.45 ns, as the lane does.
-export HOLD_SLACK_MARGIN = 0.45
