@@ -207,6 +207,8 @@ module cb_pool_lane
   logic        [   LocalW-1:0]            stage2_index_q;
   logic        [ NumPorts-1:0][ ValW-1:0] stage2_value_q;
   logic        [ NumPorts-1:0][HitsW-1:0] stage2_hits_q;
+  logic                                   stage3_valid_q;
+  pool_entry_t                            stage3_entry_q;
   logic        [ PoolCntW-1:0]            flush_count_q;
   histogram_t                             hist_low_q;
   histogram_t                             hist_high_q;
@@ -218,6 +220,8 @@ module cb_pool_lane
   logic        [     SumW-1:0]            event_sum;
   logic        [    HitsW-1:0]            event_hits;
   pool_entry_t                            event_entry;
+  logic        [   DigitW-1:0]            digit_low;
+  logic        [   DigitW-1:0]            digit_high;
   logic                                   all_sealed;
 
   always_comb begin
@@ -241,7 +245,11 @@ module cb_pool_lane
 
   assign flush_addr = lowest_set(remaining_q);
   assign flush_start = ~flush_run_q & all_sealed & ~list_full_q[list_wr_q];
-  assign flush_done = flush_run_q & (remaining_q == '0) & ~stage1_valid_q & ~stage2_valid_q;
+  assign flush_done = flush_run_q & (remaining_q == '0) & ~stage1_valid_q & ~stage2_valid_q
+      & ~stage3_valid_q;
+
+  assign digit_low  = sort_digit(stage3_entry_q.value, 1'b0);
+  assign digit_high = sort_digit(stage3_entry_q.value, 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,6 +259,7 @@ module cb_pool_lane
       remaining_q    <= '0;
       stage1_valid_q <= 1'b0;
       stage2_valid_q <= 1'b0;
+      stage3_valid_q <= 1'b0;
       flush_count_q  <= '0;
       hist_low_q     <= '0;
       hist_high_q    <= '0;
@@ -271,19 +280,12 @@ module cb_pool_lane
         stage1_valid_q <= (remaining_q != '0);
         remaining_q    <= remaining_q & (remaining_q - 1'b1);
         stage2_valid_q <= stage1_valid_q;
-        if (stage2_valid_q) begin
-          flush_count_q <= flush_count_q + 1'b1;
-          hist_low_q[sort_digit(
-              event_entry.value, 1'b0
-          )] <= hist_low_q[sort_digit(
-              event_entry.value, 1'b0
-          )] + 1'b1;
-          hist_high_q[sort_digit(
-              event_entry.value, 1'b1
-          )] <= hist_high_q[sort_digit(
-              event_entry.value, 1'b1
-          )] + 1'b1;
-          flush_hits_q <= flush_hits_q + event_entry.hits;
+        stage3_valid_q <= stage2_valid_q;
+        if (stage3_valid_q) begin
+          flush_count_q           <= flush_count_q + 1'b1;
+          hist_low_q[digit_low]   <= hist_low_q[digit_low] + 1'b1;
+          hist_high_q[digit_high] <= hist_high_q[digit_high] + 1'b1;
+          flush_hits_q            <= flush_hits_q + stage3_entry_q.hits;
         end
       end
 
@@ -308,6 +310,10 @@ module cb_pool_lane
         stage2_hits_q[p]  <= '0;
       end
     end
+
+    // The summed event is registered ahead of the histograms and the list write, so the
+    // four-port sum and the saturation do not share a cycle with the histogram update.
+    stage3_entry_q <= event_entry;
   end
 
   // ==========================================================================
@@ -347,9 +353,9 @@ module cb_pool_lane
         .Width($bits(pool_entry_t))
     ) u_list (
         .clk    (clk),
-        .wr_en  (stage2_valid_q && flush_run_q && list_wr_q == 1'(s)),
+        .wr_en  (stage3_valid_q && flush_run_q && list_wr_q == 1'(s)),
         .wr_addr(flush_count_q[LocalW-1:0]),
-        .wr_data(event_entry),
+        .wr_data(stage3_entry_q),
         .rd_en  (low_src_en && (low_idle ? list_rd_q : low_list_q) == 1'(s)),
         .rd_addr(low_src_addr),
         .rd_data(list_rd_data[s])

@@ -804,8 +804,8 @@ module tb_binner;
     tick();
   endtask
 
-  // Lane pipeline: a step can be released 3n + 13 cycles after its last seal token
-  localparam int LanePipe = 13;
+  // Lane pipeline: a step can be released 3n + 14 cycles after its last seal token
+  localparam int LanePipe = 14;
   localparam int PortFlushLag = 6;  // seal to first sample in the conditioner
 
   function automatic bit latency_exact(input int w);
@@ -897,9 +897,13 @@ module tb_binner;
     strict = 1'b0;
     density_pct = 0;
     seq_delay = 64 - 2;
+    // The ports offer their seal tokens without gaps here, because a random gap delays a push
+    // and lets the pop fall back into step with it before it has drifted a whole period.
+    jitter = 1'b0;
     commit(100, 64, 0, 0);
     start_window_at(cyc + 5, next_tag());
     drain();
+    jitter = 1'b1;
     density_pct = 5;
     seq_delay   = 3 * 64;
     commit(72, 64, 0, 320);
@@ -1038,7 +1042,7 @@ module tb_binner;
   // 975 entries, because step g + 14 starts to arrive only at T_end(g - 2) + 16 * 72, a few
   // cycles before the tables of g - 2 are free.
   task automatic queue_peak_test();
-    localparam int TablesFree = 1023 + 2 * ChPerPort + 23;
+    localparam int TablesFree = 1023 + 2 * ChPerPort + 24;
     localparam int LastStepStart = (QueueSteps + 1) * 72;
     localparam int PeakBound = (QueueSteps - 1) * (ChPerPort + 1)
         + ((TablesFree > LastStepStart) ? TablesFree - LastStepStart : 0);
