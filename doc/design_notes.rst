@@ -72,8 +72,8 @@ them:
 - A pile-up is read, registered and written back over three cycles. The two samples ahead are
   forwarded into the sum, so a run of samples to one input adds up as before.
 - The radix passes read their source two entries ahead. Buffer read, digit select with offset
-  update, and pool write are separate cycles, and the pass still takes one cycle per event, so
-  the lane pipeline keeps its ``3 * ChPerPort + 13`` cycles and the 68-cycle dense sort.
+  update, and pool write are separate cycles, and the pass still takes one cycle per event, so a
+  pass of a dense step takes ``ChPerPort + 3`` cycles.
 - Partial hit counts are 14 bits, enough for four channels of 11 bits each.
 
 The occupancy history stays in the 1P 64x64 macro. In flip-flops it synthesized to 0.36 mm² per
@@ -114,6 +114,18 @@ step time, the trigger latency or any other cycle at the ports, except where not
   step can take next, so the open-step loop only selects registered results. The ingest FIFO
   head is a register. The lowest pending channel is found with a log-depth prefix instead of a
   64-bit borrow chain.
+- Pooling lane flush. The path from the ``stage2_*`` registers through the four-port value and
+  hit sums, the value saturation, the sort digit and the histogram and hit accumulators took
+  about 9 ns after layout. That left no room for the delay cells of hold repair, and the lane's
+  second layout missed setup at the slow corner by 0.30 ns on that path. The summed,
+  saturated event (input index, value and hits) is now registered in ``stage3_entry_q``. The
+  port sums, the saturation compare and the index add lie ahead of that register. The sort
+  digit, the histogram select, increment and write, the hit and event count adders and the
+  event list write lie behind it. The flush of a step takes one cycle more, ``n + 5`` cycles,
+  and the lane pipeline ``3 * ChPerPort + 14`` cycles from the last seal token to the queued
+  descriptor. The RELEASE_DELAY minimum keeps its form (see Parameter changes below) and the
+  tails of ``T_hold`` grow by one cycle. The two halves of the path have not been timed yet,
+  because the lane has not been synthesized or laid out with the register.
 - Binner. The radix pass is pipelined as described above. Descriptors with the same release
   time form a group, and only the first pending entry is compared with the clock, which removes
   32 comparators and a population count. The window timer splits its seal schedule over two
@@ -520,14 +532,14 @@ tables of step ``s``. The head sample of the next step in those tables is taken 
 - The last seal token of ``s`` reaches the binner within ``ChPerPort + 6`` cycles of the timer
   seal, plus three cycles and the port's samples of every earlier step that the same timer seal
   covers. The lane takes it one cycle later, starts the flush a cycle after that and frees the
-  tables within ``ChPerPort + 3`` cycles. For the first step of a timer seal an idle lane
-  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 23``. Each further
+  tables within ``ChPerPort + 4`` cycles. For the first step of a timer seal an idle lane
+  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 24``. Each further
   step of the same seal adds at most ``ChPerPort + 3`` cycles at the port and ends at least 72
   cycles later, so ``Δ`` holds per step when it is counted from ``T_end(s) + 1023``.
-- A busy lane spends at most ``ChPerPort + 4`` cycles (68) per step in its flush and in each
-  sort pass, and the queue refills the tables of ``s + 2`` while the flush of ``s + 1`` runs.
+- A busy lane spends at most ``ChPerPort + 5`` cycles (69) per step in its flush and fewer in
+  each sort pass, and the queue refills the tables of ``s + 2`` while the flush of ``s + 1`` runs.
   Every step lasts at least 72 cycles, so a chain of waits for earlier flushes or list buffers
-  that starts at step ``j`` ends before ``T_end(j) + 1023 + Δ + 68 * (s - j)``, which is below
+  that starts at step ``j`` ends before ``T_end(j) + 1023 + Δ + 69 * (s - j)``, which is below
   ``T_end(s) + 1023 + Δ``. The same bound covers the lagging port's own entries of ``s``,
   because they wait only for ``F(s - 2)``.
 
@@ -549,19 +561,19 @@ holds at most ``N * (ChPerPort + 1)`` entries, where ``N = floor((1023 + Δ) / 7
      - Entries
      - Queue
    * - full
-     - 151
+     - 152
      - 15
      - 975
      - 2P 1024x32 and 4 head entries
    * - small
-     - 39
+     - 40
      - 13
      - 117
      - 128 rows, behavioral model, and 4 head entries
 
 With its two partial tables a port has room for 17 steps at full size, which is
 ``ceil(1023 / 72) + 2``. The count of 15 steps holds for any ``Δ`` up to 200, so the lane may
-free its tables 49 cycles later than derived before the depth is short, and 53 entries stay
+free its tables 48 cycles later than derived before the depth is short, and 53 entries stay
 unused at the peak. An empty step costs one entry, so several steps sealed at once add only
 their seal tokens, which the count above already includes. The count holds outside a queue hold
 (see Overload below) for any RELEASE_DELAY, because it uses only ``HIT_LATENCY <= 1023`` and
@@ -584,15 +596,19 @@ release schedule is affected. Before the queues, a port that ran ahead was held 
 the lanes never carried more work than their two tables. With the queues, a window with HIT_LATENCY
 1023 and one early port leaves up to 15 dense steps queued when it ends. If the next window has a
 lower HIT_LATENCY, the timer seals the old window's last step together with the first steps of the
-new one, and the lane then works through the backlog at up to ``ChPerPort + 4`` cycles per step
+new one, and the lane then works through the backlog at up to ``ChPerPort + 5`` cycles per step
 while each step lasts at least 72. Two dense steps sealed by one timer event fail the same way
 without any queue. We considered holding a port whose queue runs further ahead than the next
 window's RELEASE_DELAY covers, but that brings back the wait that the queue removes and still misses
 the second case. The specification therefore takes the minimum RELEASE_DELAY from ``HL_eff``, the
 largest HIT_LATENCY of the window and of the earlier windows less three cycles for each step in
-between. The credit is three rather than four cycles per step to keep a cycle of margin against the
-handoffs between the flush and the sort passes. The reference model checks the rule, and when it is
-broken every hit still ends exactly once and each late step is counted in RELEASE_MISS.
+between. The credit was set at three rather than four cycles per step to keep a cycle of margin
+against the handoffs between the flush and the sort passes. With the registered flush sum a dense
+flush takes 69 cycles, so a lane gains exactly three cycles per 72-cycle step and the credit has no
+margin per step left. The margin is now the 12 cycles that the minimum leaves above the first step
+of a timer seal, which the specification carries over to every later step of the seal. The
+reference model checks the rule, and when it is broken every hit still ends exactly once and each
+late step is counted in RELEASE_MISS.
 
 Overload
 ~~~~~~~~
@@ -621,12 +637,12 @@ become:
      - ``T_ready``, unchanged
    * - queue hold at full size, one parameter set with RELEASE_DELAY from its minimum up to
        ``22 * P``
-     - 273
+     - 274
    * - queue hold at full size, any other case with ``18 + caps`` below every ``P`` in use
-     - ``T_hold`` of the specification, at most 2674 (RELEASE_DELAY 4095 followed by steps of
+     - ``T_hold`` of the specification, at most 2675 (RELEASE_DELAY 4095 followed by steps of
        ``P = 72``)
    * - queue hold at small size
-     - 51 for any traffic
+     - 52 for any traffic
 
 We count a run from the step ``G`` whose flush holds the port's conditioner, not from the held
 step. Earlier forms of ``T_hold`` counted from the held step and let the first step that the queue
@@ -634,7 +650,7 @@ passed on free the rest of the flush, so a port whose queued steps carry little 
 seal tokens then had no bound. The queue can only be full while ``G - 15`` is still in it, so the
 run ends with the step that gives ``G - 21`` its room, ``G - 37``, whatever the queued steps hold.
 From the end of ``G - 37`` the lanes, the queue and the conditioner need a tail of at most
-``4 * ChPerPort + 17`` cycles, counted stage by stage in the Overload section of the
+``4 * ChPerPort + 18`` cycles, counted stage by stage in the Overload section of the
 specification.
 
 The end of ``G - 37`` is bounded there by induction over the steps, which shows that every step
@@ -646,7 +662,7 @@ every shed step to be shorter than the shortest STEP_PERIOD in use, that is ``18
 that period for the caps of every window. The COMMIT check gives this within one parameter set.
 With one parameter set and ``RELEASE_DELAY <= 22 * P`` a run lasts at most the tail and the hold
 causes no release miss. At small size the pool never fills, only a full descriptor queue holds
-the lanes, and the bound reduces to a tail of ``4 * ChPerPort + 19`` cycles.
+the lanes, and the bound reduces to a tail of ``4 * ChPerPort + 20`` cycles.
 
 The top-level test ``hold_drop_late_end`` places the end of ``G - 37`` as late as a drop allows
 and checks that port 0's longest run ends within the tail after it. The binner unit testbench
@@ -742,11 +758,12 @@ Open points:
   shorter steps that follow.
 - The statement that the conditioners and lanes keep pace with the bounds on the step ends is
   argued from the stage lengths, not proved cycle by cycle.
-- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. The tests at
-  the ``HL_eff`` minimum run it only for their own traffic, and its margin has not been measured.
+- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. Its margin is
+  12 cycles in all and none per step, which is derived and not measured. The tests at the
+  ``HL_eff`` minimum run it only for their own traffic.
 - The depth count of 975 entries is not reached outside a hold. The release of the partial
-  tables bounds the peak at 932 entries (``doc/verification.rst``), and the binner unit test
-  ``queue_late_ports_peak`` reaches 921 with ports that seal at their latest. The top-level
+  tables bounds the peak at 933 entries (``doc/verification.rst``), and the binner unit test
+  ``queue_late_ports_peak`` reaches 922 with ports that seal at their latest. The top-level
   ``lane_hold_*`` tests run 8 dense steps.
 
 Layout

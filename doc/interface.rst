@@ -310,7 +310,7 @@ With ``n`` the step's number of events in the lane (at most ``ChPerPort``), they
      - merges the step's partial tables in ascending input index (value ``min(255, sum)``, hits
        summed) into one of two event lists
      - the seal tokens of all ports and a free event list
-     - at most ``n + 4``
+     - at most ``n + 5``
    * - low pass
      - sorts an event list on the low four value bits into one of two sorted buffers
      - a free sorted buffer
@@ -332,14 +332,14 @@ event. Every GSN gets a step descriptor, an empty step included.
 
 Each port's samples and seal tokens reach the lanes in order through a sample queue of its own,
 which holds 1028 entries at full size and 132 at small size. A port seals each step with at most
-``ChPerPort`` samples and one seal token, and the queue covers ``floor((1023 + 2 * ChPerPort + 23)
+``ChPerPort`` samples and one seal token, and the queue covers ``floor((1023 + 2 * ChPerPort + 24)
 / 72) - 1`` such steps (15 steps, 975 entries, at full size and 13 steps, 117 entries, at small
 size). Together with the two partial tables this covers the longest HIT_LATENCY at the shortest
 STEP_PERIOD, so outside a queue hold (see Overload) the queue takes every sample, and the samples
 of a port never wait because another port has not yet sealed an older step. An empty queue adds
 no cycle to the lane pipeline.
 
-A dense step takes up to 68 cycles in the flush at full size. STEP_PERIOD is therefore at least
+A dense step takes up to 69 cycles in the flush at full size. STEP_PERIOD is therefore at least
 72, because a shorter period would let the lanes fall behind the steps.
 
 Step ``g`` is released at
@@ -363,10 +363,15 @@ steps after the last step with HIT_LATENCY 1023.
 
 The last seal token of a port for step ``g`` reaches the binner at most ``ChPerPort + 6`` cycles
 after ``Tseal(g)``, plus three cycles and the port's samples of each earlier step that the same
-timer seal covers. An idle lane then takes ``3 * ChPerPort + 13`` cycles from the last seal token
-to the queued descriptor. A lower HIT_LATENCY lets one timer seal cover many steps, and a lane
-works through them at the stage lengths above while every step lasts at least 72 cycles. The
-``3 * n(V)`` term is the part of that difference that the rule credits.
+timer seal covers. An idle lane then takes ``3 * ChPerPort + 14`` cycles from the last seal token
+to the queued descriptor, so a step that is sealed alone is queued within ``4 * ChPerPort + 20``
+cycles of ``Tseal(g)``, 12 cycles before the minimum releases it. A lower HIT_LATENCY lets one
+timer seal cover many steps, and a lane works through them at the stage lengths above while every
+step lasts at least 72 cycles. The ``3 * n(V)`` term is the part of that difference that the rule
+credits. The flush is the longest stage, so the step ``j`` steps after the first step of a timer
+seal is queued within ``4 * ChPerPort + 20 + j * (ChPerPort + 5)`` cycles of that seal, and the
+rule releases it no earlier than ``4 * ChPerPort + 32 + 69 * j`` cycles after it. The margin is
+therefore 12 cycles for every ``j`` at full size, and it grows with ``j`` at small size.
 
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
@@ -485,20 +490,20 @@ timer seal of ``G + 1``. Then:
 6. The end of ``G - 37`` frees its pool room in its decision cycle, so the high pass of ``G - 21``
    starts at ``E(G - 37)`` if the lane is otherwise ready. The high pass and the low pass of ``G -
    19`` free their buffers ``ChPerPort + 3`` cycles after they start, and the flush of ``G - 17``
-   frees its partial tables ``ChPerPort + 4`` cycles after it starts. ``G - 15`` then leaves the
+   frees its partial tables ``ChPerPort + 5`` cycles after it starts. ``G - 15`` then leaves the
    queue at one entry per cycle, and the conditioner writes into each freed entry two cycles after
    it was read, so the last sample of ``G`` is written within ``ChPerPort + 2`` cycles, with the
    seal token taken into the conditioner's output register in the same cycle. The seal of ``G + 1``
    starts in the next cycle and takes three, the FIFO pops its head when it ends, and ``hit_ready``
-   rises one cycle later. The tail from ``E(G - 37)`` is therefore at most ``4 * ChPerPort + 17``
+   rises one cycle later. The tail from ``E(G - 37)`` is therefore at most ``4 * ChPerPort + 18``
    cycles.
 
 Without a room wait the queue takes every sample (see Pooling, events and release), so only the
-wait of item 5 can hold the flush of ``G``. No stage takes more than ``ChPerPort + 4`` cycles per
+wait of item 5 can hold the flush of ``G``. No stage takes more than ``ChPerPort + 5`` cycles per
 step, less than ``P``, so when the ends that give room lie at least ``P`` apart, every stage is
 free again before the next step's wait ends. The bounds on these ends derived below lie ``P``
-apart, so a run ends within ``4 * ChPerPort + 17`` cycles after the bound on ``E(G - 37)``, and
-it lasts at most that bound plus ``4 * ChPerPort + 17 - T_end(G + 1)`` cycles. Sparse steps in the
+apart, so a run ends within ``4 * ChPerPort + 18`` cycles after the bound on ``E(G - 37)``, and
+it lasts at most that bound plus ``4 * ChPerPort + 18 - T_end(G + 1)`` cycles. Sparse steps in the
 queue only move ``G`` further from the held step, and the bound moves with it.
 
 It remains to bound ``E(G - 37)``. Let ``W`` be the largest RELEASE_DELAY and ``HL`` the largest
@@ -531,12 +536,12 @@ for ``g - 16`` and item 2 for ``s`` uses item 1 up to ``s + 8``:
 
 With ``s = G - 37`` this gives
 
-``T_hold = max(0, W_eff + D_max - P_30) + 4 * ChPerPort + 17``
+``T_hold = max(0, W_eff + D_max - P_30) + 4 * ChPerPort + 18``
 
 where ``P_30 = T_end(G + 1) - T_end(G - 29)`` is the real time of 30 step periods, at least ``30 *
 P``. The bound does not depend on how many sparse steps the port's queue holds or on how far the
 conditioner trails the head of its FIFO, and it holds with or without release misses and below
-the RELEASE_DELAY minimum as well. Its largest value at full size is 2674, for RELEASE_DELAY 4095
+the RELEASE_DELAY minimum as well. Its largest value at full size is 2675, for RELEASE_DELAY 4095
 followed by steps of ``P = 72``. With larger caps in a window of longer period, the shed steps of
 that window can fall behind the shorter steps that follow, and no bound is given for that case.
 
@@ -550,12 +555,12 @@ At small size at most 37 steps hold pool entries, 296 events, so the pool never 
 full descriptor queue holds the lanes. The queue holds 132 entries and a step takes at most 9, so
 the flush of ``G`` is free once ``G - 14`` has left. That needs the high pass of ``G - 20``, which
 gets its done place two cycles after ``G - 56`` has started, and the stages of item 6 end the run
-within ``4 * ChPerPort + 19`` cycles after the bound on ``S(G - 56)``. Item 1 holds without the room
+within ``4 * ChPerPort + 20`` cycles after the bound on ``S(G - 56)``. Item 1 holds without the room
 wait. ``D_max`` is 46 there, below every ``P``, so item 2 holds without shed mode in the form ``E(s)
 < T_end(s) + W_eff + D_max``, and ``S(G - 56)`` is at most ``T_end(G - 56) + W_eff``. Because
 ``W_eff <= 4095 < 57 * 72``, every run is bounded by
 
-``T_hold = 4 * ChPerPort + 19``
+``T_hold = 4 * ChPerPort + 20``
 
 With one parameter set and ``RELEASE_DELAY <= 22 * P`` every step starts at its release, the
 descriptor queue never fills and no hold occurs.
@@ -568,15 +573,15 @@ descriptor queue never fills and no hold occurs.
      - ``T_hold``
    * - full size, one parameter set at or above its RELEASE_DELAY minimum and with
        ``RELEASE_DELAY <= 22 * P``
-     - 273
+     - 274
    * - full size, any other case with ``18 + caps`` below every ``P``
-     - ``max(0, W_eff + 466 - P_30) + 273``
+     - ``max(0, W_eff + 466 - P_30) + 274``
    * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
-     - 2674
+     - 2675
    * - small size, one parameter set with ``RELEASE_DELAY <= 22 * P``
      - no hold
    * - small size, any other case
-     - 51
+     - 52
 
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest
@@ -1265,8 +1270,8 @@ Changes against the architecture
   small size), so a port that seals its steps early does not wait for a port sealed by the
   timer. RELEASE_DELAY must then also cover an earlier window's longer HIT_LATENCY.
 - Per-port partial tables. Each pooling lane keeps two partial tables per source port, one per
-  GSN parity, so it takes one sample per port per cycle and its pipeline latency stays at
-  ``3 * ChPerPort + 13`` cycles.
+  GSN parity, so it takes one sample per port per cycle and its pipeline latency is
+  ``3 * ChPerPort + 14`` cycles.
 - Commit bit. Shadows are taken into a parameter entry only after COMMIT, so a window that starts
   in the middle of a multi-register update never runs on a mixed set.
 - Paused condition. Paused also requires every opened window's record and the end of init, so a
