@@ -1,33 +1,39 @@
-// Assertions on one pooling lane: pool ring ownership and hit conservation per step.
+// Assertions on one pooling lane: pool ring ownership, stage lengths and hit conservation.
 module cb_bin_lane_chk
   import cb_pkg::*;
   import cb_bin_pkg::*;
 #(
-    parameter int NumPorts = NumPortsFull
+    parameter int NumPorts  = NumPortsFull,
+    parameter int ChPerPort = ChPerPortFull
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic        [NumPorts-1:0] accept_data,
-    input logic        [NumPorts-1:0] in_buf,
-    input sample_t     [NumPorts-1:0] in_data,
-    input logic                       flush_done,
-    input logic                       flush_buf_q,
-    input logic        [   HitsW-1:0] flush_hits_q,
-    input logic                       high_start,
-    input logic        [PoolCntW-1:0] high_count,
-    input logic                       high_done,
-    input logic                       high_dst_en,
-    input logic        [  PoolAw-1:0] high_dst_addr,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic        [ NumPorts-1:0] accept_data,
+    input logic        [ NumPorts-1:0] in_buf,
+    input sample_t     [ NumPorts-1:0] in_data,
+    input logic                        flush_start,
+    input logic        [ChPerPort-1:0] touched_union,
+    input logic                        flush_done,
+    input logic                        flush_buf_q,
+    input logic        [    HitsW-1:0] flush_hits_q,
+    input logic                        low_start,
+    input logic        [ PoolCntW-1:0] low_count,
+    input logic                        low_done,
+    input logic                        high_start,
+    input logic        [ PoolCntW-1:0] high_count,
+    input logic                        high_done,
+    input logic                        high_dst_en,
+    input logic        [   PoolAw-1:0] high_dst_addr,
     // verilator lint_off UNUSEDSIGNAL
     // Whole records are passed in and only their hit and position fields are checked.
-    input pool_entry_t                high_dst_data,
-    input lane_done_t                 high_rec_q,
+    input pool_entry_t                 high_dst_data,
+    input lane_done_t                  high_rec_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [    PoolAw:0] used_q,
-    input logic                       free_valid,
-    input logic        [PoolCntW-1:0] free_count,
-    input logic                       done_valid,
-    input logic                       done_ready
+    input logic        [     PoolAw:0] used_q,
+    input logic                        free_valid,
+    input logic        [ PoolCntW-1:0] free_count,
+    input logic                        done_valid,
+    input logic                        done_ready
 );
 
   // ==========================================================================
@@ -74,6 +80,74 @@ module cb_bin_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       high_dst_en |-> (PoolAw + 1)'(write_offset) < held_q)
   else $error("pool write at %0d over an entry not yet freed", high_dst_addr);
+
+  // ==========================================================================
+  // STAGE LENGTHS
+  // ==========================================================================
+  // A stage of n events ends in its cycle n + 4 (flush, at most) or n + 2 (each pass), counted
+  // from 0 at its start, so it takes n + 5 or n + 3 cycles with the start.
+  logic                flush_busy_q;
+  logic [PoolCntW-1:0] flush_events_q;
+  logic [PoolCntW-1:0] flush_age_q;
+  logic                low_busy_q;
+  logic [PoolCntW-1:0] low_events_q;
+  logic [PoolCntW-1:0] low_age_q;
+  logic                high_busy_q;
+  logic [PoolCntW-1:0] high_events_q;
+  logic [PoolCntW-1:0] high_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_busy_q <= 1'b0;
+      low_busy_q   <= 1'b0;
+      high_busy_q  <= 1'b0;
+    end else begin
+      if (flush_start) begin
+        flush_busy_q   <= 1'b1;
+        flush_events_q <= PoolCntW'($countones(touched_union));
+        flush_age_q    <= PoolCntW'(1);
+      end else if (flush_done) begin
+        flush_busy_q <= 1'b0;
+      end else if (flush_busy_q) begin
+        flush_age_q <= flush_age_q + 1'b1;
+      end
+
+      if (low_start) begin
+        low_busy_q   <= 1'b1;
+        low_events_q <= low_count;
+        low_age_q    <= PoolCntW'(1);
+      end else if (low_done) begin
+        low_busy_q <= 1'b0;
+      end else if (low_busy_q) begin
+        low_age_q <= low_age_q + 1'b1;
+      end
+
+      if (high_start) begin
+        high_busy_q   <= 1'b1;
+        high_events_q <= high_count;
+        high_age_q    <= PoolCntW'(1);
+      end else if (high_done) begin
+        high_busy_q <= 1'b0;
+      end else if (high_busy_q) begin
+        high_age_q <= high_age_q + 1'b1;
+      end
+    end
+  end
+
+  a_flush_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_done |-> flush_busy_q && flush_age_q <= flush_events_q + PoolCntW'(4))
+  else $error("flush of %0d events ends in its cycle %0d", flush_events_q, flush_age_q);
+
+  a_low_pass_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_done |-> low_busy_q && low_age_q == low_events_q + PoolCntW'(2))
+  else $error("low pass of %0d events ends in its cycle %0d", low_events_q, low_age_q);
+
+  a_high_pass_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      high_done |-> high_busy_q && high_age_q == high_events_q + PoolCntW'(2))
+  else $error("high pass of %0d events ends in its cycle %0d", high_events_q, high_age_q);
 
   // ==========================================================================
   // HIT CONSERVATION
@@ -127,16 +201,22 @@ module cb_bin_lane_chk
 endmodule
 
 bind cb_pool_lane cb_bin_lane_chk #(
-    .NumPorts(NumPorts)
+    .NumPorts (NumPorts),
+    .ChPerPort(ChPerPort)
 ) u_lane_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .accept_data  (accept_data),
     .in_buf       (in_buf),
     .in_data      (in_data),
+    .flush_start  (flush_start),
+    .touched_union(touched_union),
     .flush_done   (flush_done),
     .flush_buf_q  (flush_buf_q),
     .flush_hits_q (flush_hits_q),
+    .low_start    (low_start),
+    .low_count    (list_slot_q[list_rd_q].count),
+    .low_done     (low_done),
     .high_start   (high_start),
     .high_count   (high_count),
     .high_done    (high_done),

@@ -411,6 +411,8 @@ module cb_time_binner_fv
     logic [LocalW-1:0] flush_index;
     logic stage2_valid;
     logic [NumPorts-1:0][HitsW-1:0] stage2_hits;
+    logic stage3_valid;
+    logic [HitsW-1:0] stage3_hits;
 
     logic [1:0] list_full;
     logic list_wr;
@@ -464,6 +466,8 @@ module cb_time_binner_fv
     assign flush_index = u_binner.g_lane[k].u_lane.flush_index_q;
     assign stage2_valid = u_binner.g_lane[k].u_lane.stage2_valid_q;
     assign stage2_hits = u_binner.g_lane[k].u_lane.stage2_hits_q;
+    assign stage3_valid = u_binner.g_lane[k].u_lane.stage3_valid_q;
+    assign stage3_hits = u_binner.g_lane[k].u_lane.stage3_entry_q.hits;
 
     assign list_full = u_binner.g_lane[k].u_lane.list_full_q;
     assign list_wr = u_binner.g_lane[k].u_lane.list_wr_q;
@@ -551,12 +555,13 @@ module cb_time_binner_fv
           end
           if (stage2_valid) held_lane[k] += HeldW'(stage2_hits[p]);
         end
+        if (stage3_valid) held_lane[k] += HeldW'(stage3_hits);
         held_lane[k] += HeldW'(u_binner.g_lane[k].u_lane.flush_hits_q);
         if (CountsMasked) held_lane[k] += HeldW'(u_binner.g_lane[k].u_lane.flush_masked_q);
         port_ok[k] &= !list_full[list_wr];
         if (stage1_valid) port_ok[k] &= !remaining[flush_index];
       end else begin
-        port_ok[k] &= !stage1_valid && !stage2_valid;
+        port_ok[k] &= !stage1_valid && !stage2_valid && !stage3_valid;
       end
     end
 

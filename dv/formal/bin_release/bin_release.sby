@@ -1,8 +1,8 @@
-# Bounded: depth 21, which takes a step of up to two events per lane from its first sample to
+# Bounded: depth 22, which takes a step of up to two events per lane from its first sample to
 # its popped descriptor. Same harness as bin_conservation, with the released side checked.
 [options]
 mode bmc
-depth 21
+depth 22
 timeout 600
 
 [engines]
