@@ -747,7 +747,8 @@ transferred in that cycle, and is counted in RECORDS_DROPPED with interrupt stat
    * - 60
      - degraded (a step of the window ran in shed mode)
    * - 61
-     - poisoned (uncorrectable weight error or membrane parity error in the window)
+     - poisoned (uncorrectable weight error or membrane parity error in a step of the window,
+       see Errors)
    * - 62
      - closed by end-of-sequence (``eos`` seen while the window was open)
    * - 63
@@ -1200,8 +1201,9 @@ every access and only the rows its events need (Wrec rows only when the carry is
      - written back, SCRUB_CORRECTED, interrupt status ``SEC``
    * - scrubber finds two flipped bits
      - SCRUB_DED, interrupt status ``DED``, no write-back
-   * - membrane parity error
-     - the window is poisoned, PARITY_ERRORS, interrupt status ``PARITY``
+   * - a compare reads a membrane word with odd parity
+     - the word is used as read, the window in progress is poisoned, PARITY_ERRORS, interrupt
+       status ``PARITY``
 
 A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. The datapath read has
 absolute priority over the scrubber, which walks the rows only in free cycles while CTRL.SCRUB_EN
@@ -1214,11 +1216,36 @@ the write that sets SCRUB_EN completes, every row of a core with ``N`` rows is r
 SCRUB_DED and interrupt status SEC or DED by ``t + 16``. ``N`` counts the rows that the core holds
 under Arithmetic, 448 in cores 0 to 3, 320 in core 4 and 256 in the others at full size.
 
-A layer's fire compare in cycle ``f`` reads the layer's membrane rows, and the decay unit writes
-the updated rows back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f``
-to ``f + 6`` is therefore overwritten by the write-back and is never seen, and a change from
-``f + 7`` on is read by the next step's compare of that layer. Only the rows of the layer being
-compared are written back.
+Every core keeps one membrane row for each layer it hosts. Row 0 holds layer 1. Row 1 holds layer 2
+in the cores that host it and the classes in the readout core (core 4, or core 1 at the small
+size). A row has one word per lane, the 16-bit membrane and above it a parity bit that makes the 17
+bits even. Rows are kept in stores of four lanes, lane ``l`` in store ``l / 4`` at bits
+``17 * (l % 4) + 16`` (parity) down to ``17 * (l % 4)``.
+
+A layer's fire compare in cycle ``f`` reads the layer's membrane row, and the decay unit writes the
+updated row back with fresh parity in cycle ``f + 7``. A membrane bit changed in cycles ``f`` to
+``f + 6`` is therefore overwritten by the write-back and is never seen, and a change from ``f + 7``
+on is read by the next step's compare of that layer. Only the row of the layer being compared is
+written back. In a core with two layers each row follows this rule with its own compare, so a
+change of row 1 after the first compare and before the second is read by the second compare of the
+same step.
+
+A compare that finds a word with odd parity uses it as read. The parity bit is dropped and the 16
+stored bits, the changed bit among them, are the membrane ``m`` of that lane. The lane then runs as
+in any other step, so it can spike and reset from ``v``, and its decayed value is written back with
+fresh parity. The changed value is thus carried into the later steps of the window, and the error
+is reported once. In the window's last step 0 is written back as usual. A readout lane takes its
+class value or count from the same ``v``, and the decision and trigger follow from it. Two changed
+bits in one word leave its parity even, so they are not detected and the word is used as read with
+no error.
+
+Each compare of one core that finds at least one word with odd parity is one parity error, an event
+of cycle ``f``. It adds 1 to PARITY_ERRORS and sets interrupt status ``PARITY``. Several lanes of a
+core in one compare count once, while two cores in the same compare or the two compares of a core
+with two layers count separately. The record of the window that the step belongs to has its
+poisoned bit (61) set, also when the compare is the readout compare of the window's last step. A
+parity error leaves the degraded bit (60) and every other record field as the values read give
+them.
 
 Requests that meet
 ------------------
