@@ -107,21 +107,14 @@ module cb_tb_ff_probe #(
 ) (
     input logic clk
 );
-  int flip_addr;
-  int flip_bit;
-  int flips_asked;
-  int flips_done;
-
-  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
-  // that edge and never races it
-  always @(posedge clk) begin
-    if (flips_asked != flips_done) begin
-      flips_done = flips_asked;
-      #1 cb_ram_ff.mem[flip_addr][flip_bit] = ~cb_ram_ff.mem[flip_addr][flip_bit];
-    end
-  end
-
+  // In Verilator every instance of one parameter set shares a single copy of a class declared in
+  // the module, so a method that touched the module's variables would reach one fixed instance.
+  // The handle keeps the request, and each instance applies its own.
   class ff_handle extends cb_tb_pkg::cb_mem_handle;
+    int addr;
+    int bit_index;
+    int asked;
+
     virtual function int width();
       return Width;
     endfunction
@@ -132,19 +125,29 @@ module cb_tb_ff_probe #(
 
     // Takes effect at the next rising edge
     virtual function void flip(int addr, int bit_index);
-      flip_addr = addr;
-      flip_bit  = bit_index;
-      flips_asked++;
+      this.addr = addr;
+      this.bit_index = bit_index;
+      asked++;
     endfunction
   endclass
+
+  ff_handle handle = new();
+  int flips_done;
+
+  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
+  // that edge and never races it
+  always @(posedge clk) begin
+    if (handle.asked != flips_done) begin
+      flips_done = handle.asked;
+      #1
+      cb_ram_ff.mem[handle.addr][handle.bit_index] =
+          ~cb_ram_ff.mem[handle.addr][handle.bit_index];
+    end
+  end
 
   function automatic string path();
     return $sformatf("%m");
   endfunction
 
-  initial begin
-    ff_handle handle;
-    handle = new();
-    cb_tb_pkg::ff_probes[path()] = handle;
-  end
+  initial cb_tb_pkg::ff_probes[path()] = handle;
 endmodule
