@@ -245,6 +245,13 @@ module tb_core;
   // ==========================================================================
   // MONITORS
   // ==========================================================================
+  // Cycle c ends at the edge where cyc still reads c
+  int cyc = 0;
+  int cmp_cycle[NumCores][3];
+  int parity_cycles[NumCores][$];
+
+  always @(posedge clk) cyc <= cyc + 1;
+
   for (genvar c = 0; c < NumCores; c++) begin : g_mon
     logic    fire_valid_c;
     layer_e  fire_layer_c;
@@ -261,6 +268,8 @@ module tb_core;
     assign wb_row_c      = g_core[c].u_core.u_neuron.wb_row;
 
     always @(posedge clk) begin
+      if (rst_n && fire_valid_c) cmp_cycle[c][int'(fire_layer_c)] = cyc;
+      if (rst_n && stat.parity[c]) parity_cycles[c].push_back(cyc);
       if (rst_n && fire_valid_c) begin
         if (exp_fire[c].size() == 0) check(0, $sformatf("core %0d unexpected compare", c));
         else begin
@@ -407,8 +416,8 @@ module tb_core;
   // ==========================================================================
   // STEP
   // ==========================================================================
-  // The bus follows the sequencer's step timeline: compares at S+n_in+6, S+n_in+n_s1+12 and
-  // S+n_in+n_s1+n_s2+17, events from S+3, S+n_in+8 and S+n_in+n_s1+13.
+  // The bus follows the sequencer's step timeline: compares at S+n_in+6, S+n_in+n_s1+11 and
+  // S+D-2, events from S+3, S+n_in+8 and S+n_in+n_s1+13.
   task automatic run_step(input int pq_index, input bit last, input int in_index[$],
                           input int in_value[$]);
     win_params_t p;
@@ -543,11 +552,11 @@ module tb_core;
         ev_src   <= 8'(s2[t-ro_first]);
         ev_carry <= recur;
       end
-      if (t == n_in + 6 || t == n_in + s1.size() + 12 || t == duration - 1) begin
+      if (t == n_in + 6 || t == n_in + s1.size() + 11 || t == duration - 2) begin
         fire_valid <= 1'b1;
         fire_last  <= last;
         if (t == n_in + 6) fire_phase <= PhaseL1;
-        else if (t == duration - 1) fire_phase <= PhaseRo;
+        else if (t == duration - 2) fire_phase <= PhaseRo;
         else fire_phase <= PhaseL2;
       end
     end
@@ -799,6 +808,233 @@ module tb_core;
     for (int c = 0; c < NumCores - 1; c++) check(cnt_parity[c] == 0, "no parity error elsewhere");
   endtask
 
+  // ==========================================================================
+  // MEMBRANE FLIPS
+  // ==========================================================================
+  // Row 0 of a core's membrane store is layer 1, row 1 layer 2 or the readout. Lane l sits in
+  // store l / 4 at bits 17 * (l % 4) + 16 (parity) down to 17 * (l % 4).
+  int mflip_core;
+  int mflip_row;
+  int mflip_lane;
+  int mflip_bit;
+  event mflip_event;
+  event snap_event;
+  logic [MemW:0] mem_snap[NumCores][2][CoreLanes];
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_mflip
+    localparam int Rows = (c <= RoCore) ? 2 : 1;
+    for (genvar g = 0; g < CoreLanes / 4; g++) begin : g_store
+      always @(mflip_event) begin
+        if (mflip_core == c && mflip_lane / 4 == g) begin
+          g_core[c].u_core.u_neuron.g_membrane[g].u_membrane.mem[mflip_row][
+              17*(mflip_lane%4)+mflip_bit] ^= 1'b1;
+        end
+      end
+
+      always @(snap_event) begin
+        for (int r = 0; r < Rows; r++) begin
+          for (int k = 0; k < 4; k++) begin
+            mem_snap[c][r][4*g+k] = g_core[c].u_core.u_neuron.g_membrane[g].u_membrane.mem[r][
+                17*k+:17];
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int flipped(input int value, input int bit_index);
+    logic [MemW-1:0] word;
+    word = MemW'(value);
+    if (bit_index < MemW) word[bit_index] = ~word[bit_index];
+    return int'($signed(word));
+  endfunction
+
+  // The flip lands one time unit after the edge that ends cycle c, behind the store's own write
+  // of that edge, so it is a change in cycle c
+  task automatic flip_membrane(input int cycle, input int core, input int row, input int lane,
+                               input int bit_index);
+    check(cyc <= cycle + 1, $sformatf("membrane flip for cycle %0d placed in cycle %0d", cycle,
+                                      cyc));
+    while (cyc < cycle + 1) begin
+      @(posedge clk);
+      #1;
+    end
+    mflip_core = core;
+    mflip_row  = row;
+    mflip_lane = lane;
+    mflip_bit  = bit_index;
+    ->mflip_event;
+    #1;
+  endtask
+
+  task automatic wait_compare(input int core, input layer_e layer, output int cycle);
+    while (cmp_cycle[core][int'(layer)] < 0) begin
+      @(posedge clk);
+      #1;
+    end
+    cycle = cmp_cycle[core][int'(layer)];
+  endtask
+
+  task automatic clear_flip_marks();
+    foreach (cmp_cycle[c, l]) cmp_cycle[c][l] = -1;
+    foreach (parity_cycles[c]) parity_cycles[c].delete();
+  endtask
+
+  // Every stored membrane word holds the model's value with even parity
+  task automatic check_membranes(input string what);
+    int bad;
+    bad = 0;
+    ->snap_event;
+    #1;
+    for (int c = 0; c < NumCores; c++) begin
+      for (int l = 0; l < CoreLanes; l++) begin
+        logic [MemW-1:0] value;
+        value = MemW'(m1[c*CoreLanes+l]);
+        bad += int'(mem_snap[c][0][l] != {^value, value});
+        if (c < RoCore) begin
+          value = MemW'(m2[c*CoreLanes+l]);
+          bad += int'(mem_snap[c][1][l] != {^value, value});
+        end else if (c == RoCore) begin
+          value = MemW'(mro[l]);
+          bad += int'(mem_snap[c][1][l] != {^value, value});
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d membrane words differ from the model", what, bad));
+  endtask
+
+  function automatic string cycle_list(input int cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[i]) text = {text, $sformatf(" %0d", cycles[i])};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  task automatic check_parity_cycles(input string what, input int core, input int expected[$]);
+    check(parity_cycles[core] == expected, $sformatf(
+          "%s: core %0d parity errors in cycles%s, expected%s", what, core,
+          cycle_list(parity_cycles[core]), cycle_list(expected)));
+  endtask
+
+  // Flips of core 0's layer 2 row in its compare cycle f2 = f1 + 5, in f1 + 6 and in f2 + 6 are
+  // all overwritten by the write-back in f2 + 7, so no core reports them.
+  task automatic test_flip_overwritten();
+    int none[$];
+    int f1;
+    int f2;
+    string what;
+    what = "layer 2 row flipped from its compare to its write-back";
+    repeat (12) @(posedge clk);
+    clear_flip_marks();
+    fork
+      run_step(0, 1'b0, none, none);
+      begin
+        wait_compare(0, LayerL1, f1);
+        flip_membrane(f1 + 5, 0, 1, 0, 3);
+        flip_membrane(f1 + 6, 0, 1, 1 % CoreLanes, 9);
+        wait_compare(0, LayerL2, f2);
+        flip_membrane(f2 + 6, 0, 1, 2 % CoreLanes, MemW);
+      end
+    join
+    check(f2 == f1 + 5, $sformatf("%s: compares in %0d and %0d, expected 5 apart", what, f1, f2));
+    repeat (12) @(posedge clk);
+    check_membranes(what);
+    run_step(0, 1'b1, none, none);
+    repeat (12) @(posedge clk);
+    for (int c = 0; c < NumCores; c++) check_parity_cycles(what, c, none);
+    check_membranes({what, ", after the last step"});
+  endtask
+
+  // A flip of core 0's layer 2 row in E + 3 of a window's last step is read by the next window's
+  // layer 2 compare, which uses the value as read, spikes from it and writes back the decayed
+  // reset value with fresh parity. The changed value reaches the window's second step.
+  task automatic test_flip_next_window();
+    int none[$];
+    int f_ro;
+    int f2;
+    int lane;
+    int spiked;
+    string what;
+    what = "layer 2 row flipped in E + 3";
+    lane = 1 % CoreLanes;
+    repeat (12) @(posedge clk);
+    clear_flip_marks();
+    fork
+      run_step(0, 1'b1, none, none);
+      begin
+        wait_compare(RoCore, LayerRo, f_ro);
+        flip_membrane(f_ro + 5, 0, 1, lane, 13);
+      end
+    join
+    repeat (4) @(posedge clk);
+    ->snap_event;
+    #1;
+    check(mem_snap[0][1][lane] == 17'h02000, $sformatf(
+          "%s: stored word %h after the flip, expected 02000", what, mem_snap[0][1][lane]));
+    for (int c = 0; c < NumCores; c++) check_parity_cycles({what, ", first window"}, c, none);
+    m2[lane] = flipped(m2[lane], 13);
+    clear_flip_marks();
+    spiked = spikes2;
+    run_step(0, 1'b0, none, none);
+    f2 = cmp_cycle[0][int'(LayerL2)];
+    check(spikes2 == spiked + 1 && m2[lane] != 0, $sformatf(
+          "%s: %0d layer 2 spikes from the changed membrane, which keeps %0d", what,
+          spikes2 - spiked, m2[lane]));
+    run_step(0, 1'b1, '{0, 1}, '{90, 40});
+    repeat (12) @(posedge clk);
+    check_parity_cycles(what, 0, '{f2 + 1});
+    for (int c = 1; c < NumCores; c++) check_parity_cycles(what, c, none);
+    check_membranes({what, ", after the next window"});
+  endtask
+
+  // One step with changes that the compares read in different ways: two bits of one layer 1
+  // word of the last core before the step (even parity, used as read with no error), two lanes
+  // of core 0's layer 2 row between its two compares (one error), core 0's layer 1 row in
+  // f1 + 2 (overwritten) and a class of the readout row before the readout compare.
+  task automatic test_flip_compares();
+    int none[$];
+    int f1;
+    int f2;
+    int f_ro;
+    int last_core;
+    int last_lane;
+    string what;
+    what = "flips read by the compares of one step";
+    last_core = NumCores - 1;
+    last_lane = CoreLanes - 1;
+    repeat (12) @(posedge clk);
+    clear_flip_marks();
+    flip_membrane(cyc, last_core, 0, 2, 3);
+    flip_membrane(cyc, last_core, 0, 2, 5);
+    m1[last_core*CoreLanes+2] = flipped(flipped(m1[last_core*CoreLanes+2], 3), 5);
+    m2[0] = flipped(m2[0], 13);
+    m2[last_lane] = flipped(m2[last_lane], 0);
+    mro[2] = flipped(mro[2], 12);
+    fork
+      run_step(0, 1'b0, none, none);
+      begin
+        wait_compare(0, LayerL1, f1);
+        flip_membrane(f1 + 2, 0, 1, 0, 13);
+        flip_membrane(f1 + 2, 0, 1, last_lane, 0);
+        flip_membrane(f1 + 2, 0, 0, 1, 9);
+        wait_compare(0, LayerL2, f2);
+        flip_membrane(f2 + 2, RoCore, 1, 2, 12);
+        wait_compare(RoCore, LayerRo, f_ro);
+      end
+    join
+    repeat (12) @(posedge clk);
+    check_membranes(what);
+    check_parity_cycles(what, 0, '{f2 + 1});
+    check_parity_cycles(what, RoCore, '{f_ro + 1});
+    for (int c = 1; c < NumCores; c++) if (c != RoCore) check_parity_cycles(what, c, none);
+    clear_flip_marks();
+    run_step(0, 1'b1, none, none);
+    repeat (12) @(posedge clk);
+    for (int c = 0; c < NumCores; c++) check_parity_cycles({what, ", last step"}, c, none);
+    check_membranes({what, ", after the last step"});
+    check_state_zero(what);
+  endtask
+
   // Every stored bit position is hit in some core and row of layer 1 weights.
   task automatic test_sec_sweep();
     int before_sec  [NumCores];
@@ -1006,6 +1242,9 @@ module tb_core;
     test_scrub();
     test_scrub_cancel();
     test_parity();
+    test_flip_overwritten();
+    test_flip_next_window();
+    test_flip_compares();
 
     // Reload the rows the directed cases changed, then finish with mixed windows
     paused = 1'b1;
