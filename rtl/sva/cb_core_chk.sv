@@ -1,4 +1,4 @@
-// Assertions on the weight pipeline, macro sharing, error pulses, scrub write-back and carry.
+// Assertions on the weight pipeline, macro sharing, errors, scrub write-back, carry and membranes.
 module cb_core_chk
   import cb_pkg::*;
 #(
@@ -6,7 +6,8 @@ module cb_core_chk
     parameter int NumCores = NumCoresFull,
     parameter int NumTargets = NumPortsFull + NumCoresFull,
     parameter int Target = 0,
-    parameter int Groups = 4
+    parameter int Groups = 4,
+    parameter int Lanes = 16
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -38,7 +39,11 @@ module cb_core_chk
     input logic   [    Groups-1:0] rec_sel,
     input logic                    sec,
     input logic                    ded,
-    input logic                    parity
+    input logic                    parity,
+    input logic   [Lanes*17-1:0]   mem_rd_row,
+    input logic                    mem_wr_en,
+    input logic                    mem_wr_slot,
+    input logic                    init
 );
 
   localparam bit HostsL2 = Core < NumCores / 2;
@@ -160,6 +165,23 @@ module cb_core_chk
   a_recurrent_copies :
   assert property (rec_sel == {Groups{HostsL2 && cmp_layer == LayerL2}});
 
+  // ==========================================================================
+  // MEMBRANE ROWS
+  // ==========================================================================
+  // One parity error per compare that reads at least one odd word, and a write-back only into
+  // the row of the layer compared seven cycles before
+  logic odd_word;
+
+  always_comb begin
+    odd_word = 1'b0;
+    for (int l = 0; l < Lanes; l++) odd_word |= ^mem_rd_row[17*l+:17];
+  end
+
+  a_parity_exact :
+  assert property (parity == $past(fire_hosted && odd_word));
+  a_writeback_row :
+  assert property (mem_wr_en && !init |-> mem_wr_slot == $past(layer_slot, 7));
+
 endmodule
 
 // The weight pipeline and macro sharing are observed inside the synapse memory and the
@@ -169,7 +191,8 @@ bind cb_core_slice cb_core_chk #(
     .NumCores  (NumCores),
     .NumTargets(NumTargets),
     .Target    (Target),
-    .Groups    ((CoreLanes < 4) ? 1 : CoreLanes / 4)
+    .Groups    ((CoreLanes < 4) ? 1 : CoreLanes / 4),
+    .Lanes     (CoreLanes)
 ) u_core_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -201,5 +224,9 @@ bind cb_core_slice cb_core_chk #(
     .rec_sel     (u_neuron.rec_sel_q),
     .sec         (stat.sec[Core]),
     .ded         (stat.ded[Core]),
-    .parity      (stat.parity[Core])
+    .parity      (stat.parity[Core]),
+    .mem_rd_row  (u_neuron.mem_rd_row),
+    .mem_wr_en   (u_neuron.mem_wr_en),
+    .mem_wr_slot (1'(u_neuron.mem_wr_slot)),
+    .init        (u_neuron.init_q)
 );
