@@ -133,8 +133,6 @@ TESTS = [
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
-    ("membrane_flip_traffic", "small"): "flips of slot 1 of core 0 are seen at the readout "
-                                         "compare and missed by the next window, cause not found",
     ("scrub_walk_bound", "full"): "SCRUB_DED does not move in the counter runs after the first "
                                   "case's rows are reloaded, cause not found",
     ("scrub_walk_bound", "small"): "the scrubber of core 0 shows no flip in rows 20 to 27, cause "

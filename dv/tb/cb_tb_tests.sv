@@ -3382,9 +3382,9 @@ package cb_tb_tests_pkg;
     // Each case flips one stored membrane bit around step 1 of a two-step window F, with window
     // N behind it. A flip before a compare poisons the window of that step, one from the compare
     // to the cycle before its write-back is overwritten, and a later one is read by N. Core 7
-    // hosts layer 1 alone. At small size core 0 also hosts layer 2 and the layer of the flipped
-    // slot is not specified, so the cases are placed where both layers give the same outcome,
-    // and the set cycle of PARITY is checked as a range.
+    // hosts layer 1 alone. At small size core 0 also hosts layer 2, and the cases are placed
+    // where both of its compares give the same outcome, so the set cycle of PARITY is checked as
+    // a range.
     task test_membrane_flip_windows();
       bit full = ch_per_port == ChPerPortFull;
       int core = full ? 7 : 0;
