@@ -1227,8 +1227,8 @@ updated row back with fresh parity in cycle ``f + 7``. A membrane bit changed in
 ``f + 6`` is therefore overwritten by the write-back and is never seen, and a change from ``f + 7``
 on is read by the next step's compare of that layer. Only the row of the layer being compared is
 written back. In a core with two layers each row follows this rule with its own compare, so a
-change of row 1 after the first compare and before the second is read by the second compare of the
-same step.
+change of row 1 from the first compare's cycle to the cycle before the second is read by the second
+compare of the same step.
 
 A compare that finds a word with odd parity uses it as read. The parity bit is dropped and the 16
 stored bits, the changed bit among them, are the membrane ``m`` of that lane. The lane then runs as
@@ -1244,8 +1244,8 @@ of cycle ``f``. It adds 1 to PARITY_ERRORS and sets interrupt status ``PARITY``.
 core in one compare count once, while two cores in the same compare or the two compares of a core
 with two layers count separately. The record of the window that the step belongs to has its
 poisoned bit (61) set, also when the compare is the readout compare of the window's last step. A
-parity error leaves the degraded bit (60) and every other record field as the values read give
-them.
+parity error does not set the degraded bit (60), and the other fields follow from the values as
+read.
 
 Requests that meet
 ------------------
