@@ -989,8 +989,9 @@ module tb_core;
 
   // One step with changes that the compares read in different ways: two bits of one layer 1
   // word of the last core before the step (even parity, used as read with no error), two lanes
-  // of core 0's layer 2 row between its two compares (one error), core 0's layer 1 row in
-  // f1 + 2 (overwritten) and a class of the readout row before the readout compare.
+  // of core 0's layer 2 row in f1 and f1 + 2, before its second compare (one error), core 0's
+  // layer 1 row in f1 + 2 (overwritten) and a class of the readout row before the readout
+  // compare.
   task automatic test_flip_compares();
     int none[$];
     int f1;
@@ -1014,8 +1015,8 @@ module tb_core;
       run_step(0, 1'b0, none, none);
       begin
         wait_compare(0, LayerL1, f1);
+        flip_membrane(f1, 0, 1, last_lane, 0);
         flip_membrane(f1 + 2, 0, 1, 0, 13);
-        flip_membrane(f1 + 2, 0, 1, last_lane, 0);
         flip_membrane(f1 + 2, 0, 0, 1, 9);
         wait_compare(0, LayerL2, f2);
         flip_membrane(f2 + 2, RoCore, 1, 2, 12);
