@@ -133,8 +133,6 @@ TESTS = [
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
-    ("membrane_flip_traffic", "small"): "flips of slot 1 of core 0 are seen at the readout "
-                                         "compare and missed by the next window, cause not found",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
