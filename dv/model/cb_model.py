@@ -25,7 +25,8 @@ POOL_DEPTH = 1024
 DESC_DEPTH = 32
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
-MEMBRANE_WRITE_BACK = 7  # a layer's membrane rows are written back in f + 7 of its compare
+MEMBRANE_WRITE_BACK = 7  # a layer's membrane row is written back in f + 7 of its compare
+MEMBRANE_WORD = 17  # membrane and parity bit of one lane
 STEP_TAIL = 5  # readout write-back, the last result of a step: compare E - 2, write-back 7 later
 
 # Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
@@ -440,7 +441,7 @@ class Engine:
         self.trig_pending = []
         self.state = None
         self.running = None
-        self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, slot, bit)
+        self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, row, bit)
         self.membrane_undecided = []  # (cycle, core, reason)
         self.membrane_lost = []  # (cycle, core, gsn of the write-back)
         self.reads = []
@@ -1028,60 +1029,55 @@ class Engine:
                     data[position, half * 8:min(lanes, half * 8 + 8)] = 0
         return data.reshape(-1)
 
-    def membrane_compares(self, core, start, n_in, n_s1, end):
-        """Fire compares of the layers a core hosts in a step. The layer of a membrane slot is
-        not specified, so a core that hosts layer 2 or the readout as well gives two."""
-        compares = [start + n_in + 6]
-        if core < self.geo.l2_cores:
-            compares.append(start + n_in + n_s1 + 11)
-        elif core == self.geo.ro_core:
-            compares.append(end - 2)
-        return compares
+    def membrane_cores(self, layer):
+        """Cores that hold a layer's membrane row: layer 1 in row 0 of every core, layer 2 in
+        row 1 of the layer 2 cores and the classes in row 1 of the readout core."""
+        if layer == 0:
+            return range(self.geo.cores), 0
+        if layer == 1:
+            return range(self.geo.l2_cores), 1
+        return [self.geo.ro_core], 1
 
-    def read_membrane_flips(self, step, start, n_in, n_s1, end, done):
-        """Every stored membrane is read by its layer's compare f in every step and written back
-        in f + 7. A flip of cycle c belongs to this step when c lies before f, is overwritten
-        when it lies in f to f + 6 and goes to a later step from f + 7 on. A slot of a core with
-        two layers is placed only where both of them give the same outcome."""
+    def read_membrane_row(self, step, layer, compare, membranes):
+        """A layer's compare in cycle compare reads its row, and the row is written back in
+        compare + 7. A flip of cycle c is read when c lies before the compare, is overwritten
+        when it lies in compare to compare + 6 and waits for a later compare from compare + 7
+        on. Bit 17 * lane + k of a row is bit k of the lane's word, with the parity in k = 16.
+        A word with odd parity is used as read, and each core with such a word counts once."""
+        cores, row = self.membrane_cores(layer)
+        lanes = self.geo.lanes
         kept = []
         words = {}
         for flip in self.membrane_flips:
-            cycle, core, slot, bit = flip
-            compares = self.membrane_compares(core, start, n_in, n_s1, end)
-            outcomes = {"read" if cycle < compare else
-                        "lost" if cycle < compare + MEMBRANE_WRITE_BACK else "later"
-                        for compare in compares}
-            if outcomes == {"later"}:
+            cycle, core, flip_row, bit = flip
+            if core not in cores or flip_row != row or cycle >= compare + MEMBRANE_WRITE_BACK:
                 kept.append(flip)
             elif cycle < INIT_CYCLES:
                 self.membrane_undecided.append((cycle, core, "lies in init, which clears the "
                                                 "membranes in cycles that are not specified"))
-            elif len(outcomes) > 1:
-                self.membrane_undecided.append((
-                    cycle, core, "lies between the compares %s of GSN %d and their write-backs, "
-                    "and the layer of its slot is not specified" % (
-                        " and ".join(map(str, compares)), step.gsn)))
-            elif outcomes == {"lost"}:
+            elif cycle >= compare:
                 self.membrane_lost.append((cycle, core, step.gsn))
+            elif bit >= MEMBRANE_WORD * lanes:
+                self.membrane_undecided.append((cycle, core, "is bit %d of a row of %d lanes"
+                                                % (bit, lanes)))
             else:
-                words.setdefault(core, {}).setdefault((slot, bit), []).append(cycle)
+                words.setdefault((core, bit // MEMBRANE_WORD), set()).symmetric_difference_update(
+                    {bit % MEMBRANE_WORD})
         self.membrane_flips = kept
 
-        # Two flips of one stored bit cancel. Other pairs may share a parity word.
-        for core, history in sorted(words.items()):
-            flipped = [cycles[0] for cycles in history.values() if len(cycles) % 2]
-            if len(flipped) > 1:
-                self.membrane_undecided.append((min(flipped), core, "is one of %d flipped bits "
-                                                "read by GSN %d, which may share a parity word"
-                                                % (len(flipped), step.gsn)))
-                continue
-            if not flipped:
-                continue
-            compares = self.membrane_compares(core, start, n_in, n_s1, end)
-            self.count("PARITY_ERRORS", compares[0], bound=done)
+        membranes = membranes.copy()
+        failed = set()
+        for (core, lane), bits in sorted(words.items()):
+            neuron = lane if layer == 2 else core * lanes + lane
+            change = sum(1 << bit for bit in bits if bit < 16)
+            membranes[neuron] = to_signed16((int(membranes[neuron]) & 0xFFFF) ^ change)
+            if len(bits) % 2:
+                failed.add(core)
+        for core in sorted(failed):
+            self.count("PARITY_ERRORS", compare)
             step.window.poisoned = True
-            self.irq_set(IRQ_PARITY, compares[0] + IRQ_AFTER_COMPARE,
-                         compares[-1] + IRQ_AFTER_COMPARE)
+            self.irq_set(IRQ_PARITY, compare + IRQ_AFTER_COMPARE)
+        return membranes
 
     def execute(self, step, start, shed):
         geo = self.geo
@@ -1119,6 +1115,7 @@ class Engine:
         for position in range(n_in):
             row = self.read_rows(all_cores, int(inputs[position]), start + 3 + position, window)
             acc1 += l1_contribution(row, int(values[position]))
+        state["m1"] = self.read_membrane_row(step, 0, start + n_in + 6, state["m1"])
         _, spikes1, state["m1"] = fire(state["m1"], acc1, l1, last)
 
         # Layer 2
@@ -1130,6 +1127,7 @@ class Engine:
             row = self.read_rows(l2_cores, geo.w2_row(int(sources1[position])),
                                  start + n_in + 8 + position, window)
             acc2 += spike_contribution(row)
+        state["m2"] = self.read_membrane_row(step, 1, start + n_in + n_s1 + 11, state["m2"])
         _, spikes2, state["m2"] = fire(state["m2"], acc2, l2, last)
 
         # Readout and recurrent carry
@@ -1146,6 +1144,8 @@ class Engine:
                 carry += spike_contribution(self.read_rows(l2_cores, geo.wrec_row(source), cycle,
                                                            window))
         state["carry"] = carry
+        state["mro"] = self.read_membrane_row(step, 2, start + step_cycles(n_in, n_s1, n_s2) - 2,
+                                              state["mro"])
         if spike_mode:
             _, spikes_ro, state["mro"] = fire(state["mro"], acc_ro, ro, last)
             state["counts"] = np.minimum(state["counts"] + spikes_ro, COUNT_MAX)
@@ -1173,7 +1173,6 @@ class Engine:
             self.count("SPIKES_DROPPED", decision_cycle,
                        len(sources1) - n_s1 + len(sources2) - n_s2, bound=done)
 
-        self.read_membrane_flips(step, start, n_in, n_s1, end, done)
         self.step_max.append((decision_cycle, cycles))
         window.shed_hits += shed_hits
         window.masked_hits += sum(step.masked)

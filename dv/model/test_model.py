@@ -960,13 +960,37 @@ def test_membrane_flip_in_two_layer_core(small, core, offset, outcome):
     assert not engine.membrane_undecided
 
 
-@pytest.mark.parametrize("core,offset", [(0, 9), (0, 13), (0, 16), (0, 20), (4, 12), (4, 16),
-                                         (4, 25)])
-def test_membrane_flip_between_compares_undecided(tmp_path, capsys, core, offset):
-    stim, t0, _ = membrane_flip_stimulus([(offset, core, 0, 0)])
-    stim.save(tmp_path / "stim.log", t0 + 3000)
-    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log")]) == 6
-    assert "layer of its slot is not specified" in capsys.readouterr().err
+# Row 1 of core 0 holds layer 2, compared in S + 14, and row 1 of the readout core the classes,
+# compared in S + 19
+@pytest.mark.parametrize("small,core,offset,outcome", [
+    (False, 0, 9, "F"),  # in the layer 1 compare
+    (False, 0, 13, "F"),
+    (False, 0, 14, "lost"),
+    (False, 0, 20, "lost"),
+    (False, 0, 21, "N"),
+    (True, 0, 13, "F"),
+    (True, 0, 14, "lost"),
+    (False, 4, 12, "F"),
+    (False, 4, 18, "F"),
+    (False, 4, 19, "lost"),
+    (False, 4, 26, "N"),
+    (True, 1, 18, "F"),
+    (True, 1, 26, "N"),
+])
+def test_membrane_flip_of_second_row(small, core, offset, outcome):
+    stim, t0, start = membrane_flip_stimulus([(offset, core, 1, 0)])
+    reader = start + (14 if core == 0 else 19)
+    read_irq(stim, [reader + 2, reader + 3])
+    engine, result = run(stim, t0 + 3000, small=small)
+    assert result["steps"][1][3:5] == [start, 21]
+    poisoned = FLIP_POISONED[outcome]
+    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
+    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
+    assert engine.membrane_lost == ([(start + offset, core, 1)] if outcome == "lost" else [])
+    assert not engine.membrane_undecided
+    reads = read_expectations(result["lines"])
+    assert irq_bit(reads, reader + 2, 1) == 0
+    assert irq_bit(reads, reader + 3, 1) == int(outcome == "F")
 
 
 def test_membrane_flip_lost_after_read_flip():
@@ -977,14 +1001,44 @@ def test_membrane_flip_lost_after_read_flip():
     assert engine.membrane_lost == [(start + 12, 7, 1)]
 
 
+def spike_bit(result, gsn, layer, neuron):
+    line = next(line for line in result["lines"] if line.startswith("SPK %d %s " % (gsn, layer)))
+    return int(line.split()[3], 16) >> neuron & 1
+
+
 def test_membrane_flips_of_one_word():
-    stim, t0, _ = membrane_flip_stimulus([(-20, 7, 0, 0), (-10, 7, 0, 0)])
-    _, result = run(stim, t0 + 3000, small=False)
+    # Bit 14 and the parity bit of lane 0 leave the word even, so m = 16384 spikes unreported
+    stim, t0, _ = membrane_flip_stimulus([(-20, 7, 0, 14), (-10, 7, 0, 16)])
+    engine, result = run(stim, t0 + 3000, small=False)
     assert result["counters"].get("PARITY_ERRORS", 0) == 0
     assert not any(record_field(record, 61, 1) for record in result["records"])
-    stim, t0, _ = membrane_flip_stimulus([(-20, 7, 0, 0), (-10, 7, 0, 1)])
-    engine, _ = run(stim, t0 + 3000, small=False)
-    assert "may share a parity word" in engine.membrane_undecided[0][2]
+    assert not engine.membrane_undecided
+    assert spike_bit(result, 1, "L1", 112) == 1
+
+
+@pytest.mark.parametrize("flips,errors", [
+    ([(-10, 7, 0, 0), (-5, 7, 0, 17 * 9 + 3)], 1),  # two lanes of core 7
+    ([(-10, 7, 0, 0), (-10, 5, 0, 16)], 2),  # two cores
+    ([(-10, 0, 0, 0), (12, 0, 1, 5)], 2),  # both rows of core 0, the second between the compares
+    ([(-10, 0, 0, 0), (-8, 0, 0, 0)], 0),  # one bit twice
+])
+def test_membrane_parity_errors_per_compare(flips, errors):
+    stim, t0, _ = membrane_flip_stimulus(flips)
+    _, result = run(stim, t0 + 3000, small=False)
+    assert result["counters"].get("PARITY_ERRORS", 0) == errors
+    assert [record_field(record, 61, 1) for record in result["records"]] == [int(errors > 0), 0]
+
+
+def test_membrane_flip_used_as_read():
+    # Layer 1 lane 2 of core 7 reads m = 16384 and spikes, class 3 reads 16384 and wins argmax
+    stim, t0, _ = membrane_flip_stimulus([(-10, 7, 0, 17 * 2 + 14), (15, 4, 1, 17 * 3 + 14)])
+    _, result = run(stim, t0 + 3000, small=False)
+    assert spike_bit(result, 1, "L1", 114) == 1
+    assert result["counters"]["PARITY_ERRORS"] == 2
+    record = result["records"][0]
+    assert record_field(record, 61, 1) == 1 and record_field(record, 56, 1) == 1
+    assert record_field(record, 0, 16) == 3
+    assert record_field(result["records"][1], 61, 1) == 0
 
 
 def test_layer1_spike_vector_128_bits():

@@ -3518,6 +3518,7 @@ package cb_tb_tests_pkg;
     localparam int FlipQuietThr = 32767;
     localparam int FlipReadLead = 8;  // earliest read flip before S
     localparam int FlipLateSpread = 14;
+    localparam int MembraneWord = 17;  // membrane and parity bit of one lane
 
     typedef struct {
       int cycle;
@@ -3554,20 +3555,22 @@ package cb_tb_tests_pkg;
       end
     endfunction
 
-    // The MFLIP line numbers the slots of a core's stores one store after the other, so the
-    // model tells flips of equal slot and bit in different stores apart
+    // The MFLIP line gives the row and the bit of the whole row, 17 * lane + k, with the stores
+    // of four lanes one after the other
     function bit flip_membrane_store(membrane_flip_t flip);
       string key = membrane_key(flip.core, flip.group);
-      int depth;
+      int width;
       if (key == "") begin
         tb_error($sformatf("membrane store %0d of core %0d not found", flip.group, flip.core));
         return 0;
       end
-      depth = ff_probes[key].depth();
-      $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", key, depth,
-               ff_probes[key].width(), flip.slot, flip.bit_index, vif.next_cycle);
-      stim($sformatf("MFLIP %0d %0d %0d %0d", vif.next_cycle, flip.core,
-                     flip.group * depth + flip.slot, flip.bit_index));
+      width = ff_probes[key].width();
+      check(width == 4 * MembraneWord, $sformatf("membrane store %s is %0d bits wide", key,
+                                                 width));
+      $display("MEMBRANE RAM %s (%0dx%0d), flip of slot %0d bit %0d in cycle %0d", key,
+               ff_probes[key].depth(), width, flip.slot, flip.bit_index, vif.next_cycle);
+      stim($sformatf("MFLIP %0d %0d %0d %0d", vif.next_cycle, flip.core, flip.slot,
+                     4 * MembraneWord * flip.group + flip.bit_index));
       ff_probes[key].flip(flip.slot, flip.bit_index);
       return 1;
     endfunction
