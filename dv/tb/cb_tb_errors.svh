@@ -4,8 +4,14 @@
     localparam int MultiCases = 4;
     localparam int MultiRowFull = 40;
     localparam int MultiRowSmall = 2;
-    localparam int MultiWriteBack = 4;  // last cycle of a row after its read
+    localparam int MultiStopDelay = 6;  // SCRUB_EN cleared after the last set cycle
     localparam int MultiSecBits[8] = '{5, 66, 90, 140, 33, 100, 70, 130};
+
+    typedef struct {
+      int sec_mask;  // one flipped bit
+      int both_mask;  // a second single flip in the other half
+      int ded_mask;  // two flipped bits in one half
+    } multi_case_t;
 
     // Both flipped bits of a double error lie in one half row, half 0 in even cores
     function int multi_ded_bit(int core, int index);
@@ -20,188 +26,171 @@
       return (text == "") ? "none" : text;
     endfunction
 
-    function string after_enable(int cycle, int enable_cycle);
-      return (cycle < 0) ? "none" : $sformatf("c + %0d", cycle - enable_cycle);
+    function string multi_name(multi_case_t flips, int row);
+      return $sformatf("scrub row %0d, SEC in cores %s (both halves in %s), DED in cores %s", row,
+                       core_list(flips.sec_mask), core_list(flips.both_mask),
+                       core_list(flips.ded_mask));
     endfunction
 
-    task multi_flip(int sec_mask, int ded_mask, int row, bit restore);
+    function string after_enable(int cycle, int enable_cycle);
+      return (cycle < 0) ? "no cycle" : $sformatf("c + %0d", cycle - enable_cycle);
+    endfunction
+
+    task multi_flip(multi_case_t flips, int row, bit ded_only);
       for (int c = 0; c < num_cores; c++) begin
-        if (sec_mask[c] && !restore) void'(scrub_flip(c, row, MultiSecBits[c]));
-        if (ded_mask[c]) begin
+        if (flips.sec_mask[c] && !ded_only) begin
+          void'(scrub_flip(c, row, MultiSecBits[c]));
+          if (flips.both_mask[c]) void'(scrub_flip(c, row, (MultiSecBits[c] + 72) % 144));
+        end
+        if (flips.ded_mask[c]) begin
           for (int i = 0; i < 2; i++) void'(scrub_flip(c, row, multi_ded_bit(c, i)));
         end
       end
     endtask
 
-    task multi_counters(output bit [31:0] value[4]);
-      string names[4] = '{"SCRUB_CORRECTED", "SCRUB_DED", "SEC_CORRECTED", "DED"};
-      foreach (names[k]) apb.get(counter_addr(names[k]), value[k]);
-    endtask
-
-    // A walk that starts at row 0 after reset meets the flips of every core in the same row in
-    // the same cycle. Rows are read in ascending order at one to four cycles each, so the row is
-    // read from c + row + 1 to c + 4 * (row + 1) + 2. The scrubber is stopped once the row's
-    // write-back is done and before any core can come round to the row again, so every flipped
-    // row is read exactly once. The double errors are then flipped back, and a second walk over
-    // every row must find nothing, because the single errors were written back.
-    task scrub_multi_case(int sec_mask, int ded_mask, int row);
-      int sec_count = $countones(sec_mask);
-      int ded_count = $countones(ded_mask);
+    // One walk from row 0 after reset over rows that are all clean but the given row, which is
+    // reloaded and flipped again first. Every core reads it as row k = row of its walk in
+    // c + 2 + 3 * k, so a single error sets SEC in c + 8 + 3 * k and a double one DED in
+    // c + 7 + 3 * k, in every core in the same cycle. Only the bit of the event kind under test
+    // is enabled, so irq rises exactly in its set cycle. Its counter is read once, in the set
+    // cycle or the cycle before it. SCRUB_EN is cleared long before the walk can come round to
+    // the row again, so each row is found once.
+    task multi_walk(multi_case_t flips, int row, int kind, bit in_set_cycle);
+      int count[2] = '{$countones(flips.sec_mask), $countones(flips.ded_mask)};
       int irq_bit[2] = '{IrqSec, IrqDed};
-      bit expected[2];
-      int shortest = 1 << 30;
-      int longest = 0;
+      string name[2] = '{"SEC", "DED"};
+      bit [15:0] count_addr[2];
+      int set_cycle[2];
       int from;
       int enable_cycle;
-      int row_read;
+      int read_cycle;
       int stop_cycle;
-      int bound;
-      int cycle;
-      int seen[2] = '{-1, -1};
-      int unseen[2] = '{-1, -1};
-      int quiet_read = -1;
       int rise;
-      bit [31:0] base[4];
-      bit [31:0] count[4];
       bit [31:0] data;
-      string what = $sformatf("scrub row %0d, SEC in cores %s, DED in cores %s", row,
-                              core_list(sec_mask), core_list(ded_mask));
-      expected = '{sec_count > 0, ded_count > 0};
-      for (int c = 0; c < num_cores; c++) begin
-        if (syn_rows(c) > longest) longest = syn_rows(c);
-        if ((sec_mask[c] || ded_mask[c]) && syn_rows(c) < shortest) shortest = syn_rows(c);
-      end
+      bit [31:0] value[2];
+      string count_name[2] = '{"SCRUB_CORRECTED", "SCRUB_DED"};
+      string read_text;
+      string what;
+      if (in_set_cycle) read_text = "set cycle";
+      else read_text = "cycle before it";
+      what = $sformatf("%s, %s walk, counter read in the %s", multi_name(flips, row), name[kind],
+                       read_text);
+      foreach (count_addr[k]) count_addr[k] = counter_addr(count_name[k]);
 
-      // Flips with the scrubber off and the engine paused
-      apb.set(RegCtrl, 1 << CtrlPause);
-      multi_counters(base);
-      multi_flip(sec_mask, ded_mask, row, 0);
+      do_reset(8);
+      wait_init();
+      for (int c = 0; c < num_cores; c++) begin
+        if (flips.sec_mask[c] || flips.ded_mask[c]) scrub_restore_row(c, row);
+      end
+      multi_flip(flips, row, 0);
       apb.set(RegIrqEnable, 0);
       apb.set(RegIrqStatus, 32'hFFF);
-      apb.set(RegIrqEnable, 1 << IrqSec | 1 << IrqDed);
+      apb.set(RegIrqEnable, 1 << irq_bit[kind]);
       from = vif.cycle_now + 1;
+      apb.get(RegIrqStatus, data);
+      check(data[11:0] == 0, $sformatf("%s: IRQ_STATUS 0x%03h ahead of the walk", what,
+                                       data[11:0]));
 
-      // First walk
       enable_cycle = vif.next_cycle + 4;
-      row_read = enable_cycle + ScrubRowCycles * (row + 1) + ScrubWalkSlack;
-      stop_cycle = row_read + MultiWriteBack;
-      bound = row_read + ScrubEventCycles;
-      check(stop_cycle < enable_cycle + 1 + row + shortest, $sformatf(
-            "%s: a core of %0d rows can read the row again before the stop in c + %0d", what,
-            shortest, stop_cycle - enable_cycle));
+      set_cycle[0] = enable_cycle + 8 + 3 * row;
+      set_cycle[1] = enable_cycle + 7 + 3 * row;
       write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
 
-      // IRQ_STATUS every three cycles, with the stop in between and a read in the bound
-      cycle = enable_cycle + row + 1;
-      while (cycle <= bound && !apb.aborted) begin
-        if (cycle > stop_cycle - ScrubReadSpacing && cycle < stop_cycle + 2) begin
-          write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
-          cycle = stop_cycle + 2;
-          continue;
-        end
-        if (cycle > bound - ScrubReadSpacing) cycle = bound;
-        read_at(cycle, RegIrqStatus, data);
-        foreach (seen[k]) begin
-          if (data[irq_bit[k]] && seen[k] < 0) seen[k] = cycle;
-          if (!data[irq_bit[k]]) unseen[k] = cycle;
-        end
-        if (!data[IrqSec] && !data[IrqDed]) quiet_read = cycle;
-        if (cycle == enable_cycle + row + 1) begin
-          check(!data[IrqSec] && !data[IrqDed], $sformatf(
-                "%s: IRQ_STATUS 0x%03h read in c + %0d, before the row can be read", what,
-                data[11:0], row + 1));
-        end
-        if (cycle == bound) break;
-        cycle += ScrubReadSpacing;
-      end
-      check(stop_cycle < bound, $sformatf("%s: no stop before the bound", what));
-
-      foreach (seen[k]) begin
-        string name = (k == 0) ? "SEC" : "DED";
-        if (!expected[k]) begin
-          check(seen[k] < 0, $sformatf("%s: IRQ_STATUS %s set in c + %0d with no such error",
-                                       what, name, seen[k] - enable_cycle));
-        end else begin
-          check(seen[k] >= 0 && unseen[k] < seen[k], $sformatf(
-                "%s: IRQ_STATUS %s clear up to %s, bound c + %0d, first set read %s", what, name,
-                after_enable(unseen[k], enable_cycle), bound - enable_cycle,
-                after_enable(seen[k], enable_cycle)));
-        end
+      // Counter in or before the set cycle, then IRQ_STATUS once both kinds are set
+      read_cycle = set_cycle[kind] - (in_set_cycle ? 0 : 1);
+      read_at(read_cycle, count_addr[kind], data);
+      check(data == (in_set_cycle ? count[kind] : 0), $sformatf(
+            "%s: %s read %0d with first access in c + %0d, set cycle c + %0d, expected %0d",
+            what, count_name[kind], data, read_cycle - enable_cycle,
+            set_cycle[kind] - enable_cycle, in_set_cycle ? count[kind] : 0));
+      read_at(read_cycle + ScrubReadSpacing, RegIrqStatus, data);
+      foreach (irq_bit[k]) begin
+        check(data[irq_bit[k]] == (count[k] > 0), $sformatf(
+              "%s: IRQ_STATUS %s read %0d in c + %0d, expected %0d", what, name[k],
+              data[irq_bit[k]], read_cycle + ScrubReadSpacing - enable_cycle, count[k] > 0));
       end
 
-      // Counters, once every event of the reads up to the stop has been counted
-      wait_until(stop_cycle + ScrubEventCycles + 4);
-      multi_counters(count);
-      check(count[0] == base[0] + sec_count, $sformatf(
-            "%s: SCRUB_CORRECTED moved from %0d to %0d, expected +%0d", what, base[0], count[0],
-            sec_count));
-      check(count[1] == base[1] + ded_count, $sformatf(
-            "%s: SCRUB_DED moved from %0d to %0d, expected +%0d", what, base[1], count[1],
-            ded_count));
-      check(count[2] == base[2] && count[3] == base[3], $sformatf(
-            "%s: datapath SEC_CORRECTED %0d to %0d, DED %0d to %0d with no step run", what,
-            base[2], count[2], base[3], count[3]));
+      // Both counters once the walk has stopped
+      stop_cycle = set_cycle[0] + MultiStopDelay;
+      write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
+      wait_until(stop_cycle + 8);
+      foreach (value[k]) apb.get(count_addr[k], value[k]);
+      check(value[0] == count[0] && value[1] == count[1], $sformatf(
+            "%s: SCRUB_CORRECTED %0d and SCRUB_DED %0d after the walk, expected %0d and %0d",
+            what, value[0], value[1], count[0], count[1]));
 
-      // irq follows the first bit to set and stays high
+      // irq rises in the set cycle if the kind was found
       wait_cycles(2);
       rise = irq_rise(from, vif.cycle_now - 1);
-      begin
-        int first = (seen[0] >= 0 && (seen[1] < 0 || seen[0] < seen[1])) ? seen[0] : seen[1];
-        check(rise >= 0 && rise > quiet_read && (first < 0 || rise <= first), $sformatf(
-              "%s: irq rose in %s, IRQ_STATUS clear in %s and set in %s", what,
-              after_enable(rise, enable_cycle), after_enable(quiet_read, enable_cycle),
-              after_enable(first, enable_cycle)));
+      if (count[kind] > 0) begin
+        check(rise == set_cycle[kind], $sformatf("%s: irq rose in %s, expected c + %0d", what,
+                                                 after_enable(rise, enable_cycle),
+                                                 set_cycle[kind] - enable_cycle));
+        if (rise >= 0) expect_irq(rise, vif.cycle_now - 1, 1, what);
+      end else begin
+        expect_irq(from, vif.cycle_now - 1, 0, what);
       end
-      if (rise >= 0) expect_irq(rise, vif.cycle_now - 1, 1, what);
-      $display("SCRUB %s", $sformatf(
-               "%s: SEC first shown in %s, DED in %s, irq in %s, bound c + %0d, counters +%0d +%0d",
-               what, after_enable(seen[0], enable_cycle), after_enable(seen[1], enable_cycle),
-               after_enable(rise, enable_cycle), bound - enable_cycle, count[0] - base[0],
-               count[1] - base[1]));
-
-      // Second walk over clean rows
-      multi_flip(sec_mask, ded_mask, row, 1);
-      apb.set(RegIrqStatus, 32'hFFF);
-      multi_counters(base);
-      enable_cycle = vif.next_cycle + 4;
-      write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
-      stop_cycle = enable_cycle + ScrubRowCycles * longest + ScrubWalkSlack + MultiWriteBack;
-      write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
-      wait_until(stop_cycle + ScrubEventCycles + 4);
-      multi_counters(count);
-      apb.get(RegIrqStatus, data);
-      check(count[0] == base[0] && count[1] == base[1] && !data[IrqSec] && !data[IrqDed],
-            $sformatf({"%s: a second walk over the repaired rows moved SCRUB_CORRECTED by %0d ",
-                       "and SCRUB_DED by %0d, IRQ_STATUS 0x%03h"}, what, count[0] - base[0],
-                      count[1] - base[1], data[11:0]));
+      $display("SCRUB %s: counters %0d %0d, irq in %s", what, value[0], value[1],
+               after_enable(rise, enable_cycle));
     endtask
 
-    // At small size the two cores take every case, one error of each kind in either order or
-    // two of one kind. The row lies early in the walk, because core 1 holds only 20 rows and the
-    // stop must come before a second pass.
+    // Every event kind of the case in two walks, then the double errors are flipped back and a
+    // walk over every row must find nothing, because the single errors were written back and the
+    // double ones were left alone
+    task scrub_multi_case(multi_case_t flips, int row);
+      int longest = 0;
+      int enable_cycle;
+      int stop_cycle;
+      bit [31:0] corrected;
+      bit [31:0] doubles;
+      bit [31:0] status;
+      string what = multi_name(flips, row);
+      for (int c = 0; c < num_cores; c++) if (syn_rows(c) > longest) longest = syn_rows(c);
+      for (int kind = 0; kind < 2; kind++) begin
+        if ((kind == 0 ? flips.sec_mask : flips.ded_mask) == 0) continue;
+        multi_walk(flips, row, kind, 0);
+        multi_walk(flips, row, kind, 1);
+      end
+      if (apb.aborted) return;
+
+      multi_flip(flips, row, 1);
+      apb.set(RegIrqStatus, 32'hFFF);
+      enable_cycle = vif.next_cycle + 4;
+      write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
+      stop_cycle = enable_cycle + 4 * longest + MultiStopDelay;
+      write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
+      wait_until(stop_cycle + 8);
+      apb.get(counter_addr("SCRUB_CORRECTED"), corrected);
+      apb.get(counter_addr("SCRUB_DED"), doubles);
+      apb.get(RegIrqStatus, status);
+      check(corrected == $countones(flips.sec_mask) && doubles == $countones(flips.ded_mask) &&
+            !status[IrqSec] && !status[IrqDed], $sformatf(
+            {"%s: a walk over the repaired rows left SCRUB_CORRECTED %0d, SCRUB_DED %0d and ",
+             "IRQ_STATUS 0x%03h"}, what, corrected, doubles, status[11:0]));
+    endtask
+
+    // At small size the two cores take every case, one error of each kind in either order, two
+    // of one kind, and a row with a single error in both halves. The first case of each size has
+    // one single error and one double error. The counters and IRQ_STATUS read in the set cycles
+    // need the walk timing with the synapse memory idle, so the engine stays paused.
     task test_scrub_multi_core_events();
       bit full = ch_per_port == ChPerPortFull;
       int row = full ? MultiRowFull : MultiRowSmall;
-      int sec_mask[MultiCases];
-      int ded_mask[MultiCases];
+      multi_case_t cases[MultiCases];
       if (full) begin
-        sec_mask = '{'h02, 'hA6, 'h00, 'h55};
-        ded_mask = '{'h10, 'h00, 'h49, 'hAA};
+        cases = '{'{'h02, 'h00, 'h10}, '{'hA6, 'h20, 'h00}, '{'h00, 'h00, 'h49},
+                  '{'h55, 'h04, 'hAA}};
       end else begin
-        sec_mask = '{'h1, 'h3, 'h0, 'h2};
-        ded_mask = '{'h2, 'h0, 'h3, 'h1};
+        cases = '{'{'h1, 'h0, 'h2}, '{'h3, 'h2, 'h0}, '{'h0, 'h0, 'h3}, '{'h2, 'h0, 'h1}};
       end
       fork
         watch_irq();
       join_none
       wait_init();
       load_weights();
-      for (int i = 0; i < MultiCases && !apb.aborted; i++) begin
-        if (i > 0) begin
-          do_reset(8);
-          wait_init();
-        end
-        scrub_multi_case(sec_mask[i], ded_mask[i], row);
+      foreach (cases[i]) begin
+        if (apb.aborted) break;
+        scrub_multi_case(cases[i], row);
       end
       expect_nonzero = '{"SCRUB_CORRECTED", "SCRUB_DED"};
     endtask
