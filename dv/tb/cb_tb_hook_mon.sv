@@ -127,21 +127,12 @@ module cb_tb_ff_probe #(
 ) (
     input logic clk
 );
-  int flip_addr;
-  int flip_bit;
-  int flips_asked;
-  int flips_done;
-
-  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
-  // that edge and never races it
-  always @(posedge clk) begin
-    if (flips_asked != flips_done) begin
-      flips_done = flips_asked;
-      #1 cb_ram_ff.mem[flip_addr][flip_bit] = ~cb_ram_ff.mem[flip_addr][flip_bit];
-    end
-  end
-
+  // As in the RAM probe, the class keeps the flips, because it reaches only one instance of its
+  // parameter set, and the process of each instance applies its own
   class ff_handle extends cb_tb_pkg::cb_mem_handle;
+    int flip_addr[$];
+    int flip_bit [$];
+
     virtual function int width();
       return Width;
     endfunction
@@ -152,18 +143,36 @@ module cb_tb_ff_probe #(
 
     // Takes effect at the next rising edge
     virtual function void flip(int addr, int bit_index);
-      flip_addr = addr;
-      flip_bit  = bit_index;
-      flips_asked++;
+      flip_addr.push_back(addr);
+      flip_bit.push_back(bit_index);
     endfunction
   endclass
+
+  ff_handle handle;
+  int pending_addr[$];
+  int pending_bit[$];
+
+  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
+  // that edge and never races it
+  always @(posedge clk) begin
+    if (handle != null && handle.flip_addr.size() > 0) begin
+      pending_addr = handle.flip_addr;
+      pending_bit = handle.flip_bit;
+      handle.flip_addr.delete();
+      handle.flip_bit.delete();
+      #1;
+      foreach (pending_addr[i]) begin
+        cb_ram_ff.mem[pending_addr[i]][pending_bit[i]] =
+            ~cb_ram_ff.mem[pending_addr[i]][pending_bit[i]];
+      end
+    end
+  end
 
   function automatic string path();
     return $sformatf("%m");
   endfunction
 
   initial begin
-    ff_handle handle;
     handle = new();
     cb_tb_pkg::ff_probes[path()] = handle;
   end
