@@ -9,7 +9,11 @@
     localparam int IrqGridReads = 30;
     localparam int IrqMissDelay = 100;
     localparam int IrqMissReads = 150;
-    localparam int IrqScrubLimit = 40000;
+    localparam int IrqDedRow = 20;  // input 20, two flipped bits in core 0
+    localparam int IrqSecRow = 90;  // input 90, one flipped bit in core 2
+    localparam int IrqScrubDedRowSmall = 3;
+    localparam int IrqScrubSecRowSmall = 18;
+    localparam int IrqScrubQuiet = 24;  // irq checked clear after the W1C up to here
     localparam int IrqBudget = 20;
     localparam int IrqDenseLength = 12;
     localparam int IrqDenseSteps = 10;
@@ -265,7 +269,7 @@
       int tag;
       int gsn;
       int start;
-      int row = (index == IrqDed) ? 20 : 90;
+      int row = (index == IrqDed) ? IrqDedRow : IrqSecRow;
       string what = (index == IrqDed) ? "DED" : "SEC";
       irq_only(index, from);
       if (index == IrqDed) begin
@@ -414,26 +418,46 @@
       commit();
     endtask
 
-    // Only the setting is checked here, with a coarse poll. The walk bound is checked by
-    // scrub_walk_bound. The rows of input 20 (two flipped bits in core 0) and 90 (one in core 2)
-    // are still flipped.
-    task irq_scrub(int index);
+    // One walk with the synapse memory idle, the engine running with no window and SCRUB_EN
+    // clear since reset, so the walk reads row k of every core in c + 2 + 3 * k while no row
+    // before it was written back. A double error in row r sets DED in c + 7 + 3 * r and a single
+    // one SEC in c + 8 + 3 * r. At full size the rows flipped by the weight errors are still
+    // flipped (two bits in core 0, one in core 2). At small size they are flipped here, in the
+    // last rows of core 1 for SEC so that DED is checked first. Each counter is read once its
+    // set cycle is past and before the walk can come round to its row again.
+    task irq_scrub();
+      bit full = ch_per_port == ChPerPortFull;
+      int ded_row = full ? IrqDedRow : IrqScrubDedRowSmall;
+      int sec_core = full ? 2 : 1;
+      int sec_row = full ? IrqSecRow : IrqScrubSecRowSmall;
       int from;
-      bit [31:0] data;
-      int seen = -1;
-      string what = (index == IrqDed) ? "scrub DED" : "scrub SEC";
-      irq_only(index, from);
-      apb.set(RegCtrl, 1 << CtrlScrubEn);
-      for (int k = 0; k < IrqScrubLimit / 64 && seen < 0 && !apb.aborted; k++) begin
-        wait_cycles(61);
-        apb.get(RegIrqStatus, data);
-        if (data[index]) seen = vif.cycle_now - 1;
+      int enable_cycle;
+      int set_cycle;
+      bit [31:0] count;
+      if (!full) begin
+        void'(scrub_flip(0, ded_row, 3));
+        void'(scrub_flip(0, ded_row, 17));
+        void'(scrub_flip(sec_core, sec_row, 100));
       end
-      check(seen >= 0, $sformatf("%s: IRQ_STATUS bit %0d not set within %0d cycles", what, index,
-                                 IrqScrubLimit));
-      if (seen >= 0) expect_irq(seen, seen, 1, what);
+      irq_only(IrqDed, from);
+      enable_cycle = vif.next_cycle + 4;
+      write_at(enable_cycle, RegCtrl, 1 << CtrlScrubEn);
+
+      set_cycle = enable_cycle + 7 + 3 * ded_row;
+      irq_expect_set(IrqDed, from, set_cycle, set_cycle + IrqScrubQuiet, "scrub DED");
+      apb.get(counter_addr("SCRUB_DED"), count);
+      check(count == 1, $sformatf("scrub DED: SCRUB_DED %0d after the set cycle c + %0d", count,
+                                  set_cycle - enable_cycle));
+
+      irq_only(IrqSec, from);
+      set_cycle = enable_cycle + 8 + 3 * sec_row;
+      check(vif.next_cycle <= set_cycle - 4, $sformatf(
+            "scrub SEC: set cycle c + %0d too early for the reads", set_cycle - enable_cycle));
+      irq_expect_set(IrqSec, from, set_cycle, set_cycle + IrqScrubQuiet, "scrub SEC");
+      apb.get(counter_addr("SCRUB_CORRECTED"), count);
+      check(count == 1, $sformatf("scrub SEC: SCRUB_CORRECTED %0d after the set cycle c + %0d",
+                                  count, set_cycle - enable_cycle));
       apb.set(RegCtrl, 0);
-      $display("SCRUB %s seen in cycle %0d, %0d cycles after the enable", what, seen, seen - from);
     endtask
 
     // RELEASE_DELAY below its minimum makes step 0 late. With the sequencer idle it starts in
@@ -498,9 +522,10 @@
     // ========================================================================
     // INTERRUPT TESTS
     // ========================================================================
-    // Each source in turn with only its bit enabled. The weight and membrane errors, the shed
-    // step and the scrubber need the full-size flip probes and backlog, so they run at full
-    // size only. TRIG_DROP cannot be provoked within the specification's limits.
+    // Each source in turn with only its bit enabled. The weight and membrane errors and the shed
+    // step need the full-size flip probes and backlog, so they run at full size only. The
+    // scrubber runs at both sizes. TRIG_DROP cannot be provoked within the specification's
+    // limits.
     task test_irq_set_cycles();
       bit full = ch_per_port == ChPerPortFull;
       fork
@@ -521,14 +546,11 @@
         irq_parity();
       end
       irq_stuck();
-      if (full) begin
-        irq_degraded();
-        irq_scrub(IrqSec);
-        irq_scrub(IrqDed);
-      end
+      if (full) irq_degraded();
+      irq_scrub();
       irq_release_miss();
       expect_nonzero = '{"WIN_REFUSED", "STEP_OVERRUN", "RECORDS_DROPPED", "TRIG_LATE",
-                         "STUCK_EVENTS", "RELEASE_MISS"};
+                         "STUCK_EVENTS", "RELEASE_MISS", "SCRUB_CORRECTED", "SCRUB_DED"};
     endtask
 
     // Four one-step windows with D = 22, so the decision cycle is S + 21. STEP_BUDGET is written
