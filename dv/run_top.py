@@ -129,6 +129,8 @@ TESTS = [
     ("membrane_flip_traffic", 176, 200000),
     ("scrub_walk_bound", 177, 200000),
     ("scrub_multi_core_events", 178, 200000),
+    ("membrane_flip_between_compares", 179, 200000),
+    ("membrane_two_flips_one_step", 180, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -158,7 +160,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
                "step_budget_decision_cycle", "membrane_flip_windows",
                "membrane_flip_traffic",
-               "scrub_walk_bound", "scrub_multi_core_events"]
+               "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
+               "membrane_two_flips_one_step"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

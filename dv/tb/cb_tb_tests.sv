@@ -739,6 +739,8 @@ package cb_tb_tests_pkg;
         "membrane_flip_traffic": test_membrane_flip_traffic();
         "scrub_walk_bound": test_scrub_walk_bound();
         "scrub_multi_core_events": test_scrub_multi_core_events();
+        "membrane_flip_between_compares": test_membrane_flip_between_compares();
+        "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
