@@ -1229,8 +1229,12 @@ memory. A row read by the scrubber in cycle ``t`` (its scrub read) is decoded in
   be read from ``t + 3``.
 - A row with one flipped bit in one or both halves and two in neither is written back corrected,
   with fresh check bits, in the first free cycle ``w`` from ``t + 3`` on. The next row can be read
-  from ``w + 1``. A load write to the row in ``t + 1`` to ``w`` cancels the write-back, and the
-  scrubber then reports nothing for the row.
+  from ``w + 1``.
+
+A load write to the row in ``t + 1`` or ``t + 2``, or in a later cycle before the write-back of a
+row that needs one, cancels the write-back and the event of the row. The scrubber then reports
+nothing for the row and goes on with the next row from ``t + 3``, or from the cycle after the load
+when that is later.
 
 .. list-table::
    :header-rows: 1
@@ -1250,9 +1254,8 @@ With the synapse memory idle the walk has a fixed timing. Let the write that set
 complete in cycle ``c``, and let the core's synapse memory have no datapath read or table access
 from ``c`` on. SCRUB_EN must have been 0 since reset, or since a write that completed in ``c - 4``
 or earlier with the memory idle from that write on. The first row of the walk is then read in
-``c + 2``. Every later row is read 3 cycles after
-the row before it, or 4 cycles after it when that row was written back, and a write-back is made
-in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
+``c + 2``. Every later row is read 3 cycles after the row before it, or 4 cycles after it when
+that row was written back, and a write-back is made in ``w = t + 3``. The ``k``-th row of the walk (``k = 0`` for the first) is therefore read in
 ``c + 2 + 3 * k + j``, where ``j`` counts the write-backs among the ``k`` rows before it, and every
 row of a core with ``N`` rows is read by ``c + 4 * N - 2``. A single flipped bit found in that
 row sets SEC in ``c + 8 + 3 * k + j`` and a double one sets DED in ``c + 7 + 3 * k + j``.
@@ -1313,7 +1316,7 @@ Requests that meet
      - The start is decided first. ``eos`` then applies to the window open in that cycle, which
        is the new one if it was accepted (a one-step window).
    * - load write and scrub write-back on one row
-     - The load write wins and the pending write-back is cancelled.
+     - The load write wins, and the pending write-back and the row's event are cancelled.
    * - pop and push at a full record FIFO
      - The pop completes and the pushed record is dropped.
    * - hit and timer seal of its step
