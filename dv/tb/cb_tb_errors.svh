@@ -293,13 +293,13 @@
       // Readers, with the words of each core and compare
       begin
         int word_bits[string];
+        string word_compare[string];  // core and compare of each word read
         int failed[string];
         foreach (flips[i]) begin
           parity_flip_t flip = flips[i];
           membrane_flip_t placed;
           int kind = parity_kind(flip.core, flip.row);
           int cycle = parity_compare(start[flip.step], flip.step, flip.anchor) + flip.offset;
-          int reader = -1;
           string fate = "";
           if (kind < 0) begin
             tb_error($sformatf("%s: row %0d of core %0d holds no layer", what, flip.row,
@@ -310,7 +310,7 @@
             int compare = parity_compare(start[s], s, kind);
             if (cycle < compare) begin
               string key = $sformatf("%0d %0d %0d", compare, flip.core, flip.lane);
-              reader = compare;
+              word_compare[key] = $sformatf("%0d %0d", compare, flip.core);
               fate = $sformatf("read by the compare in %0d of %s", compare,
                                (s < 2) ? $sformatf("step %0d of F", s) : "N");
               if (!word_bits.exists(key)) word_bits[key] = 0;
@@ -333,16 +333,11 @@
 
         // Several odd words of one core in one compare are one error
         foreach (word_bits[key]) begin
-          int compare;
-          int core;
-          int lane;
-          void'($sscanf(key, "%d %d %d", compare, core, lane));
-          if ($countones(word_bits[key]) % 2 == 1) failed[$sformatf("%0d %0d", compare, core)] = 1;
+          if ($countones(word_bits[key]) % 2 == 1) failed[word_compare[key]] = 1;
         end
         foreach (failed[key]) begin
           int compare;
-          int core;
-          void'($sscanf(key, "%d %d", compare, core));
+          void'($sscanf(key, "%d", compare));
           errors++;
           set_cycles.push_back(compare + 3);
         end
