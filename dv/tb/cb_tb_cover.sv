@@ -346,6 +346,25 @@ module cb_tb_cover
   end
 
   // ==========================================================================
+  // ERROR COUNTERS
+  // ==========================================================================
+  logic [31:0] parity_seen;
+  logic [31:0] corrected_seen;
+  logic [31:0] doubles_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_seen    <= '0;
+      corrected_seen <= '0;
+      doubles_seen   <= '0;
+    end else if (apb_read) begin
+      if (paddr == 16'h160) parity_seen <= prdata;
+      if (paddr == 16'h164) corrected_seen <= prdata;
+      if (paddr == 16'h168) doubles_seen <= prdata;
+    end
+  end
+
+  // ==========================================================================
   // COVER POINTS
   // ==========================================================================
   default clocking @(posedge clk);
@@ -427,6 +446,13 @@ module cb_tb_cover
                                       window_tag == tag && now < tseal_last);
   c_refused_queue_full: cover property (window_start && commit_pending &&
                                         pq_used_seen == PqDepth);
+
+  // Errors of several cores or compares between two reads
+  c_scrub_sec_and_ded: cover property (apb_read && paddr == 16'h080 && prdata[0] && prdata[11]);
+  c_scrub_corrected_two: cover property (apb_read && paddr == 16'h164 &&
+                                         prdata >= corrected_seen + 2);
+  c_scrub_ded_two: cover property (apb_read && paddr == 16'h168 && prdata >= doubles_seen + 2);
+  c_parity_two: cover property (apb_read && paddr == 16'h160 && prdata == parity_seen + 2);
 
   // Software during traffic
   c_budget_written_in_step: cover property (apb_write && paddr == 16'h068 && open);
