@@ -75,14 +75,7 @@ module cb_tb_ram_probe #(
     parameter int Depth = 512,
     parameter int Width = 64
 ) ();
-  // The simulator builds one class per parameter set, so a reference from the class into the
-  // RAM reaches only one instance of that set. The class queues the flips instead, and the
-  // process of each instance applies its own in the same time step.
   class ram_handle extends cb_tb_pkg::cb_mem_handle;
-    int   flip_addr[$];
-    int   flip_bit [$];
-    event flip_asked;
-
     virtual function int width();
       return Width;
     endfunction
@@ -92,31 +85,18 @@ module cb_tb_ram_probe #(
     endfunction
 
     virtual function void flip(int addr, int bit_index);
-      flip_addr.push_back(addr);
-      flip_bit.push_back(bit_index);
-      ->flip_asked;
+      g_behav.mem[addr][bit_index] = ~g_behav.mem[addr][bit_index];
     endfunction
   endclass
-
-  ram_handle handle;
 
   function automatic string path();
     return $sformatf("%m");
   endfunction
 
   initial begin
-    int addr;
-    int bit_index;
+    ram_handle handle;
     handle = new();
     cb_tb_pkg::mem_probes[path()] = handle;
-    forever begin
-      @(handle.flip_asked);
-      while (handle.flip_addr.size() > 0) begin
-        addr = handle.flip_addr.pop_front();
-        bit_index = handle.flip_bit.pop_front();
-        g_behav.mem[addr][bit_index] = ~g_behav.mem[addr][bit_index];
-      end
-    end
   end
 endmodule
 
@@ -127,11 +107,13 @@ module cb_tb_ff_probe #(
 ) (
     input logic clk
 );
-  // As in the RAM probe, the class keeps the flips, because it reaches only one instance of its
-  // parameter set, and the process of each instance applies its own
+  // In Verilator every instance of one parameter set shares a single copy of a class declared in
+  // the module, so a method that touched the module's variables would reach one fixed instance.
+  // The handle keeps the request, and each instance applies its own.
   class ff_handle extends cb_tb_pkg::cb_mem_handle;
-    int flip_addr[$];
-    int flip_bit [$];
+    int addr;
+    int bit_index;
+    int asked;
 
     virtual function int width();
       return Width;
@@ -143,28 +125,23 @@ module cb_tb_ff_probe #(
 
     // Takes effect at the next rising edge
     virtual function void flip(int addr, int bit_index);
-      flip_addr.push_back(addr);
-      flip_bit.push_back(bit_index);
+      this.addr = addr;
+      this.bit_index = bit_index;
+      asked++;
     endfunction
   endclass
 
-  ff_handle handle;
-  int pending_addr[$];
-  int pending_bit[$];
+  ff_handle handle = new();
+  int flips_done;
 
   // The flip lands one time unit after the edge, so it always follows the RAM's own write of
   // that edge and never races it
   always @(posedge clk) begin
-    if (handle != null && handle.flip_addr.size() > 0) begin
-      pending_addr = handle.flip_addr;
-      pending_bit = handle.flip_bit;
-      handle.flip_addr.delete();
-      handle.flip_bit.delete();
-      #1;
-      foreach (pending_addr[i]) begin
-        cb_ram_ff.mem[pending_addr[i]][pending_bit[i]] =
-            ~cb_ram_ff.mem[pending_addr[i]][pending_bit[i]];
-      end
+    if (handle.asked != flips_done) begin
+      flips_done = handle.asked;
+      #1
+      cb_ram_ff.mem[handle.addr][handle.bit_index] =
+          ~cb_ram_ff.mem[handle.addr][handle.bit_index];
     end
   end
 
@@ -172,8 +149,5 @@ module cb_tb_ff_probe #(
     return $sformatf("%m");
   endfunction
 
-  initial begin
-    handle = new();
-    cb_tb_pkg::ff_probes[path()] = handle;
-  end
+  initial cb_tb_pkg::ff_probes[path()] = handle;
 endmodule
