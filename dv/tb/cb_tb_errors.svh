@@ -48,13 +48,12 @@
       end
     endtask
 
-    // One walk from row 0 after reset over rows that are all clean but the given row, which is
-    // reloaded and flipped again first. Every core reads it as row k = row of its walk in
-    // c + 2 + 3 * k, so a single error sets SEC in c + 8 + 3 * k and a double one DED in
-    // c + 7 + 3 * k, in every core in the same cycle. Only the bit of the event kind under test
-    // is enabled, so irq rises exactly in its set cycle. Its counter is read once, in the set
-    // cycle or the cycle before it. SCRUB_EN is cleared long before the walk can come round to
-    // the row again, so each row is found once.
+    // One walk from row 0 after reset, with the row reloaded and flipped again first and every
+    // row before it clean. Every core reads the row in c + 2 + 3 * row, so a single error sets
+    // SEC in c + 8 + 3 * row and a double one DED in c + 7 + 3 * row, in all cores in the same
+    // cycle. Only the bit of the kind under test is enabled, and its counter is read once, in
+    // the set cycle or in the cycle before it. SCRUB_EN is cleared long before a walk can come
+    // round to the row again.
     task multi_walk(multi_case_t flips, int row, int kind, bit in_set_cycle);
       int count[2] = '{$countones(flips.sec_mask), $countones(flips.ded_mask)};
       int irq_bit[2] = '{IrqSec, IrqDed};
