@@ -75,7 +75,14 @@ module cb_tb_ram_probe #(
     parameter int Depth = 512,
     parameter int Width = 64
 ) ();
+  // The simulator builds one class per parameter set, so a reference from the class into the
+  // RAM reaches only one instance of that set. The class queues the flips instead, and the
+  // process of each instance applies its own in the same time step.
   class ram_handle extends cb_tb_pkg::cb_mem_handle;
+    int   flip_addr[$];
+    int   flip_bit [$];
+    event flip_asked;
+
     virtual function int width();
       return Width;
     endfunction
@@ -85,18 +92,31 @@ module cb_tb_ram_probe #(
     endfunction
 
     virtual function void flip(int addr, int bit_index);
-      g_behav.mem[addr][bit_index] = ~g_behav.mem[addr][bit_index];
+      flip_addr.push_back(addr);
+      flip_bit.push_back(bit_index);
+      ->flip_asked;
     endfunction
   endclass
+
+  ram_handle handle;
 
   function automatic string path();
     return $sformatf("%m");
   endfunction
 
   initial begin
-    ram_handle handle;
+    int addr;
+    int bit_index;
     handle = new();
     cb_tb_pkg::mem_probes[path()] = handle;
+    forever begin
+      @(handle.flip_asked);
+      while (handle.flip_addr.size() > 0) begin
+        addr = handle.flip_addr.pop_front();
+        bit_index = handle.flip_bit.pop_front();
+        g_behav.mem[addr][bit_index] = ~g_behav.mem[addr][bit_index];
+      end
+    end
   end
 endmodule
 
