@@ -177,6 +177,16 @@ def effective_latency(window, earlier):
     return latency
 
 
+def shed_caps(values):
+    return values[ADDR_SHED_INPUTS], values[ADDR_SHED_SPIKES1], values[ADDR_SHED_SPIKES2]
+
+
+def caps_clash(first, second):
+    """A shed step of either parameter set reaches the step period of the other."""
+    return (step_cycles(*shed_caps(first)) >= second[ADDR_STEP_PERIOD]
+            or step_cycles(*shed_caps(second)) >= first[ADDR_STEP_PERIOD])
+
+
 def read_only(addr):
     if addr in (ADDR_ID, ADDR_STATUS):
         return True
@@ -390,12 +400,14 @@ class Engine:
         self.step_max = []
         self.warnings = []
         self.apb_mismatch = []
+        self.apb_refused = []
 
         # Registers
         self.shadows = {addr: reset for addr, (_, reset, _) in SHADOWS.items()}
         self.globals = {addr: reset for addr, (_, reset) in GLOBALS.items()}
         self.global_history = {addr: [(-1, reset)] for addr, (_, reset) in GLOBALS.items()}
         self.commit_pending = True
+        self.shadows_written = False  # an accepted shadow write since the last COMMIT
         self.fe = None
         self.entries = []
         self.scrub_seen = False
@@ -540,13 +552,27 @@ class Engine:
                 used += 1
         return used
 
+    def allocated(self, cycle):
+        entries = []
+        for entry in self.entries:
+            free = entry.free_from()
+            if entry.alloc_cycle < cycle and (free is None or free > cycle):
+                entries.append(entry)
+        return entries
+
+    def commit_refused(self, cycle):
+        """COMMIT decided in cycle: the shadows against themselves and every allocated entry."""
+        sets = [self.shadows] + [entry.values for entry in self.allocated(cycle)]
+        return any(caps_clash(self.shadows, values) for values in sets)
+
     def window_start(self, cycle, tag):
         live = self.tags.get(tag)
         refuse = (self.open_window is not None
                   or self.global_at(ADDR_CTRL, cycle) & 1
                   or cycle < INIT_CYCLES
                   or (live is not None and (live.live_until is None or cycle < live.live_until))
-                  or (self.commit_pending and self.pq_used(cycle) >= PQ_DEPTH))
+                  or (self.commit_pending and self.pq_used(cycle) >= PQ_DEPTH)
+                  or (not self.commit_pending and self.pq_used(cycle) == 0))
         if refuse:
             self.count("WIN_REFUSED", cycle)
             self.irq_set(IRQ_WIN_REFUSED, cycle + IRQ_AFTER_START)
@@ -559,6 +585,9 @@ class Engine:
             self.fe = (self.shadows[ADDR_WIN_LENGTH], self.shadows[ADDR_STEP_PERIOD],
                        self.shadows[ADDR_HIT_LATENCY], self.shadows[ADDR_RELEASE_DELAY])
             self.commit_pending = False
+        elif self.shadows_written:
+            self.warnings.append("window_start at %d shares the newest entry, the shadows "
+                                 "written since the last COMMIT are not taken" % cycle)
         entry = self.entries[-1]
         window = Window(len(self.windows), tag, cycle, self.fe, entry, len(self.steps))
         entry.users.append(window)
@@ -1258,6 +1287,8 @@ class Engine:
             if legal is not None and not legal[0] <= value <= legal[1]:
                 return 1
             self.shadows[addr] = value
+            self.commit_pending = False
+            self.shadows_written = True
             return 0
         if addr in GLOBALS:
             value = data & GLOBALS[addr][0]
@@ -1269,12 +1300,12 @@ class Engine:
                 self.scrub_seen = True
             return 0
         if addr == ADDR_COMMIT:
+            # A write completes one cycle after its setup cycle, which decides PSLVERR
             if data & 1:
-                caps = (self.shadows[ADDR_SHED_INPUTS] + self.shadows[ADDR_SHED_SPIKES1]
-                        + self.shadows[ADDR_SHED_SPIKES2])
-                if 18 + caps >= self.shadows[ADDR_STEP_PERIOD]:
+                if self.commit_refused(cycle - 1):
                     return 1
                 self.commit_pending = True
+                self.shadows_written = False
             return 0
         if ADDR_STUCK_STATUS <= addr < ADDR_STUCK_STATUS + 32:
             first = (addr - ADDR_STUCK_STATUS) * 8
@@ -1447,7 +1478,10 @@ class Engine:
         # A logged PSLVERR may come from a partial PSTRB, which the log does not carry, so such a
         # write only has no effect. A write the DUT took that the model refuses is an error.
         if logged_error:
-            if mapped(addr) and not read_only(addr) and self.apb_would_pass(addr, data):
+            # No test writes COMMIT with a partial PSTRB, so the refusal itself is compared
+            if addr == ADDR_COMMIT and data & 1 and not self.commit_refused(cycle - 1):
+                self.apb_refused.append((cycle, addr, data))
+            elif mapped(addr) and not read_only(addr) and self.apb_would_pass(addr, data):
                 self.warnings.append("APB write %04x at %d ended in PSLVERR" % (addr, cycle))
         elif self.apb_write(cycle, addr, data):
             self.apb_mismatch.append((cycle, addr, data))
@@ -1852,7 +1886,10 @@ def segment_lines(geometry, text, final):
     for cycle, addr, data in engine.apb_mismatch:
         messages.append("error: APB write %04x data %08x at %d should end in PSLVERR" % (
             addr, data, cycle))
-    if engine.apb_mismatch and not status:
+    for cycle, addr, data in engine.apb_refused:
+        messages.append("error: APB write %04x data %08x at %d should not end in PSLVERR" % (
+            addr, data, cycle))
+    if (engine.apb_mismatch or engine.apb_refused) and not status:
         status = 3
     for cycle, port, latest, tag in engine.limits:
         messages.append("stuck clear of cycle %d on port %d found every slot held and moved the "

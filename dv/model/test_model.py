@@ -690,6 +690,153 @@ def test_parameter_queue_refusal():
     assert result["counters"]["WIN_OPENED"] == 4
 
 
+LONG_CAPS = [(ADDR_SHED_INPUTS, 200), (ADDR_SHED_SPIKES1, 100), (ADDR_SHED_SPIKES2, 50)]  # 368
+SHORT_CAPS = [(ADDR_SHED_INPUTS, 30), (ADDR_SHED_SPIKES1, 12), (ADDR_SHED_SPIKES2, 6)]  # 66
+
+
+def refused_commits(stim, end):
+    """Cycles of the COMMIT writes that the model refuses, every one logged as accepted."""
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(end)))
+    engine.run()
+    return engine, [cycle for cycle, addr, _ in engine.apb_mismatch if addr == ADDR_COMMIT]
+
+
+def test_commit_caps_against_sets_in_flight():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, 600, 10, 400), extra=LONG_CAPS)
+    stim.window_start(t0, 0)
+
+    # The entry's cost against the shadows' period, then the shadows' cost against the entry's
+    first = stim.writes(t0 + 10, SHORT_CAPS + [(ADDR_STEP_PERIOD, 368)])
+    stim.writes(first, [(ADDR_COMMIT, 1), (ADDR_STEP_PERIOD, 369), (ADDR_COMMIT, 1)])
+    stim.window_start(t0 + 1200, 1)
+    second = stim.writes(t0 + 1210, [(ADDR_STEP_PERIOD, 600)] + LONG_CAPS[:2]
+                         + [(ADDR_SHED_SPIKES2, 51)])
+    stim.writes(second, [(ADDR_COMMIT, 1), (ADDR_SHED_SPIKES2, 50), (ADDR_COMMIT, 1)])
+    stim.window_start(t0 + 1200 + 2 * 369, 2)
+    engine, refused = refused_commits(stim, t0 + 8000)
+    assert refused == [first, second]
+    assert [window.period for window in engine.windows] == [600, 369, 600]
+    assert [len(window.steps) for window in engine.windows] == [2, 2, 2]
+
+
+def test_commit_refused_has_no_effect():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, 600, 10, 400), extra=LONG_CAPS)
+    stim.window_start(t0, 0)
+    cycle = stim.writes(t0 + 10, SHORT_CAPS + [(ADDR_STEP_PERIOD, 368), (ADDR_WIN_LENGTH, 3)])
+    stim.write(cycle, ADDR_COMMIT, 1, slverr=1)
+    stim.window_start(t0 + 1200, 1)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(t0 + 6000)))
+    engine.run()
+    assert not engine.apb_refused and not engine.apb_mismatch
+    assert [(window.period, len(window.steps)) for window in engine.windows] == [(600, 2)] * 2
+    assert len(engine.entries) == 1
+    assert engine.status(t0 + 1099)[0] >> 4 & 1 == 0
+    assert any("shares the newest entry" in text for text in engine.warnings)
+
+
+def test_commit_sees_the_queue_of_its_setup_cycle():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, 600, 10, 400), extra=SHORT_CAPS)
+    stim.window_start(t0, 0)
+    cycle = stim.writes(t0 + 10, LONG_CAPS)
+    stim.write(cycle, ADDR_COMMIT, 1)
+    t1 = t0 + 600
+    stim.window_start(t1, 1)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(t1 + 4000)))
+    engine.run()
+    assert not engine.apb_mismatch
+    short, long = engine.entries
+    push = engine.windows[1].record_cycle
+    assert long.alloc_cycle == t1 and push > t1
+
+    # Allocated from the cycle after its start, freed in the cycle after its record
+    engine.shadows.update(dict(SHORT_CAPS))
+    engine.shadows[ADDR_STEP_PERIOD] = 368
+    assert not engine.commit_refused(t1)
+    assert engine.commit_refused(t1 + 1)
+    assert engine.commit_refused(push)
+    # The newest entry stays allocated after its record
+    assert engine.commit_refused(push + 1000)
+
+    # One below the cost of the entry
+    engine.shadows[ADDR_STEP_PERIOD] = 369
+    assert not engine.commit_refused(t1 + 1)
+
+
+def test_commit_after_the_older_entry_is_freed():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, 600, 10, 400), extra=LONG_CAPS)
+    stim.window_start(t0, 0)
+    cycle = stim.writes(t0 + 10, SHORT_CAPS + [(ADDR_STEP_PERIOD, 369), (ADDR_WIN_LENGTH, 4)])
+    stim.write(cycle, ADDR_COMMIT, 1)
+    t1 = t0 + 600
+    stim.window_start(t1, 1)
+    late = stim.write(t1 + 4, ADDR_STEP_PERIOD, 368)
+    stim.write(late, ADDR_COMMIT, 1)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(t1 + 8000)))
+    engine.run()
+    long, short = engine.entries
+    free = long.free_from()
+    assert free == engine.windows[0].record_cycle + 1 and free > t1 + 6
+    assert [cycle for cycle, _, _ in engine.apb_mismatch] == [late]
+
+    # The same shadows pass once the long set has left the queue
+    assert engine.commit_refused(free - 1)
+    assert not engine.commit_refused(free)
+
+
+def test_shadow_write_withdraws_commit():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    cycle = stim.write(t0 + 10, ADDR_WIN_LENGTH, 3)
+    cycle = stim.write(cycle, ADDR_COMMIT, 1)
+    stim.write(cycle, ADDR_WIN_LENGTH, 4)
+    t1 = t0 + 2 * PERIOD
+    stim.window_start(t1, 1)  # shares the first entry, two steps
+
+    # A shadow write in the cycle of a start: the start takes the shadows before it
+    cycle = stim.write(t1 + 10, ADDR_COMMIT, 1)
+    t2 = t1 + 2 * PERIOD
+    stim.write(t2, ADDR_WIN_LENGTH, 1)
+    stim.window_start(t2, 2)  # four steps
+    stim.window_start(t2 + 4 * PERIOD, 3)  # shares, four steps
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(t2 + 8000)))
+    engine.run()
+    assert not engine.apb_mismatch
+    assert [len(window.steps) for window in engine.windows] == [2, 2, 4, 4]
+    assert len(engine.entries) == 2 and not engine.commit_pending
+
+
+def test_start_refused_without_commit_and_queue():
+    stim = StimWriter()
+    cycle = stim.write(START, ADDR_WIN_LENGTH, 2)
+    stim.write(cycle, ADDR_CTRL, 0)
+    stim.window_start(START + 20, 0)
+    cycle = stim.write(START + 30, ADDR_COMMIT, 0)
+    stim.window_start(START + 40, 1)
+    stim.write(START + 50, ADDR_COMMIT, 1)
+    stim.window_start(START + 60, 2)
+    _, result = run(stim, START + 3000)
+    assert result["counters"]["WIN_REFUSED"] == 2
+    assert result["counters"]["WIN_OPENED"] == 1
+    assert [step[2] for step in result["steps"]] == [0, 1]
+
+
+def test_refused_commit_that_the_model_accepts_fails(tmp_path, capsys):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, 600, 10, 400), extra=LONG_CAPS)
+    stim.window_start(t0, 0)
+    cycle = stim.writes(t0 + 10, SHORT_CAPS + [(ADDR_STEP_PERIOD, 369)])
+    stim.write(cycle, ADDR_COMMIT, 1, slverr=1)
+    stim.save(tmp_path / "stim.log", t0 + 4000)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 3
+    assert ("APB write 000c data 00000001 at %d should not end in PSLVERR" % cycle
+            in capsys.readouterr().err)
+
+
 def read_expectations(lines):
     reads = {}
     for line in lines:
