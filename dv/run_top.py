@@ -128,6 +128,7 @@ TESTS = [
     ("membrane_flip_traffic", 175, 200000),
     ("membrane_flip_traffic", 176, 200000),
     ("scrub_walk_bound", 177, 200000),
+    ("commit_caps_mixed_periods", 178, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -157,7 +158,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "batch_seal_latency_zero", "hold_small_drop", "irq_set_cycles",
                "step_budget_decision_cycle", "membrane_flip_windows",
                "membrane_flip_traffic",
-               "scrub_walk_bound"]
+               "scrub_walk_bound", "commit_caps_mixed_periods"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

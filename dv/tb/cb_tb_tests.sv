@@ -738,6 +738,7 @@ package cb_tb_tests_pkg;
         "membrane_flip_windows": test_membrane_flip_windows();
         "membrane_flip_traffic": test_membrane_flip_traffic();
         "scrub_walk_bound": test_scrub_walk_bound();
+        "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3829,6 +3830,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_intake.svh"
     `include "cb_tb_hold.svh"
     `include "cb_tb_irq.svh"
+    `include "cb_tb_commit.svh"
   endclass
 
 endpackage

@@ -1,0 +1,152 @@
+    // ========================================================================
+    // SHED CAPS OF SETS IN FLIGHT
+    // ========================================================================
+    localparam int CommitLongPeriod = 600;
+    localparam int CommitLongSteps = 2;
+    localparam int CommitLongInputs = 200;
+    localparam int CommitLongSpikes1 = 100;
+    localparam int CommitLongSpikes2 = 50;
+    localparam int CommitShortSteps = 3;
+    localparam int CommitShortInputs = 30;
+    localparam int CommitShortSpikes1 = 12;
+    localparam int CommitShortSpikes2 = 6;
+    localparam int CommitLongCost = 18 + CommitLongInputs + CommitLongSpikes1 + CommitLongSpikes2;
+
+    int commit_windows;
+
+    task set_caps(int inputs, int spikes1, int spikes2);
+      apb.set(RegShedInputs, inputs);
+      apb.set(RegShedSpikes1, spikes1);
+      apb.set(RegShedSpikes2, spikes2);
+    endtask
+
+    task short_caps();
+      set_caps(CommitShortInputs, CommitShortSpikes1, CommitShortSpikes2);
+    endtask
+
+    task long_caps();
+      set_caps(CommitLongInputs, CommitLongSpikes1, CommitLongSpikes2);
+    endtask
+
+    // A refused COMMIT leaves commit pending clear, because every case starts without one
+    task commit_expect(bit refused, string what);
+      bit [31:0] status;
+      bit err;
+      int done;
+      apb.write(RegCommit, 1, err);
+      done = vif.cycle_now;
+      check(err == refused, $sformatf("COMMIT of %s: PSLVERR %0d in cycle %0d, expected %0d",
+                                      what, err, done, refused));
+      apb.get(RegStatus, status);
+      check(status[StatCommitPending] == !refused, $sformatf(
+            "COMMIT_PENDING %0d after the COMMIT of %s", status[StatCommitPending], what));
+      $display("COMMIT %s: PSLVERR %0d in cycle %0d, expected %0d", what, err, done, refused);
+    endtask
+
+    task expect_commit_pending(bit pending, string what);
+      bit [31:0] status;
+      apb.get(RegStatus, status);
+      check(status[StatCommitPending] == pending, $sformatf(
+            "COMMIT_PENDING %0d %s, expected %0d", status[StatCommitPending], what, pending));
+    endtask
+
+    function void commit_window();
+      shower.kind = commit_windows % 2 ? ShowerWide : ShowerNarrow;
+      shower.centre = (5 + 37 * commit_windows) % num_channels();
+      shower.peak = 150 + 13 * commit_windows;
+      commit_windows++;
+      void'(window());
+    endfunction
+
+    // Window A runs on a long set (P = 600) whose caps cost 368 cycles. Each COMMIT of a later
+    // set is tried at the cost boundary against one entry while it is allocated, first as the
+    // newest entry and then behind a newer one, and tried again once that entry is freed. Every
+    // case starts without a pending commit, so a refusal must leave it clear.
+    task test_commit_caps_mixed_periods();
+      wait_init();
+      long_caps();
+      bring_up(CommitLongSteps, CommitLongPeriod);
+      commit_window();
+      wait_window_started();
+
+      // Period against the cost of the long set, A newest
+      expect_pq_used(1, "with A alone");
+      short_caps();
+      set_front_end(CommitShortSteps, CommitLongCost, hit_latency, release_delay);
+      commit_expect(1, "period 368 with A allocated");
+      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, release_delay);
+      commit_expect(0, "period 369 with A allocated");
+      commit_window();
+      wait_window_started();
+
+      // A behind the newer B, then freed by its record
+      expect_pq_used(2, "with A and B");
+      set_front_end(CommitShortSteps, CommitLongCost, hit_latency, release_delay);
+      commit_expect(1, "period 368 with A allocated behind B");
+      expect_pq_used(2, "after the refused COMMIT behind B");
+      check(obs_rec.size() == 0, "the record of A came before the COMMIT behind B");
+      wait_records(1);
+      wait_cycles(4);
+      expect_pq_used(1, "after the record of A");
+      commit_expect(0, "period 368 with A freed");
+      commit_window();
+      wait_window_started();
+
+      // Cost against the period of the short set C, C newest
+      expect_pq_used(2, "with B and C");
+      long_caps();
+      set_front_end(CommitLongSteps, CommitLongPeriod, hit_latency, release_delay);
+      commit_expect(1, "cost 368 with C allocated");
+      apb.set(RegShedSpikes2, CommitLongSpikes2 - 1);
+      commit_expect(0, "cost 367 with C allocated");
+      commit_window();
+      wait_window_started();
+
+      // C behind the newer D, then freed by its record
+      expect_pq_used(2, "with C and D");
+      apb.set(RegShedSpikes2, CommitLongSpikes2);
+      expect_commit_pending(0, "after the caps write");
+      commit_expect(1, "cost 368 with C allocated behind D");
+      expect_pq_used(2, "after the refused COMMIT behind D");
+      check(obs_rec.size() == 2, $sformatf("%0d records before the COMMIT behind D, expected 2",
+                                           obs_rec.size()));
+      wait_records(3);
+      wait_cycles(4);
+      expect_pq_used(1, "after the record of C");
+      commit_expect(0, "cost 368 with C freed");
+      commit_window();
+      wait_window_started();
+
+      // A shadow write withdraws an accepted COMMIT, so F shares the set of E
+      short_caps();
+      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, release_delay);
+      commit_expect(0, "period 369 with E allocated");
+      apb.set(RegStepPeriod, CommitLongCost);
+      expect_commit_pending(0, "after the period write that follows the COMMIT");
+      length = CommitLongSteps;
+      period = CommitLongPeriod;
+      commit_window();
+      wait_window_started();
+
+      // A shadow write in the start cycle of G is not taken, and H shares the set of G
+      apb.set(RegStepPeriod, CommitLongCost + 1);
+      commit_expect(0, "period 369 for G");
+      length = CommitShortSteps;
+      period = CommitLongCost + 1;
+      commit_window();
+      write_at(last_t0(), RegWinLength, 1);
+      expect_commit_pending(0, "after the start of G");
+      commit_window();
+
+      wait_records(commit_windows, 30000);
+      expect_pq_used(1, "at rest");
+      check(obs_rec.size() == commit_windows, $sformatf("%0d records, expected %0d",
+                                                        obs_rec.size(), commit_windows));
+      foreach (obs_rec[i]) begin
+        bit [63:0] rec;
+        void'($sscanf(obs_rec[i], "%h", rec));
+        check(rec[55:48] == 8'(i) && rec[23:16] == 8'(win_last[i]), $sformatf(
+              "record %0d: window %0d, decision step %0d, expected window %0d and step %0d", i,
+              rec[55:48], rec[23:16], i, win_last[i]));
+      end
+    endtask
