@@ -168,7 +168,8 @@ set) when any of these holds in its cycle:
 - init is running,
 - ``window_tag`` equals the tag of a live window, where a window is live until the timer seals
   its last step, which is cycle ``Tseal`` of its last GSN,
-- a commit is pending and the parameter queue holds four entries.
+- a commit is pending and the parameter queue holds four entries,
+- no commit is pending and the parameter queue is empty.
 
 With ``P >= 72`` and ``HIT_LATENCY <= 1023`` at most ``1023 / 72 + 2`` (16) windows are live at
 once, so 32 tags are enough when the timing system issues them in turn.
@@ -444,8 +445,9 @@ Overload is handled in three stages, all decided by window timing and event coun
    are shed), the SHED_SPIKES1 lowest-index layer 1 spikes and the SHED_SPIKES2 lowest-index
    layer 2 spikes as events. A neuron whose spike event is dropped still resets. The shed hits of
    the step are the descriptor's total hits minus the hits of the kept input events. The window
-   is marked degraded. A COMMIT whose caps give ``18 + caps >= STEP_PERIOD`` ends in PSLVERR, so a
-   shed step always takes fewer than ``P`` cycles and the backlog shrinks.
+   is marked degraded. COMMIT accepts only caps with ``18 + caps`` below the STEP_PERIOD of
+   every window that can be in flight with them (see Parameters, commit and pause), so a shed
+   step always takes fewer than ``P`` cycles of the steps that follow it and the backlog shrinks.
 3. A full event pool makes a lane hold its flush. The lane then keeps its partial tables
    sealed, which fills the ports' sample queues. The stall is counted in POOL_STALL cycles. It
    shows as a release miss only when it lasts past the held step's release cycle. It needs
@@ -509,10 +511,14 @@ HIT_LATENCY of the windows involved, and
 A step is released by ``T_end(g) + W`` at the latest, and outside a queue hold it is complete
 within the RELEASE_DELAY minimum of ``HL`` (see Pooling, events and release). We also need every
 shed step to take less than the shortest STEP_PERIOD ``P`` of the windows involved, that is
-``18 + caps < P`` for the caps of every window. The COMMIT check gives this for one parameter
-set. ``D_max = 18 + 256 + 128 + 64 = 466`` is the longest step. At full size the two statements
-below then hold for every step, by induction over the steps, because item 1 for ``g`` uses item 2
-for ``g - 16`` and item 2 for ``s`` uses item 1 up to ``s + 8``:
+``18 + caps < P`` for the caps of every window. The COMMIT check gives this for every combination
+it accepts. A step runs in shed mode only once the eight steps after it are released, so their
+windows have started while the shed step's record was still to come and its entry was
+allocated. The COMMIT of each later entry was therefore checked against the shed step's set in
+both directions, or the later window shares that set. ``D_max = 18 + 256 + 128 + 64 = 466`` is
+the longest step. At full size the two statements below then hold for every step, by induction
+over the steps, because item 1 for ``g`` uses item 2 for ``g - 16`` and item 2 for ``s`` uses
+item 1 up to ``s + 8``:
 
 1. Step ``g`` is released and complete by ``T_end(g) + W_eff``. In a hold a lane waits only for
    pool room, which ``g`` has once ``g - 16`` has ended (as in item 5), for a done place, free
@@ -537,8 +543,9 @@ where ``P_30 = T_end(G + 1) - T_end(G - 29)`` is the real time of 30 step period
 P``. The bound does not depend on how many sparse steps the port's queue holds or on how far the
 conditioner trails the head of its FIFO, and it holds with or without release misses and below
 the RELEASE_DELAY minimum as well. Its largest value at full size is 2674, for RELEASE_DELAY 4095
-followed by steps of ``P = 72``. With larger caps in a window of longer period, the shed steps of
-that window can fall behind the shorter steps that follow, and no bound is given for that case.
+followed by steps of ``P = 72``. The bound holds for every combination that COMMIT accepts,
+mixed periods and caps included, because no shed step can take as long as the period of a
+window that starts behind it while it waits.
 
 With one parameter set at or above its RELEASE_DELAY minimum, ``W_eff`` is RELEASE_DELAY, and
 with ``RELEASE_DELAY <= 22 * P`` the first term is 0 at every ``P``. Such a hold causes no release
@@ -569,7 +576,7 @@ descriptor queue never fills and no hold occurs.
    * - full size, one parameter set at or above its RELEASE_DELAY minimum and with
        ``RELEASE_DELAY <= 22 * P``
      - 273
-   * - full size, any other case with ``18 + caps`` below every ``P``
+   * - full size, any other case
      - ``max(0, W_eff + 466 - P_30) + 273``
    * - full size, RELEASE_DELAY 4095 followed by steps of ``P = 72``
      - 2674
@@ -1133,13 +1140,30 @@ Parameters, commit and pause
 ----------------------------
 
 Per-window parameters (0x010 to 0x050) are written to shadow registers, which software can
-change at any time. A write of 1 to COMMIT sets commit pending. It ends in PSLVERR when
-``18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2 >= STEP_PERIOD`` in the shadows of that cycle, so
-COMMIT must be written after the shadows. At an accepted ``window_start`` with commit pending a
+change at any time. A write of 1 to COMMIT sets commit pending, and every accepted shadow write
+clears it, so a pending commit always stands for the shadows that its COMMIT checked. Software
+writes the shadows first and COMMIT last. At an accepted ``window_start`` with commit pending a
 new parameter queue entry is allocated from the shadows, the front end takes LENGTH, STEP_PERIOD,
 HIT_LATENCY and RELEASE_DELAY, and pending clears. Without commit pending the window shares the
 newest entry and the front end keeps its previous values. After reset the shadows hold their
-reset values, commit is pending and the queue is empty.
+reset values, commit is pending and the queue is empty. A shadow write before the first window
+therefore needs a COMMIT too, and until it comes every ``window_start`` is refused.
+
+The cost of a parameter set is ``C = 18 + SHED_INPUTS + SHED_SPIKES1 + SHED_SPIKES2``, the longest
+that a shed step of the set can take, and its period ``P`` is its STEP_PERIOD. A write of 1 to
+COMMIT ends in PSLVERR with no effect unless, with the shadows and the queue of its setup cycle,
+
+- ``C < P`` for the shadows,
+- ``C`` of the shadows is below ``P`` of every allocated entry, and
+- ``C`` of every allocated entry is below ``P`` of the shadows.
+
+A write of 0 to COMMIT has no effect and is never refused. Every pair of sets in flight together
+has been checked in both directions. An entry stays allocated until the record of its last
+window, so every set still in flight when a new entry is allocated was already allocated in the
+setup cycle of the COMMIT that the new entry takes, or was allocated by a start in the setup or
+completing cycle of that COMMIT, which takes the same shadows. No other entry can be allocated
+between the COMMIT and the start that takes it, a shadow write in between withdraws the commit,
+and a window that shares the newest entry brings no new set.
 
 An entry counts as allocated from the cycle after its ``window_start``. It is freed in the cycle
 after both of these have happened: the record of the last window using it has been pushed or
@@ -1238,6 +1262,9 @@ Requests that meet
    * - COMMIT write and ``window_start``
      - The start sees commit pending as it was before the write. The new commit applies to the
        next accepted start.
+   * - shadow write and ``window_start``
+     - The start sees commit pending and the shadows as they were before the write, and the
+       write then clears commit pending.
    * - ``eos`` and a step boundary
      - ``eos`` in cycle ``T_end(s)`` belongs to step ``s + 1``. If ``s`` was the window's last
        step the window is already closed and ``eos`` is ignored.
@@ -1267,8 +1294,10 @@ Changes against the architecture
 - Per-port partial tables. Each pooling lane keeps two partial tables per source port, one per
   GSN parity, so it takes one sample per port per cycle and its pipeline latency stays at
   ``3 * ChPerPort + 13`` cycles.
-- Commit bit. Shadows are taken into a parameter entry only after COMMIT, so a window that starts
-  in the middle of a multi-register update never runs on a mixed set.
+- Commit bit. Shadows are taken into a parameter entry only after COMMIT, and a shadow write
+  withdraws a pending commit, so a window that starts in the middle of a multi-register update
+  never runs on a mixed set. COMMIT checks the shed caps against the STEP_PERIOD of every set in
+  flight, so the queue hold bound covers windows of different periods.
 - Paused condition. Paused also requires every opened window's record and the end of init, so a
   load cannot change weights under a step that is still waiting in the backlog.
 - Parameter entry freeing. An entry is freed only once a newer one exists, so the entry that the
