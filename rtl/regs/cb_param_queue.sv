@@ -8,14 +8,19 @@ module cb_param_queue
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      commit_set,      // COMMIT write completes
+    input  logic                      shadow_write,    // shadow write completes
     input  win_params_t               shadow,
+    input  logic        [PeriodW-1:0] shadow_period,
+    input  logic        [PeriodW-1:0] shadow_cost,     // 18 + shed caps, registered
     input  logic                      ws_accept,
     input  logic                      rec_done,
     input  logic        [    PqW-1:0] rec_pq_idx,
     output logic                      commit_pending,
-    output logic                      pq_full,
+    output logic                      commit_clash,    // shadows against an allocated entry
+    output logic                      start_blocked,   // no entry for a window start
     output logic        [    PqW-1:0] pq_idx,
     output win_params_t [PqDepth-1:0] entries,
+    output logic        [PqDepth-1:0][PeriodW-1:0] entry_period,
     output logic        [PqDepth-1:0] entry_valid,
     output logic        [PqDepth-1:0] entry_idle,      // no window in flight uses it
     output logic        [    PqW-1:0] newest,
@@ -32,6 +37,8 @@ module cb_param_queue
   logic                                  pending_q;
   logic        [ UsersW-1:0]             in_flight_q;
   win_params_t [PqDepth-1:0]             entries_q;
+  logic        [PqDepth-1:0][PeriodW-1:0] period_q;
+  logic        [PqDepth-1:0][PeriodW-1:0] cost_q;
 
   // ==========================================================================
   // ALLOCATION
@@ -48,7 +55,8 @@ module cb_param_queue
 
   assign commit_pending = pending_q;
   assign pq_idx = pending_q ? next_idx : newest_q;
-  assign pq_full = pending_q & valid_q[next_idx];
+  // After reset a shadow write can leave nothing pending with the queue still empty
+  assign start_blocked = pending_q ? valid_q[next_idx] : ~|valid_q;
 
   // ==========================================================================
   // USERS AND FREEING
@@ -82,7 +90,7 @@ module cb_param_queue
 
       // A COMMIT in the same cycle as an allocation belongs to the next window
       if (commit_set) pending_q <= 1'b1;
-      else if (alloc) pending_q <= 1'b0;
+      else if (alloc || shadow_write) pending_q <= 1'b0;
 
       in_flight_q <= in_flight_q + UsersW'(ws_accept) - UsersW'(rec_done);
     end
@@ -95,8 +103,24 @@ module cb_param_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entries_q <= {PqDepth{ResetParams}};
+      period_q  <= '0;
+      cost_q    <= '0;
     end else if (alloc) begin
       entries_q[next_idx] <= shadow;
+      period_q[next_idx]  <= shadow_period;
+      cost_q[next_idx]    <= shadow_cost;
+    end
+  end
+
+  // ==========================================================================
+  // COMMIT CHECK
+  // ==========================================================================
+  // Every input is a flip-flop, so the compares settle ahead of the APB address decode.
+  always_comb begin
+    commit_clash = 1'b0;
+    for (int i = 0; i < PqDepth; i++) begin
+      if (valid_q[i] && (shadow_cost >= period_q[i] || cost_q[i] >= shadow_period))
+        commit_clash = 1'b1;
     end
   end
 
@@ -112,6 +136,7 @@ module cb_param_queue
   end
 
   assign entries = entries_q;
+  assign entry_period = period_q;
   assign entry_valid = valid_q;
   assign newest = newest_q;
   assign none_in_flight = in_flight_q == '0;

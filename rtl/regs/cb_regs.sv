@@ -135,6 +135,11 @@ module cb_regs
       release_delay: 12'd384
   };
 
+  // The largest cost, 18 + 511 + 255 + 127 = 911, fits the period width
+  localparam logic [PeriodW-1:0] CostDefault = PeriodW'(StepOverhead) +
+      PeriodW'(ParamsDefault.shed_inputs) + PeriodW'(ParamsDefault.shed_spikes1) +
+      PeriodW'(ParamsDefault.shed_spikes2);
+
   localparam glob_cfg_t GlobDefault = '{
       mask_on: 7'd48,
       mask_off: 7'd8,
@@ -169,6 +174,7 @@ module cb_regs
   // ==========================================================================
   logic                                pause_q;
   win_params_t                         shadow_q;
+  logic        [    PeriodW-1:0]       shadow_cost_q;  // 18 + shed caps of the shadows
   fe_params_t                          fe_q;
   glob_cfg_t                           glob_q;
   logic        [       IrqW-1:0]       irq_enable_q;
@@ -193,6 +199,8 @@ module cb_regs
   logic                                tbl_start;
   logic                                commit_set;
   logic                                commit_pending;
+  logic                                commit_clash;
+  logic                                shadow_write;
   logic        [          PqW:0]       pq_used;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -201,6 +209,7 @@ module cb_regs
   logic        [        PqW-1:0]       pq_newest;
   logic        [    PqDepth-1:0]       pq_valid;
   logic        [    PqDepth-1:0]       pq_idle;
+  logic [PqDepth-1:0][PeriodW-1:0]     pq_period;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                none_in_flight;
   logic        [NumCounters-1:0][31:0] counters;
@@ -228,14 +237,19 @@ module cb_regs
       .clk           (clk),
       .rst_n         (rst_n),
       .commit_set    (commit_set),
+      .shadow_write  (shadow_write),
       .shadow        (shadow_q),
+      .shadow_period (fe_q.period),
+      .shadow_cost   (shadow_cost_q),
       .ws_accept     (cfg.ws_accept),
       .rec_done      (cfg.rec_done),
       .rec_pq_idx    (cfg.rec_pq_idx),
       .commit_pending(commit_pending),
-      .pq_full       (cfg.ws_pq_full),
+      .commit_clash  (commit_clash),
+      .start_blocked (cfg.ws_pq_full),
       .pq_idx        (cfg.ws_pq_idx),
       .entries       (cfg.pq),
+      .entry_period  (pq_period),
       .entry_valid   (pq_valid),
       .entry_idle    (pq_idle),
       .newest        (pq_newest),
@@ -335,14 +349,11 @@ module cb_regs
   logic                 mapped;
   logic                 read_only;
   logic                 value_error;
-  logic     [     10:0] shed_total;
   logic     [      5:0] counter_idx;
 
   assign addr = apb.paddr;
   assign wdata = apb.pwdata;
   assign counter_idx = addr[7:2];
-  assign shed_total = 11'(shadow_q.shed_inputs) + 11'(shadow_q.shed_spikes1) +
-      11'(shadow_q.shed_spikes2) + 11'(StepOverhead);
 
   function automatic logic outside(input logic [31:0] value, input int low, input int high);
     return value < 32'(low) || value > 32'(high);
@@ -379,7 +390,7 @@ module cb_regs
         end
         AddrCommit: begin
           sel         = SelCommit;
-          value_error = wdata[0] && shed_total >= 11'(fe_q.period);
+          value_error = wdata[0] && (shadow_cost_q >= fe_q.period || commit_clash);
         end
         AddrWinLength: begin
           sel         = SelWinLength;
@@ -553,6 +564,37 @@ module cb_regs
   assign write_stuck  = write_en && sel_q == SelStuckStatus;
   assign commit_set   = write_en && sel_q == SelCommit && wdata[0];
   assign irq_clear_en = write_en && sel_q == SelIrqStatus;
+
+  always_comb begin
+    case (sel_q)
+      SelWinLength, SelStepPeriod, SelHitLatency, SelReleaseDelay, SelL1Cfg, SelL1Thr, SelL2Cfg,
+      SelL2Thr, SelRoCfg, SelRoThr, SelClassThr, SelTrigClassMask, SelTrigLogitThr,
+      SelTrigLatency, SelShedInputs, SelShedSpikes1, SelShedSpikes2:
+      shadow_write = write_en;
+      default: shadow_write = 1'b0;
+    endcase
+  end
+
+  // Shadow cost, registered with the caps so that COMMIT compares flip-flops
+  logic [8:0] shed_inputs_next;
+  logic [7:0] shed_spikes1_next;
+  logic [6:0] shed_spikes2_next;
+
+  assign shed_inputs_next  = write_en && sel_q == SelShedInputs ? wdata[8:0] :
+      shadow_q.shed_inputs;
+  assign shed_spikes1_next = write_en && sel_q == SelShedSpikes1 ? wdata[7:0] :
+      shadow_q.shed_spikes1;
+  assign shed_spikes2_next = write_en && sel_q == SelShedSpikes2 ? wdata[6:0] :
+      shadow_q.shed_spikes2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_cost_q <= CostDefault;
+    end else begin
+      shadow_cost_q <= PeriodW'(StepOverhead) + PeriodW'(shed_inputs_next) +
+          PeriodW'(shed_spikes1_next) + PeriodW'(shed_spikes2_next);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -32,6 +32,13 @@ module cb_regs_chk
     input logic [PqDepth-1:0] pq_idle,
     input logic [    PqW-1:0] pq_newest,
 
+    // COMMIT CHECK
+    input logic                                 shadow_write,
+    input win_params_t                          shadow,
+    input logic        [   PeriodW-1:0]         shadow_period,
+    input win_params_t [   PqDepth-1:0]         pq_params,
+    input logic        [   PqDepth-1:0][PeriodW-1:0] pq_period,
+
     // TABLE ACCESS
     input logic                  paused,
     input logic                  tbl_req,
@@ -129,8 +136,11 @@ module cb_regs_chk
   a_no_accept_when_full :
   assert property (ws_accept |-> !ws_pq_full);
 
-  a_full_means_four :
-  assert property (ws_pq_full == (commit_pending && &pq_valid));
+  a_start_blocked :
+  assert property (ws_pq_full == (commit_pending ? &pq_valid : !(|pq_valid)));
+
+  a_shadow_write_withdraws :
+  assert property (shadow_write |=> !commit_pending);
 
   a_newest_allocated :
   assert property (|pq_valid |-> pq_valid[pq_newest]);
@@ -148,6 +158,41 @@ module cb_regs_chk
     a_idle_unallocated :
     assert property (!pq_valid[i] |-> pq_idle[i]);
   end
+
+  // ==========================================================================
+  // COMMIT CHECK
+  // ==========================================================================
+  // The costs are summed here from the caps, not taken from the registered sums of the design.
+  localparam logic [15:0] AddrCommit = 16'h00C;
+
+  // Only the caps of a set count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PeriodW:0] cost_of(input win_params_t params);
+    return (PeriodW + 1)'(StepOverhead) + (PeriodW + 1)'(params.shed_inputs) +
+        (PeriodW + 1)'(params.shed_spikes1) + (PeriodW + 1)'(params.shed_spikes2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic commit_setup;
+  logic commit_broken;
+
+  assign commit_setup = psel && !penable && pwrite && paddr == AddrCommit && pstrb == 4'hF &&
+      pwdata[0];
+
+  always_comb begin
+    commit_broken = cost_of(shadow) >= (PeriodW + 1)'(shadow_period);
+    for (int i = 0; i < PqDepth; i++) begin
+      if (pq_valid[i] && (cost_of(shadow) >= (PeriodW + 1)'(pq_period[i]) ||
+                          cost_of(pq_params[i]) >= (PeriodW + 1)'(shadow_period)))
+        commit_broken = 1'b1;
+    end
+  end
+
+  a_commit_refused :
+  assert property (commit_setup && commit_broken |=> pready && pslverr);
+
+  a_commit_accepted :
+  assert property (commit_setup && !commit_broken |=> pready && !pslverr);
 
   // ==========================================================================
   // TABLE ACCESS
@@ -259,6 +304,11 @@ bind cb_regs cb_regs_chk #(
     .pq_valid      (pq_valid),
     .pq_idle       (pq_idle),
     .pq_newest     (pq_newest),
+    .shadow_write  (shadow_write),
+    .shadow        (shadow_q),
+    .shadow_period (fe_q.period),
+    .pq_params     (cfg.pq),
+    .pq_period     (pq_period),
     .paused        (paused),
     .tbl_req       (tbl.req),
     .tbl_ack       (tbl.ack),
