@@ -430,6 +430,7 @@ module tb_cb_regs;
     apb_xfer(1, addr, data, 4'hF, rdata, err);
     check(err == exp_err, $sformatf(
           "write %0h <= %0h slverr %0b expected %0b", addr, data, err, exp_err));
+    if (!err) model_write(addr, data);
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
@@ -482,7 +483,10 @@ module tb_cb_regs;
   // ==========================================================================
   // Expected shadow set and queue, kept from the writes this testbench makes.
   win_params_t shadow_model;
+  int          period_model;
   bit          pend_model;
+  int          pq_period_model[PqDepth];
+  int          pq_cost_model  [PqDepth];
   bit          pq_valid_model [PqDepth];
   int          pq_users_model [PqDepth];
   win_params_t pq_params_model[PqDepth];
@@ -512,6 +516,7 @@ module tb_cb_regs;
     shadow_model.shed_inputs = 40;
     shadow_model.shed_spikes1 = 16;
     shadow_model.shed_spikes2 = 8;
+    period_model = 96;
     pend_model = 1;
     newest_model = -1;
     pause_model = 1;
@@ -520,6 +525,31 @@ module tb_cb_regs;
       pq_users_model[i] = 0;
     end
     windows_model.delete();
+  endfunction
+
+  // Every accepted shadow write withdraws a pending commit
+  function automatic void model_write(logic [15:0] addr, logic [31:0] data);
+    if (addr >= WinLength && addr <= ShedSpikes2) pend_model = 0;
+    if (addr == StepPeriod) period_model = int'(data[9:0]);
+  endfunction
+
+  function automatic int cost_of(win_params_t params);
+    return 18 + int'(params.shed_inputs) + int'(params.shed_spikes1) + int'(params.shed_spikes2);
+  endfunction
+
+  // COMMIT rule: the shadows against themselves and every allocated entry, both ways
+  function automatic bit model_commit_ok();
+    int cost = cost_of(shadow_model);
+    if (cost >= period_model) return 0;
+    for (int i = 0; i < PqDepth; i++) begin
+      if (pq_valid_model[i] && (cost >= pq_period_model[i] || pq_cost_model[i] >= period_model))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit model_blocked();
+    return pend_model ? model_used() == PqDepth : model_used() == 0;
   endfunction
 
   function automatic int model_used();
@@ -565,18 +595,31 @@ module tb_cb_regs;
     endcase
   endtask
 
+  // The expectation is stated by the caller and must agree with the model
+  task automatic commit_expect(input bit refused, input string what);
+    check(model_commit_ok() == !refused, {"model disagrees: ", what});
+    wr(Commit, 32'h1, refused);
+    if (!refused) pend_model = 1;
+    check_eq(cfg.ws_commit_pending, pend_model, {"pending after COMMIT: ", what});
+  endtask
+
   task automatic do_commit();
-    wr(Commit, 32'h1);
-    pend_model = 1;
+    commit_expect(0, "commit");
+  endtask
+
+  task automatic set_caps(input int inputs, input int spikes1, input int spikes2);
+    wr_shadow(ShedInputs, 32'(inputs));
+    wr_shadow(ShedSpikes1, 32'(spikes1));
+    wr_shadow(ShedSpikes2, 32'(spikes2));
   endtask
 
   // Binner partner: decides on a window_start from the refusal rules that involve the registers
   task automatic window_start(output bit accepted, output int entry);
     bit refuse;
     check(cfg.ws_commit_pending == pend_model, "commit pending");
-    check(cfg.ws_pq_full == (pend_model && model_used() == PqDepth), "queue full flag");
+    check(cfg.ws_pq_full == model_blocked(), "no entry for the start");
     refuse = cfg.ws_pause || cfg.init_busy || cfg.ws_pq_full;
-    check(refuse == (pause_model || (pend_model && model_used() == PqDepth)), "refusal");
+    check(refuse == (pause_model || model_blocked()), "refusal");
     entry = -1;
     accepted = !refuse;
     if (!refuse) begin
@@ -586,6 +629,8 @@ module tb_cb_regs;
       if (pend_model) begin
         pq_valid_model[entry] = 1;
         pq_params_model[entry] = shadow_model;
+        pq_period_model[entry] = period_model;
+        pq_cost_model[entry] = cost_of(shadow_model);
         newest_model = entry;
         pend_model = 0;
       end
@@ -781,31 +826,155 @@ module tb_cb_regs;
   endtask
 
   task automatic t_commit_rule();
-    logic [31:0] status;
+    bit accepted;
+    int entry;
     do_reset();
-    window_start_dummy();
-    check_queue("after first window");
 
-    // 18 + caps = P - 1 is allowed, = P is not
+    // Queue empty, so only the shadows count. 18 + caps = P - 1 is allowed, = P is not
     wr(StepPeriod, 100);
-    wr_shadow(ShedInputs, 50);
-    wr_shadow(ShedSpikes1, 20);
-    wr_shadow(ShedSpikes2, 11);
-    wr(Commit, 1);
-    pend_model = 1;
+    set_caps(50, 20, 11);
+    commit_expect(0, "caps 50+20+11+18 = 99 at period 100");
     check_queue("commit accepted");
     wr_shadow(ShedSpikes2, 12);
+    check_queue("shadow write withdraws the commit");
     wr(Commit, 0);
-    wr(Commit, 1, 1);
-    check_queue("pending kept");
-    window_start_dummy();
-    check_queue("after second window");
-    wr(Commit, 1, 1);
-    check_queue("refused commit leaves nothing pending");
-    wr(Commit, 32'hFFFF_FFFE);
     check_queue("bit 0 clear has no effect");
-    rd(Status, status);
+    commit_expect(1, "caps 50+20+12+18 = 100 at period 100");
+    check_queue("refused commit leaves nothing pending");
+
+    // Nothing pending and nothing allocated: the start has no set to run on
+    wr(Ctrl, 0);
+    pause_model = 0;
+    window_start(accepted, entry);
+    check(!accepted, "start refused with nothing committed after reset");
+    wr_shadow(ShedSpikes2, 11);
+    do_commit();
+    window_start(accepted, entry);
+    check(accepted && entry == 0, "start after the COMMIT");
+    check_queue("after first window");
+    wr(Commit, 32'hFFFF_FFFE);
+    check_queue("bit 0 clear has no effect on an empty pending");
     finish_test("commit_shed_cap");
+  endtask
+
+  // Caps against the STEP_PERIOD of allocated entries, both ways, at the boundary
+  task automatic t_commit_mixed();
+    bit accepted;
+    int entry;
+    do_reset();
+    wr(Ctrl, 0);
+    pause_model = 0;
+
+    // Entry 0 at P 200 with cost 150, entry 1 at P 400 with cost 82, one window each
+    wr(StepPeriod, 200);
+    set_caps(100, 20, 12);
+    commit_expect(0, "entry 0 set");
+    window_start(accepted, entry);
+    check(accepted && entry == 0, "entry 0 allocated");
+    wr(StepPeriod, 400);
+    set_caps(40, 16, 8);
+    commit_expect(0, "entry 1 set");
+    window_start(accepted, entry);
+    check(accepted && entry == 1, "entry 1 allocated");
+
+    // Shadow cost against the period of entry 0
+    set_caps(150, 20, 12);
+    commit_expect(1, "shadow cost 200 at entry 0 period 200");
+    wr_shadow(ShedInputs, 149);
+    commit_expect(0, "shadow cost 199 at entry 0 period 200");
+
+    // Cost of entry 0 against the shadow period
+    set_caps(40, 16, 8);
+    wr(StepPeriod, 150);
+    commit_expect(1, "entry 0 cost 150 at shadow period 150");
+    wr(StepPeriod, 151);
+    commit_expect(0, "entry 0 cost 150 at shadow period 151");
+    check_queue("two entries and a pending set");
+
+    // Entry 0 freed by its record, so neither boundary is refused any more
+    record_done();
+    idle(1);
+    check_queue("entry 0 freed");
+    check(!pq_valid_model[0], "model frees entry 0");
+    wr(StepPeriod, 400);
+    set_caps(150, 20, 12);
+    commit_expect(0, "shadow cost 200 with entry 0 freed");
+    set_caps(40, 16, 8);
+    wr(StepPeriod, 150);
+    commit_expect(0, "shadow period 150 with entry 0 freed");
+
+    // The newest entry stays allocated without users and still counts
+    record_done();
+    idle(1);
+    check_queue("entry 1 idle and newest");
+    check(pq_valid_model[1] && pq_users_model[1] == 0, "model keeps entry 1");
+    wr(StepPeriod, 1023);
+    set_caps(300, 70, 12);
+    commit_expect(1, "shadow cost 400 at idle newest period 400");
+    wr_shadow(ShedSpikes2, 11);
+    commit_expect(0, "shadow cost 399 at idle newest period 400");
+    set_caps(10, 5, 2);
+    wr(StepPeriod, 82);
+    commit_expect(1, "idle newest cost 82 at shadow period 82");
+    wr(StepPeriod, 83);
+    commit_expect(0, "idle newest cost 82 at shadow period 83");
+
+    // Entry 1 freed once the pending set is allocated, and the later rule sees entry 2 only
+    window_start(accepted, entry);
+    check(accepted && entry == 2, "entry 2 allocated");
+    idle(1);
+    check_queue("entry 1 freed by the newer entry");
+    wr(StepPeriod, 1023);
+    set_caps(300, 70, 11);
+    commit_expect(1, "shadow cost 399 at entry 2 period 83");
+    set_caps(10, 5, 2);
+    wr(StepPeriod, 82);
+    commit_expect(0, "entry 2 cost 35 at shadow period 82");
+    record_done();
+    finish_test("commit_mixed_periods");
+  endtask
+
+  // A shadow write completing in the cycle of a start leaves the start on the committed set
+  task automatic t_commit_withdraw();
+    bit accepted;
+    int entry;
+    logic [31:0] data;
+    bit err;
+    do_reset();
+    wr(Ctrl, 0);
+    pause_model = 0;
+    wr_shadow(L1Thr, 111);
+    do_commit();
+    window_start(accepted, entry);
+    check(accepted && entry == 0, "first set");
+
+    wr_shadow(L1Thr, 222);
+    do_commit();
+    fork
+      apb_xfer(1, L1Thr, 32'd333, 4'hF, data, err);
+      begin
+        @(negedge clk);
+        window_start(accepted, entry);
+      end
+    join
+    check(!err, "shadow write in the start cycle");
+    shadow_model.l1.thr = 15'd333;
+    pend_model = 0;
+    check(accepted && entry == 1, "start takes the pending set");
+    check_eq(cfg.pq[1].l1.thr, 15'd222, "entry holds the shadows before the write");
+    check_queue("write in the start cycle clears pending");
+
+    // A write after the COMMIT and before any start withdraws it, and the start shares entry 1
+    do_commit();
+    wr_shadow(L1Thr, 444);
+    check_queue("write after COMMIT withdraws it");
+    window_start(accepted, entry);
+    check(accepted && entry == 1, "withdrawn commit: start shares the newest entry");
+    check_eq(cfg.pq[1].l1.thr, 15'd222, "newest entry unchanged");
+    record_done();
+    record_done();
+    record_done();
+    finish_test("commit_withdrawn_by_write");
   endtask
 
   task automatic window_start_dummy();
@@ -1494,6 +1663,8 @@ module tb_cb_regs;
     t_access_types();
     t_ranges();
     t_commit_rule();
+    t_commit_mixed();
+    t_commit_withdraw();
     t_counters();
     t_saturation();
     t_irq();
