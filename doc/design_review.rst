@@ -177,6 +177,22 @@ faults that its tests found, each with the fix and the test that covers it.
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
      - core unit testbench, ``make test``, ``make sta``, ``make pnr-core``
+   * - COMMIT compared the shed caps only with the STEP_PERIOD of the same set. A window at
+       STEP_PERIOD 1023 with SHED_INPUTS 511, SHED_SPIKES1 255 and SHED_SPIKES2 127 (``18 + caps
+       = 911``) was accepted, and so were the windows at STEP_PERIOD 72 that follow it. Each of
+       its shed steps then takes up to 911 cycles while the later steps end every 72 cycles, so
+       the backlog grows, and the ``T_hold`` derivation, which needs ``18 + caps`` below the
+       period of every window involved, gives no bound. A shadow write after an accepted COMMIT
+       also reached the queue unchecked at the next start.
+     - medium
+     - COMMIT ends in PSLVERR unless ``18 + caps`` of the shadows is below their own period and
+       the period of every allocated parameter entry, and ``18 + caps`` of every allocated entry
+       is below the shadows' period. The queue keeps each entry's period and cost, and the
+       shadow cost is registered, so the compare starts from flip-flops. A shadow write
+       withdraws a pending commit, and a start with nothing pending and an empty queue is
+       refused.
+     - ``commit_caps_mixed_periods``, registers unit testbench (``commit_mixed_periods``,
+       ``commit_withdrawn_by_write``, ``commit_shed_cap``) and the checker's COMMIT assertions
 
 Sample queue proposal
 ---------------------
