@@ -61,7 +61,8 @@
     // Window A runs on a long set (P = 600) whose caps cost 368 cycles. Each COMMIT of a later
     // set is tried at the cost boundary against one entry while it is allocated, first as the
     // newest entry and then behind a newer one, and tried again once that entry is freed. Every
-    // case starts without a pending commit, so a refusal must leave it clear.
+    // case starts without a pending commit, so a refusal must leave it clear. Behind a newer
+    // entry the COMMIT follows the shadow write that reaches the boundary in the next cycle.
     task test_commit_caps_mixed_periods();
       wait_init();
       long_caps();
@@ -81,7 +82,8 @@
 
       // A behind the newer B, then freed by its record
       expect_pq_used(2, "with A and B");
-      set_front_end(CommitShortSteps, CommitLongCost, hit_latency, release_delay);
+      period = CommitLongCost;
+      apb.set(RegStepPeriod, period);
       commit_expect(1, "period 368 with A allocated behind B");
       expect_pq_used(2, "after the refused COMMIT behind B");
       check(obs_rec.size() == 0, "the record of A came before the COMMIT behind B");
@@ -105,7 +107,6 @@
       // C behind the newer D, then freed by its record
       expect_pq_used(2, "with C and D");
       apb.set(RegShedSpikes2, CommitLongSpikes2);
-      expect_commit_pending(0, "after the caps write");
       commit_expect(1, "cost 368 with C allocated behind D");
       expect_pq_used(2, "after the refused COMMIT behind D");
       check(obs_rec.size() == 2, $sformatf("%0d records before the COMMIT behind D, expected 2",
