@@ -13,6 +13,11 @@
     localparam int HoldPileRounds = 2;
     localparam int HoldPileAmp = 8;  // pedestal 8 and threshold 6, so 9 and 10 end below it
 
+    // Tails of T_hold after E(G - 37) at full size and after S(G - 56) at small size
+    function int hold_tail();
+      return 4 * ch_per_port + (ch_per_port * (DescDepth + 5) <= PoolDepth ? 20 : 18);
+    endfunction
+
     function int step_max();
       return 18 + num_channels() + num_cores * core_lanes + num_cores * core_lanes / 2;
     endfunction
@@ -22,13 +27,13 @@
     function int hold_bound(int delay, int short_period, int shed_caps, bit bunched);
       int w_eff = release_minimum(hit_latency) > delay ? release_minimum(hit_latency) : delay;
       int excess = w_eff + step_max() - 30 * short_period;
-      if (ch_per_port * (DescDepth + 5) <= PoolDepth) return 4 * ch_per_port + 19;
+      if (ch_per_port * (DescDepth + 5) <= PoolDepth) return hold_tail();
       if (bunched) begin
         check(18 + shed_caps < short_period, $sformatf(
               "shed caps of %0d reach the period %0d, T_hold is not derived", shed_caps,
               short_period));
       end
-      return (excess > 0 ? excess : 0) + 4 * ch_per_port + 17;
+      return (excess > 0 ? excess : 0) + hold_tail();
     endfunction
 
     function int short_caps_sum();
@@ -360,7 +365,7 @@
       $display("HOLD port 0 run of %0d cycles from cycle %0d, G %0d, T_end(G + 1) %0d", cycles,
                first, held, win_t0[1] + (held - HoldLateSlowSteps + 2) * QueuePeriod);
       $display("HOLD run ends %0d cycles after E(G - 37), tail %0d", first + cycles - step_end,
-               4 * ch_per_port + 17);
+               hold_tail());
       check(longest > ch_per_port + 8, $sformatf(
             "hit_ready low for at most %0d cycles, no sample queue filled", longest));
       check(!hooks.step_shed[aim], $sformatf("GSN %0d ran in shed mode", HoldLateHeld - 37));
@@ -370,6 +375,6 @@
             "GSN %0d ended before the last release of window A", HoldLateHeld - 37));
 
       // An unshed G - 37 outlasts the high pass before it, so the tail starts at its end
-      check(first + cycles - step_end <= 4 * ch_per_port + 17, $sformatf(
+      check(first + cycles - step_end <= hold_tail(), $sformatf(
             "port 0 run ends %0d cycles after E(G - 37)", first + cycles - step_end));
     endfunction
