@@ -11,6 +11,8 @@
     localparam int CommitShortSpikes1 = 12;
     localparam int CommitShortSpikes2 = 6;
     localparam int CommitLongCost = 18 + CommitLongInputs + CommitLongSpikes1 + CommitLongSpikes2;
+    localparam int CommitDelay = 384;
+    localparam int CommitHeldDelay = 1800;  // keeps C allocated behind two newer entries
 
     int commit_windows;
 
@@ -63,6 +65,7 @@
     // newest entry and then behind a newer one, and tried again once that entry is freed. Every
     // case starts without a pending commit, so a refusal must leave it clear. Behind a newer
     // entry the COMMIT follows the shadow write that reaches the boundary in the next cycle.
+    // C has a long RELEASE_DELAY, so its entry is still allocated when E starts.
     task test_commit_caps_mixed_periods();
       wait_init();
       long_caps();
@@ -73,9 +76,9 @@
       // Period against the cost of the long set, A newest
       expect_pq_used(1, "with A alone");
       short_caps();
-      set_front_end(CommitShortSteps, CommitLongCost, hit_latency, release_delay);
+      set_front_end(CommitShortSteps, CommitLongCost, hit_latency, CommitDelay);
       commit_expect(1, "period 368 with A allocated");
-      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, release_delay);
+      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, CommitDelay);
       commit_expect(0, "period 369 with A allocated");
       commit_window();
       wait_window_started();
@@ -90,6 +93,8 @@
       wait_records(1);
       wait_cycles(4);
       expect_pq_used(1, "after the record of A");
+      release_delay = CommitHeldDelay;
+      apb.set(RegReleaseDelay, release_delay);
       commit_expect(0, "period 368 with A freed");
       commit_window();
       wait_window_started();
@@ -97,31 +102,41 @@
       // Cost against the period of the short set C, C newest
       expect_pq_used(2, "with B and C");
       long_caps();
-      set_front_end(CommitLongSteps, CommitLongPeriod, hit_latency, release_delay);
+      set_front_end(CommitLongSteps, CommitLongPeriod, hit_latency, CommitDelay);
       commit_expect(1, "cost 368 with C allocated");
       apb.set(RegShedSpikes2, CommitLongSpikes2 - 1);
       commit_expect(0, "cost 367 with C allocated");
       commit_window();
       wait_window_started();
 
-      // C behind the newer D, then freed by its record
+      // C behind the newer D, then behind D and E, then freed by its record
       expect_pq_used(2, "with C and D");
       apb.set(RegShedSpikes2, CommitLongSpikes2);
       commit_expect(1, "cost 368 with C allocated behind D");
       expect_pq_used(2, "after the refused COMMIT behind D");
       check(obs_rec.size() == 2, $sformatf("%0d records before the COMMIT behind D, expected 2",
                                            obs_rec.size()));
-      wait_records(3);
+      apb.set(RegShedSpikes2, CommitLongSpikes2 - 1);
+      commit_expect(0, "cost 367 with C allocated behind D");
+      commit_window();
+      wait_window_started();
+      expect_pq_used(3, "with C, D and E");
+      apb.set(RegShedSpikes2, CommitLongSpikes2);
+      commit_expect(1, "cost 368 with C allocated behind D and E");
+      expect_pq_used(3, "after the refused COMMIT behind E");
+      check(obs_rec.size() == 2, $sformatf("%0d records before the COMMIT behind E, expected 2",
+                                           obs_rec.size()));
+      wait_records(4);
       wait_cycles(4);
-      expect_pq_used(1, "after the record of C");
+      expect_pq_used(1, "after the records of C and D");
       commit_expect(0, "cost 368 with C freed");
       commit_window();
       wait_window_started();
 
-      // A shadow write withdraws an accepted COMMIT, so F shares the set of E
+      // A shadow write withdraws an accepted COMMIT, so G shares the set of F
       short_caps();
-      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, release_delay);
-      commit_expect(0, "period 369 with E allocated");
+      set_front_end(CommitShortSteps, CommitLongCost + 1, hit_latency, CommitDelay);
+      commit_expect(0, "period 369 with F allocated");
       apb.set(RegStepPeriod, CommitLongCost);
       expect_commit_pending(0, "after the period write that follows the COMMIT");
       length = CommitLongSteps;
@@ -129,14 +144,14 @@
       commit_window();
       wait_window_started();
 
-      // A shadow write in the start cycle of G is not taken, and H shares the set of G
+      // A shadow write in the start cycle of H is not taken, and I shares the set of H
       apb.set(RegStepPeriod, CommitLongCost + 1);
-      commit_expect(0, "period 369 for G");
+      commit_expect(0, "period 369 for H");
       length = CommitShortSteps;
       period = CommitLongCost + 1;
       commit_window();
       write_at(last_t0(), RegWinLength, 1);
-      expect_commit_pending(0, "after the start of G");
+      expect_commit_pending(0, "after the start of H");
       commit_window();
 
       wait_records(commit_windows, 30000);
