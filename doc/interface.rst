@@ -1165,6 +1165,11 @@ completing cycle of that COMMIT, which takes the same shadows. No other entry ca
 between the COMMIT and the start that takes it, a shadow write in between withdraws the commit,
 and a window that shares the newest entry brings no new set.
 
+The newest entry stays allocated while no window uses it, so its cost also limits the next set.
+Software that lowers STEP_PERIOD to or below the cost of the newest set first commits the new caps
+at the old period and lets one window start on them. The new period is accepted once the records
+of the windows on the older set are done and its entry is freed (STATUS.PQ_USED).
+
 An entry counts as allocated from the cycle after its ``window_start``. It is freed in the cycle
 after both of these have happened: the record of the last window using it has been pushed or
 dropped, and a newer entry has been allocated. The newest entry therefore always stays
