@@ -33,7 +33,6 @@ module cb_regs_chk
     input logic [    PqW-1:0] pq_newest,
 
     // COMMIT CHECK
-    input logic                                 shadow_write,
     input win_params_t                          shadow,
     input logic        [   PeriodW-1:0]         shadow_period,
     input win_params_t [   PqDepth-1:0]         pq_params,
@@ -138,6 +137,12 @@ module cb_regs_chk
 
   a_start_blocked :
   assert property (ws_pq_full == (commit_pending ? &pq_valid : !(|pq_valid)));
+
+  // Shadows sit at 0x010 to 0x050
+  logic shadow_write;
+
+  assign shadow_write = psel && penable && pready && pwrite && !pslverr && paddr >= 16'h010 &&
+      paddr <= 16'h050;
 
   a_shadow_write_withdraws :
   assert property (shadow_write |=> !commit_pending);
@@ -304,7 +309,6 @@ bind cb_regs cb_regs_chk #(
     .pq_valid      (pq_valid),
     .pq_idle       (pq_idle),
     .pq_newest     (pq_newest),
-    .shadow_write  (shadow_write),
     .shadow        (shadow_q),
     .shadow_period (fe_q.period),
     .pq_params     (cfg.pq),

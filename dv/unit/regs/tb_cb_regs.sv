@@ -934,6 +934,39 @@ module tb_cb_regs;
     finish_test("commit_mixed_periods");
   endtask
 
+  // Lowering STEP_PERIOD below the cost of the newest set goes through the new caps at the old
+  // period, as the specification tells software to do
+  task automatic t_commit_lower_period();
+    bit accepted;
+    int entry;
+    do_reset();
+    wr(Ctrl, 0);
+    pause_model = 0;
+    do_commit();
+    window_start(accepted, entry);
+    check(accepted && entry == 0, "default set in entry 0");
+    record_done();
+    idle(1);
+    check_queue("entry 0 idle and newest");
+
+    set_caps(30, 10, 5);
+    wr(StepPeriod, 72);
+    commit_expect(1, "period 72 against the idle newest cost 82");
+    wr(StepPeriod, 96);
+    commit_expect(0, "new caps at the old period");
+    window_start(accepted, entry);
+    check(accepted && entry == 1, "intermediate set in entry 1");
+    idle(1);
+    check_queue("entry 0 freed by the intermediate set");
+    wr(StepPeriod, 72);
+    commit_expect(0, "period 72 after the intermediate set");
+    window_start(accepted, entry);
+    check(accepted && entry == 2, "period 72 set in entry 2");
+    record_done();
+    record_done();
+    finish_test("commit_lower_period");
+  endtask
+
   // A shadow write completing in the cycle of a start leaves the start on the committed set
   task automatic t_commit_withdraw();
     bit accepted;
@@ -1665,6 +1698,7 @@ module tb_cb_regs;
     t_commit_rule();
     t_commit_mixed();
     t_commit_withdraw();
+    t_commit_lower_period();
     t_counters();
     t_saturation();
     t_irq();
