@@ -1141,8 +1141,8 @@ Parameters, commit and pause
 
 Per-window parameters (0x010 to 0x050) are written to shadow registers, which software can
 change at any time. A write of 1 to COMMIT sets commit pending, and every accepted shadow write
-clears it, so a pending commit always stands for the shadows that its COMMIT checked. Software
-writes the shadows first and COMMIT last. At an accepted ``window_start`` with commit pending a
+clears it, so a pending commit stands for the shadows as its COMMIT checked them, or for the
+reset values. Software writes the shadows first and COMMIT last. At an accepted ``window_start`` with commit pending a
 new parameter queue entry is allocated from the shadows, the front end takes LENGTH, STEP_PERIOD,
 HIT_LATENCY and RELEASE_DELAY, and pending clears. Without commit pending the window shares the
 newest entry and the front end keeps its previous values. After reset the shadows hold their
@@ -1168,7 +1168,7 @@ and a window that shares the newest entry brings no new set.
 The newest entry stays allocated while no window uses it, so its cost also limits the next set.
 Software that lowers STEP_PERIOD to or below the cost of the newest set first commits the new caps
 at the old period and lets one window start on them. The new period is accepted once the records
-of the windows on the older set are done and its entry is freed (STATUS.PQ_USED).
+of the windows on the older set are done and the older entry is freed (STATUS.PQ_USED).
 
 An entry counts as allocated from the cycle after its ``window_start``. It is freed in the cycle
 after both of these have happened: the record of the last window using it has been pushed or
