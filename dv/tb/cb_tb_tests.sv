@@ -741,6 +741,7 @@ package cb_tb_tests_pkg;
         "scrub_multi_core_events": test_scrub_multi_core_events();
         "membrane_flip_between_compares": test_membrane_flip_between_compares();
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
+        "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3836,6 +3837,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_hold.svh"
     `include "cb_tb_irq.svh"
     `include "cb_tb_errors.svh"
+    `include "cb_tb_commit.svh"
   endclass
 
 endpackage
