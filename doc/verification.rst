@@ -31,27 +31,25 @@ A few points of the model need care when reading its results:
 - STEP, MEM, SPK and RO lines carry the GSN counted from reset without the 16-bit wrap. The
   testbench's hook collector counts the hooks' GSN on past each wrap in the same way.
 - With CTRL.SCRUB_EN set, the model does not predict SEC_CORRECTED, SCRUB_CORRECTED and
-  SCRUB_DED and leaves their CNT lines out, because the scrubber's progress depends on free
-  datapath cycles. Single flipped bits do not change any value, so everything else is still
+  SCRUB_DED and leaves their CNT lines out, because it does not follow the scrubber's walk. The
+  tests that run the scrubber check its events against the specification instead (see Scrubber
+  checks). Single flipped bits do not change any value, so everything else is still
   compared.
-- A membrane bit flipped by the testbench is logged as an MFLIP line with the cycle in which
-  the stored bit changes. Every stored membrane is read by its layer's compare ``f`` in every
-  step and written back with fresh parity in ``f + 7``. A flip before ``f`` is read by that
-  compare, so the step counts PARITY_ERRORS and poisons its window. A flip in ``f`` to ``f + 6``
-  is overwritten by the write-back. It counts nothing, poisons nothing, and the model prints it
-  as overwritten. A flip from ``f + 7`` on goes to the next step's compare of the layer. The
-  flipped value itself is not modelled, and the test places the flip where it cannot change a
-  result.
-- Cores 5 to 7 at full size host layer 1 alone. The specification does not say which layer a
-  membrane slot of the other cores belongs to, so the model places a flip in such a core only
-  where both of its layers give the same outcome, and exits with status 6 elsewhere. In a core
-  with the compares ``f1`` of layer 1 and ``f2`` of layer 2, a flip before ``f1`` is read, one in
-  ``f2`` to ``f1 + 6`` is lost (two cycles without layer 1 spike events, one with a single event
-  and none with more), and one from ``f2 + 7`` on goes to the next step. The readout core has no
-  cycle in which both layers lose a flip, because its readout compare comes after the layer 1
-  write-back. The model also exits with status 6 for a flip during init and for two flipped bits
-  of one core that the same step reads, because they may share a parity word. Two flips of the
-  same bit cancel, and a flip that is overwritten cancels nothing.
+- A membrane bit flipped by the testbench is logged as an MFLIP line with the cycle in which the
+  stored bit changes, the core, the row and the bit of the whole row (``17 * lane + k``, with the
+  parity in ``k = 16``). Row 0 holds layer 1 in every core, and row 1 holds layer 2 in the layer 2
+  cores and the classes in the readout core. Each row is read by its layer's compare ``f`` in
+  every step and written back with fresh parity in ``f + 7``. A flip before ``f`` is read by that
+  compare, and one in ``f`` to ``f + 6`` is overwritten by the write-back. The model prints such
+  a flip as overwritten, and it counts and poisons nothing. A flip from ``f + 7`` on waits for
+  the next compare of the row, also when that is the second compare of the same step in a core
+  with two layers.
+- A compare uses a flipped word as read, so the model applies the flipped membrane bits to the
+  lane's value before the compare, and the spikes, write-backs and records follow from it. Each
+  core and compare with at least one word of odd parity counts one PARITY_ERRORS in ``f``,
+  poisons the window of the step and sets PARITY in ``f + 3``. Two flips in one word that leave
+  its parity even change the value and report nothing, and two flips of the same bit cancel. The
+  model exits with status 6 for a flip during init and for a bit beyond the lanes of the row.
 - Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
   over the windows since reset. From the first window below its minimum, the model checks the
   run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks
@@ -122,13 +120,13 @@ is compared against a range. The upper end counts the events that the model plac
    * - Counter
      - Counted by
    * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
-       TRIGGERS, TRIG_DROPPED
-     - the event's own cycle, exactly
+       TRIGGERS, TRIG_DROPPED, PARITY_ERRORS
+     - the event's own cycle, exactly (the compare ``f`` for PARITY_ERRORS)
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
      - the release of the step in progress when the hit was accepted
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
      - the release of the hit's step (its seal token and seal update come before it)
-   * - STEPS, BINNED, SHED, SHED_STEPS, SPIKES_DROPPED, SEC_CORRECTED, DED, PARITY_ERRORS
+   * - STEPS, BINNED, SHED, SHED_STEPS, SPIKES_DROPPED, SEC_CORRECTED, DED
      - ``E + 3`` of the step
    * - RELEASE_MISS, TRIG_LATE
      - the actual release, the issue cycle
@@ -138,10 +136,9 @@ high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away fro
 IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt table and the
 logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``, and an event set
 in ``w + 1`` survives it. Where the model knows the reference cycle the bit is exact. The
-STUCK_STATUS change lies somewhere from the seal to the release of the step, a late release between
-``R + 1`` and the model's latest completion of the step, and a membrane parity error in a core that
-also hosts layer 2 or the readout between the layer 1 compare and the core's layer 2 or readout
-compare. Over such a range the bit is not compared. Inside a pool stall or late-release region the
+STUCK_STATUS change lies somewhere from the seal to the release of the step, and a late release
+between ``R + 1`` and the model's latest completion of the step. Over such a range the bit is not
+compared. Inside a pool stall or late-release region the
 timing-dependent bits (REC_DROP, TRIG_LATE, TRIG_DROP, RELEASE_MISS, OVERRUN, DEGRADED, RECORD) are
 not compared. MASK_STATUS and STUCK_STATUS follow the seal updates of each port, where an update may
 become visible from its seal to the release of its step. A channel bit that differs between the
@@ -168,10 +165,11 @@ The values below are not predicted, and each is checked from the specification i
      - start_meets_apb_and_eos, param_queue_full_refusal (reads one cycle later)
    * - SEC_CORRECTED, SCRUB_CORRECTED, SCRUB_DED and the DED and SEC bits of IRQ_STATUS while
        CTRL.SCRUB_EN has been set
-     - the scrubber's progress depends on free datapath cycles
+     - the model does not follow the scrubber's walk
      - load_meets_scrub (no datapath correction and no double error, at most one scrub
        correction per flipped bit), scrub_walk_bound (the walk bound with the synapse memory
-       idle)
+       idle), scrub_multi_core_events and irq_set_cycles (the exact set cycles and counter
+       steps of the walk with the memory idle)
    * - PSLVERR read data
      - not defined
      - reg_pslverr (PSLVERR itself is compared)
@@ -182,11 +180,6 @@ The values below are not predicted, and each is checked from the specification i
      - the specification gives only the row's fields, and reset clears only the mapped and
        enable bits of a channel
      - load_paused_vs_running, reg_pslverr (the fields read back)
-   * - the PARITY bit of IRQ_STATUS for a flip in a core that also hosts layer 2 or the
-       readout, between the set cycles of the core's first and last compare
-     - the specification does not give the layer of a membrane slot
-     - membrane_flip_windows at small size and membrane_flip_traffic (``irq`` must rise within
-       the range)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed
@@ -302,13 +295,21 @@ Model tests
      - the set cycles of WIN_REFUSED, OVERRUN, RECORD, REC_DROP, DED, SEC, TRIG_LATE and PARITY,
        with the cycle before each, and a W1C one cycle before a set cycle and in it
    * - test_membrane_flip_in_layer1_core, test_membrane_flip_in_two_layer_core,
-       test_membrane_flip_between_compares_undecided, test_membrane_flip_lost_after_read_flip,
-       test_membrane_flips_of_one_word
+       test_membrane_flip_of_second_row, test_membrane_flip_lost_after_read_flip
      - a membrane flip in core 7 at ``S - 1``, ``S``, ``f - 1``, ``f``, ``f + 3``, ``f + 6``,
        ``f + 7`` and ``E`` of a step, read by that step, lost or read by the next step, with the
-       records, PARITY_ERRORS and the PARITY set cycle. In cores 0 and 4 at full size and core
-       0 at small size the outcomes where both layers agree, and status 6 where they do not.
-       A lost flip after a read one of the same bit, two flips of one bit and two of one word
+       records, PARITY_ERRORS and the PARITY set cycle. Row 0 of cores 0 and 4 at full size and
+       of core 0 at small size follows the layer 1 compare alone. Row 1 of core 0 (layer 2) and
+       of the readout core (classes) at both sizes is read by its own compare also from the
+       layer 1 compare on, lost from its compare to six cycles after it, and sets PARITY exactly
+       three cycles after its compare. A lost flip after a read one of the same bit
+   * - test_membrane_flips_of_one_word, test_membrane_parity_errors_per_compare,
+       test_membrane_flip_used_as_read
+     - a membrane bit and the parity bit of one word leave it even, so the word is used as read
+       and its neuron spikes with no error. Two lanes of one core count one error, two cores in
+       one compare and the two rows of core 0 count two, and one bit flipped twice counts none.
+       A flipped layer 1 word makes its neuron spike and a flipped class wins the argmax of a
+       poisoned record
    * - test_layer1_spike_vector_128_bits
      - a full-size layer 1 spike vector with neurons 0, 64 and 127 set
    * - test_double_and_single_bit_errors
@@ -329,8 +330,9 @@ small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
 reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
 pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
-step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound, the
-random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
+scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step, the random
+tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -358,7 +360,8 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
    * - stuck_eight_masked, mask_release_burst, saturated_subtract
      - eight stuck channels masked within 64 steps, a release during a burst
    * - weight_flip_ded
-     - single and double flipped bits mid-window, poisoned record
+     - single and double flipped bits mid-window, poisoned record. Its passes before the probe
+       fix had the flips in another core (see Flip probes)
    * - trig_latency_align, trig_late, trig_latency_zero
      - trigger cycles, late triggers, the 12-cycle first-to-threshold target
    * - axi_backpressure, record_fifo_full
@@ -392,10 +395,12 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        writes keeps the complete old set
    * - shed_cut_equal_nibble, occupancy_short_windows, membrane_parity_poison
      - the shed cut among values with equal upper bits, masking across 16-step windows, a
-       flipped membrane bit poisoning its window
+       flipped membrane bit poisoning its window. The passes of membrane_parity_poison before the
+       probe fix had the flip in another core
    * - start_meets_apb_and_eos, param_queue_full_refusal, load_meets_scrub
      - requests that meet in one cycle (APB write, COMMIT, PAUSE and eos against a start, eos at
-       a step boundary, a weight load against the scrubber) and every refusal reason
+       a step boundary, a weight load against the scrubber) and every refusal reason. The passes
+       of load_meets_scrub before the probe fix had the flips in another core
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
@@ -430,7 +435,7 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
        The test checks POOL_STALL above zero, ``hit_ready`` of every port low for at most
-       ``T_hold`` (273 cycles) at a time, hit conservation, one record per window in order, and
+       ``T_hold`` at a time, hit conservation, one record per window in order, and
        two windows after the drain that the model checks in full again. With one parameter set
        at this period the sample queues cannot fill, so no run of ``hit_ready`` low is expected,
        and the hold causes no release miss. The ``T_hold`` check therefore cannot fail here. A
@@ -519,15 +524,14 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
-       ``T_ready`` and stay within ``T_hold`` (2674). Two shower
-       windows after a drain are checked in full. Full size only, because the small pools never
-       fill
+       ``T_ready`` and stay within ``T_hold``. Two shower windows after a drain are checked in
+       full. Full size only, because the small pools never fill
    * - hold_sparse_backlog
      - the held step behind steps that hold no room in its lane. Window A at ``P = 187`` and
        RELEASE_DELAY 4095 opens with 15 steps of a single hit, which full-scale weights make run
        unshed for about 211 cycles each, and closes with 8 dense steps. 80 dense steps at
        ``P = 72`` follow, so the pools stall behind the dense steps and the sample queues fill.
-       Every run of ``hit_ready`` low must stay within ``T_hold`` (2674), hit conservation holds,
+       Every run of ``hit_ready`` low must stay within ``T_hold``, hit conservation holds,
        and two shower windows after a drain are checked in full. Full size only
    * - hold_one_set_backlog
      - the longest queue hold that one parameter set allows. 160 steps at ``P = 72``,
@@ -536,7 +540,7 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        Long stretches of shed steps follow each unshed step. When the backlog falls back to
        seven steps, the next unshed step ends close to ``D_max`` after ``R(u + 8)`` with the pools
        full, and the sample queues fill behind it. Every run of ``hit_ready`` low must stay
-       within ``T_hold`` (273) and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
+       within ``T_hold`` and the longest must exceed ``T_ready`` (72). RELEASE_MISS must
        stay 0 while POOL_STALL is above zero, every unshed step must end less than ``D_max``
        after ``R(u + 8)``, and two shower windows after a drain are checked in full. Full size
        only
@@ -545,8 +549,8 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        4095 are followed by 64 dense steps at ``P = 72`` and RELEASE_DELAY 160, which wait for the
        last long-delay release, so the descriptor and done queues fill. In the fast window every
        channel gets one hit above its threshold and two below it in the first 24 cycles of each
-       step. ``hit_ready`` must fall for longer than ``T_ready`` (16) and stay within ``T_hold``
-       (51). RELEASE_MISS must reach the 30 misses that the full queue forces (see below), STEPS
+       step. ``hit_ready`` must fall for longer than ``T_ready`` (16) and stay within ``T_hold``.
+       RELEASE_MISS must reach the 30 misses that the full queue forces (see below), STEPS
        must count every step after a drain, every window must deliver its record with no record
        or trigger dropped, and the model checks the region of the full queue in part. Two shower
        windows after the drain are checked in full. Small size only
@@ -557,10 +561,11 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        steps at ``P = 72`` follow. Port 0 is quiet from step 13 to step 31 and its channels share
        the inputs of port 1, so its queue holds those seal tokens and fills only while its
        conditioner flushes step 47 (``G``), whose samples of ``G - 15`` wait for the end of step
-       10. Every run of ``hit_ready`` low must stay within ``T_hold`` (2674), step 10 must run
-       unshed, port 0's longest run must end at most ``4 * ChPerPort + 17`` cycles after the end
-       of ``G - 37`` with ``G`` taken from the run's first cycle, and two shower windows after a
-       drain are checked in full. Full size only
+       10. Every run of ``hit_ready`` low must stay within ``T_hold``, step 10 must run
+       unshed, port 0's longest run must end within the tail after the end of ``G - 37`` with
+       ``G`` taken from the run's first cycle, and two shower windows after a drain are checked
+       in full. The tail checked is still ``4 * ChPerPort + 17`` cycles, one cycle less than the
+       specification's ``4 * ChPerPort + 18`` (see Queue hold). Full size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
@@ -592,11 +597,16 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        RELEASE_DELAY 100 and takes ``R' = S`` from the trigger, with IRQ_STATUS read every three
        cycles across it. The model leaves that step out, so its S and D are compared with the
        sequencer's own step report instead. DEGRADED takes ``E + 3`` of a window with a shed step
-       from its trigger. DED, SEC, PARITY, DEGRADED and the scrubber run at full size only,
-       because they need the full-size flip probes or a backlog. Here the scrubber's SEC and DED
-       are only checked to set within the test's limit of 40000 cycles, with IRQ_STATUS polled
-       every 64 cycles, and scrub_walk_bound checks the walk bound. TRIG_DROP is not provoked,
-       because it cannot act within the limits. Full and small size
+       from its trigger. The datapath DED and SEC, PARITY and DEGRADED run at full size only,
+       because they need the full-size flip probes or a backlog. The passes of the first three
+       before the probe fix had the flips in another core. The scrubber runs at both sizes, in one
+       walk with the synapse memory idle, no window open and SCRUB_EN clear since reset. A double
+       error in row ``r`` must set DED exactly in ``c + 7 + 3 * r`` and a single one SEC in
+       ``c + 8 + 3 * r``, with the checks above, and SCRUB_DED and SCRUB_CORRECTED must read 1 after
+       their set cycles. At full size the walk finds the rows that the weight error cases left
+       flipped (two bits in row 20 of core 0, one in row 90 of core 2), and at small size the test
+       flips row 3 of core 0 and row 18 of core 1. TRIG_DROP is not provoked, because it cannot act
+       within the limits. Full and small size
    * - step_budget_decision_cycle
      - four one-step windows with ``D = 22``. STEP_BUDGET is lowered from 96 to 20 and raised
        from 20 to 96, once in the decision cycle ``S + 21`` (the step keeps the old value) and
@@ -611,17 +621,19 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        unchanged, and one in ``f + 7`` or in ``E`` must poison N. At full size the flip is in
        core 7, which hosts layer 1 alone, and ``irq`` must rise exactly three cycles after the
        compare that reads it. At small size it is in core 0, which also hosts layer 2 (compares
-       ``f1`` and ``f2 = f1 + 5``), so the lost and late cases are placed where both layers
-       agree: ``f2``, ``f1 + 6``, ``f2 + 7`` and ``E``, of which the last two are the same
-       cycle. There ``irq`` must rise from three cycles after the first compare that can read
-       the flip to three cycles after the second. Each case reads IRQ_STATUS and PARITY_ERRORS,
-       the step times must match the model's STEP lines, and every result is compared with the
-       model. The ``f + 7`` flip shares its clock edge with the write-back, so the probe applies
-       every flip one time unit after the edge, behind the RAM's own write. Every case flips bit 0
-       of slot 0 while the membranes hold 0, so a flip can change only the parity outcome. Full
-       and small size
+       ``f1`` and ``f2 = f1 + 5``). The flipped word lies in row 0, which layer 1 holds, but
+       the lost and late cases are placed where both compares agree: ``f2``, ``f1 + 6``,
+       ``f2 + 7`` and ``E``, of which the last two are the same cycle. There ``irq`` must rise
+       from three cycles after the first compare that can read the flip to three cycles after
+       the second, and the model predicts the set cycle of the layer 1 compare. Each case reads
+       IRQ_STATUS and PARITY_ERRORS, the step times must match the model's STEP lines, and every
+       result is compared with the model. The ``f + 7`` flip shares its clock edge with the
+       write-back, so the probe applies every flip one time unit after the edge, behind the
+       RAM's own write. Every case flips bit 0 of row 0 while the membranes hold 0, so a flip
+       can change only the parity outcome. Its passes before the probe fix had the flip in
+       another core. Full and small size
    * - membrane_flip_traffic
-     - membrane flips of any store, slot and bit of a core, drawn from the seed (175 and 176),
+     - membrane flips of any store, row and bit of a core, drawn from the seed (175 and 176),
        several per window, at STEP_PERIOD 200. First four three-step windows give every layer 1
        neuron one quiet hit per step, so layer 1 holds nonzero membranes and no neuron fires
        (``D = 18 + n_in`` must match the model, and the model's layer 1 membranes of each
@@ -638,10 +650,10 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        flips in F. The eight read flips are spread evenly over the cores. F and N must be
        poisoned as read, PARITY_ERRORS must grow by the number of reads, and ``irq`` must rise
        from three cycles after the first compare of the reading step in the flipped core to
-       three cycles after its last. Full and small size. It passes at full size and fails at
-       small size with both seeds. There a flip of slot 1 of core 0 in ``f2`` or ``f1 + 6`` is
-       seen in ``E + 1``, three cycles after the readout compare, and changes the readout class
-       values. With seed 175 a flip of that slot in ``E + 3`` of F is not seen by N
+       three cycles after its last. The small-size failures with both seeds, where a flip of
+       row 1 of core 0 was seen three cycles after the readout compare, came from the probe,
+       which applied the flips in another core, and the full-size passes before the fix had
+       their flips in other cores as well. Full and small size
    * - scrub_walk_bound
      - the scrubber's walk bound with the synapse memory idle. With the engine paused and no
        traffic, one bit is flipped in the last row of one core and two bits of one half row in
@@ -649,24 +661,109 @@ random tests, gsn_wrap and hold_small_drop. The last two run at the small size o
        and no table access follows until the case ends. At full size the cases are SEC in core 0
        and DED in core 4, then SEC in core 7 and DED in core 2. At small size the row map gives
        28 rows in core 0 and 20 in core 1, and the cases are SEC in core 0 and DED in core 1,
-       then the reverse. Each case runs twice after a reset, so the walk starts at row 0. One run
-       reads IRQ_STATUS and the other SCRUB_CORRECTED and SCRUB_DED in turn, every three cycles
-       from ``c + 2``. One read per event has its first access exactly in ``c + 4 * N + 18`` for the
-       ``N`` rows of the event's core and must show the event. SCRUB_CORRECTED must move by
-       exactly one, SCRUB_DED by at least one, and ``irq`` must rise after the last IRQ_STATUS
-       read with neither bit and no later than the first with one. The counters are held to the
-       same cycle as the status bits, because the specification gives ``t + 16`` for both and
-       we read it as the cycle from which the counter shows the event. Full and small size. It
-       fails at both sizes and is a known issue of ``dv/run_top.py``. At full size every status
-       read meets its bound (SEC of core 0 row 447 shown from ``c + 1349`` against ``c + 1810``),
-       but SCRUB_DED never moves in the counter runs, which follow a reload of the flipped rows
-       through TBL_CMD. A reloaded DED row is still found as DED by a later walk, which the fresh
-       check bits of the write should prevent. At small size the scrubber of core 0 shows flips in
-       rows 0 to 19 at about ``c + 8 + 3r`` and none in rows 20 to 27. Whether the RTL or the
-       test's row and reload handling is at fault was not found
+       then the reverse. Each case runs twice after a reset, so the walk starts at row 0, and
+       the flipped rows are reloaded through TBL_CMD after it. One run reads IRQ_STATUS and the
+       other SCRUB_CORRECTED and SCRUB_DED in turn, every three cycles from ``c + 2``. One read
+       per event has its first access exactly in ``c + 4 * N + 18`` for the ``N`` rows of the
+       event's core and must show the event. SCRUB_CORRECTED must move by exactly one,
+       SCRUB_DED by at least one, and ``irq`` must rise after the last IRQ_STATUS read with
+       neither bit and no later than the first with one. The counters are held to the same
+       cycle as the status bits, as the specification now states. The bound is the older and
+       looser one, every row read by ``c + 4 * N + 2`` and its event by ``t + 16``, not the
+       exact cycles that the specification now gives (see Scrubber checks). The earlier failures
+       at both sizes came from the RAM probe, which applied each flip in another core. Full and
+       small size
+   * - scrub_multi_core_events
+     - scrubber events of several cores in one row, at their exact set cycles. After a reset,
+       with the engine paused and the synapse memory idle, row 40 (row 2 at the small size) is
+       reloaded in the cores of the case and flipped again: one bit for SEC, a second single bit
+       in the other half for a row corrected in both halves, or two bits in one half for DED.
+       Every core reads the row in ``c + 2 + 3 * r``, so SEC sets in ``c + 8 + 3 * r`` and DED in
+       ``c + 7 + 3 * r`` in all cores at once. Each kind runs two walks with only its bit enabled.
+       Its counter is read once, in the set cycle (it must show one per core) or in the cycle
+       before (it must read 0), IRQ_STATUS is read three cycles later, both counters must equal
+       the number of cores after SCRUB_EN is cleared, and ``irq`` must rise exactly in the set
+       cycle. The double errors are then flipped back, and a walk over every row must find
+       nothing, because the single errors were written back and the double ones left alone. At
+       full size the cases are SEC in core 1 with DED in core 4, SEC in cores 1, 2, 5 and 7 (both
+       halves in core 5), DED in cores 0, 3 and 6, and SEC in the even cores (both halves in core
+       2) with DED in the odd ones. At small size the two cores take one event of each kind in
+       either order, two SEC (both halves in core 1) and two DED. Full and small size
+   * - membrane_flip_between_compares
+     - one flipped membrane bit per case in a window F of two steps, whose eight input events
+       fire layer 1 neurons 0 to 7 and layer 2 neurons 0 to 3, so the layer 2 compare comes 13
+       cycles after the layer 1 compare. A quiet window N follows, whose first step reads what
+       F leaves. The 13 cases place the flip against a compare: the layer 2 row of core 0 in the
+       layer 1 compare, in the cycle before and after the layer 1 write-back, in the cycle before
+       its own compare and in it, the layer 1 row of core 0 between its compare and write-back,
+       after it (read by step 1) and in the last step before the layer 2 compare (read by N),
+       the layer 2 row of core 2 at full size (core 0 at the small size), and the class and
+       layer 1 rows of the readout core around the layer 1 and readout compares. The test
+       predicts each outcome from the rules of the specification. The first compare of the row
+       after the flip reads it, one from the compare to six cycles later loses it, and every
+       core and compare with a word of odd parity is one error set three cycles after the
+       compare. IRQ_STATUS must be clear three cycles before each set cycle and set in it, a
+       W1C just ahead of a later set cycle separates two errors, ``irq`` must follow, and
+       PARITY_ERRORS, the poisoned flags of F and N and the sequencer's step times and event
+       counts must match. The values that the flipped words give are compared with the model.
+       Full and small size
+   * - membrane_two_flips_one_step
+     - two flipped bits read in one step, with the windows and checks of
+       membrane_flip_between_compares: two lanes of one row (one error), two bits of one word
+       (even parity, no error), both rows of one core (two errors), two cores in one compare,
+       two cores in two compares, a membrane bit and the parity bit of one word (no error), one
+       read and one lost flip in one core, and one bit flipped twice (no error). Full and small
+       size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
+
+Flip probes
+~~~~~~~~~~~
+
+The testbench flips stored bits through probes bound into the RAM wrappers, ``cb_tb_ram_probe``
+for the behavioral synapse macros and ``cb_tb_ff_probe`` for the flip-flop membrane stores
+(``dv/tb/cb_tb_hook_mon.sv``). Each probe registers a handle under its instance path, and a test
+finds the store of a core by that path. The simulator builds one class per parameter set, so a
+class method that wrote the store reached one fixed instance of that set, whichever handle it was
+called on. Both probes now keep the request in the handle, and each instance applies its own
+flips from a process of its own, in the same time step for a synapse macro and one time unit
+after the next edge for a membrane store.
+
+Before that fix the flips of a parameter set all landed in the same instance, so most of them
+changed another core than the test named. The failures of scrub_walk_bound at both sizes and of
+membrane_flip_traffic at the small size came from this. The passes of weight_flip_ded,
+load_meets_scrub, irq_set_cycles, membrane_parity_poison, membrane_flip_windows and
+membrane_flip_traffic before the fix had their flips in other cores than planned. The
+``KNOWN_ISSUES`` list of ``dv/run_top.py`` is now empty.
+
+Scrubber checks
+~~~~~~~~~~~~~~~
+
+The specification gives the scrubber's walk timing with the synapse memory idle. With the write that
+sets SCRUB_EN completing in ``c``, the ``k``-th row of the walk is read in ``c + 2 + 3 * k + j``,
+where ``j`` counts the write-backs before it. A single error then sets SEC in ``c + 8 + 3 * k + j``
+and a double one DED in ``c + 7 + 3 * k + j``, and SCRUB_CORRECTED and SCRUB_DED show the event from
+that cycle. A load write to the row in ``t + 1`` or ``t + 2`` of its scrub read ``t``, or later but
+before the write-back of a row that needs one, cancels both the write-back and the event. The model
+does not predict these events, and they are checked as follows:
+
+- The core unit testbench times every scrub read, write-back, counter step and the first
+  IRQ_STATUS set of SEC and DED in a walk after reset. Every core has the same errors (core 0
+  has more), so the events of all cores meet in one cycle and the counters step by the core
+  count. It
+  reloads a SEC row and a DED row in ``t + 1`` to ``t + 4`` and checks which loads cancel the
+  event and that a reloaded row never reports again.
+- ``cb_core_chk`` asserts that a DED pulse comes exactly three cycles after the scrub read and a
+  SEC pulse one cycle after the write-back, that every write-back is counted, and that no DED
+  follows a load of the row after its read. The scrub_exclusion proof states the same for DED as
+  ``a_cancelled_no_ded``.
+- scrub_multi_core_events and irq_set_cycles check the set cycles, the counter steps and ``irq``
+  at the top level at both sizes.
+- scrub_walk_bound still checks only the older bound of ``c + 4 * N + 18`` for its events in the
+  last row, where the specification gives ``c + 3 * N + 5`` for its SEC and ``c + 3 * N + 4`` for
+  its DED (no write-back before them). The test would pass an event ``N + 13`` or ``N + 14``
+  cycles late, 461 cycles for the SEC of core 0 at full size.
 
 Ingest FIFO runs
 ~~~~~~~~~~~~~~~~
@@ -820,7 +917,12 @@ Queue hold
 ~~~~~~~~~~
 
 Every run of ``hit_ready`` low in the queue hold tests is measured against ``T_hold`` of the
-Overload section. The longest runs with the seeds of the ``TESTS`` table are:
+Overload section as ``hold_bound`` in ``dv/tb/cb_tb_hold.svh`` computes it. That function still
+adds the tails of ``4 * ChPerPort + 17`` at full size and ``4 * ChPerPort + 19`` at small size, from
+before the flush event was registered, so the tests check a limit one cycle below the
+specification's. A run as long as the specification allows would fail them. The longest runs
+below were measured with the seeds of the ``TESTS`` table on the RTL before the registered flush
+event and have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -829,62 +931,65 @@ Overload section. The longest runs with the seeds of the ``TESTS`` table are:
    * - Test
      - Size
      - ``T_hold``
+     - Limit checked
      - Longest run
-     - Below ``T_hold``
      - RELEASE_MISS
    * - pool_stall_overload
      - full
+     - 274
      - 273
      - 0
-     - 273
      - 0
    * - hold_one_set_backlog
      - full
+     - 274
      - 273
      - 88
-     - 185
      - 0
    * - pool_stall_queue_full
      - full
+     - 2675
      - 2674
      - 259
-     - 2415
      - 59
    * - hold_sparse_backlog
      - full
+     - 2675
      - 2674
      - 1535
-     - 1139
      - 94
    * - hold_drop_late_end
      - full
+     - 2675
      - 2674
      - 2521
-     - 153
      - 66
    * - hold_small_drop
      - small
+     - 52
      - 51
      - 19
-     - 32
      - 41
 
-Two tests come close to the bound, and their gaps are accounted for cycle by cycle. In both the
-stages of item 6 take 219 cycles from the end of ``G - 37``, 54 fewer than the tail allows,
-because the samples of ``G`` that wait for room while ``G - 15`` is at the head of a full queue
-are at most 11 (14 steps of 65 entries behind ``G - 15`` leave at least 53 of the 1028 entries to
-``G``). Both runs start 17 cycles after ``T_end(G + 1)``, once the FIFO has filled with hits of
-``G + 2``.
+Two tests come close to the bound, and their gaps are accounted for cycle by cycle on the RTL of
+those runs. In both the stages of item 6 took 219 cycles from the end of ``G - 37``, 54 fewer than
+the tail of 273 allowed then, because the samples of ``G`` that wait for room while ``G - 15`` is at
+the head of a full queue are at most 11 (14 steps of 65 entries behind ``G - 15`` leave at least 53
+of the 1028 entries to ``G``). Both runs started 17 cycles after ``T_end(G + 1)``, once the FIFO had
+filled with hits of ``G + 2``. The flush now takes one cycle more, and the tail of the specification
+grew with it.
 
-- hold_one_set_backlog. The derivation gives a run of at most ``RELEASE_DELAY + D_max - 30 * P +
-  4 * ChPerPort + 17``, 163 cycles, and ``T_hold`` rounds the negative first term up to 0. ``G``
-  is step 75, and the unshed step 38 ends 462 cycles after ``R(u + 8)``, 4 short of ``D_max``.
-  The run is 163 - 54 - 17 - 4 = 88 cycles on every port.
+- hold_one_set_backlog. The derivation gives a run of at most
+  ``RELEASE_DELAY + D_max - 30 * P + 4 * ChPerPort + 18``, 164 cycles (163 with the earlier tail),
+  and ``T_hold`` rounds the negative first term up to 0. ``G`` is step 75, and the unshed step 38
+  ended 462 cycles after ``R(u + 8)``, 4 short of ``D_max``. The run was 163 - 54 - 17 - 4 = 88
+  cycles on every port.
 - hold_drop_late_end. Step 10 (``G - 37``) runs unshed for 402 cycles, because 192 inputs are
   mapped, and ends 384 cycles after the release of step 18 (``G - 29``), 82 short of ``D_max``.
-  The run is 2674 - 54 - 17 - 82 = 2521 cycles on port 0. With every port mapped to its own lane
-  the run ended 242 cycles before the end of step 10, because the samples of ``G - 15`` then go
-  to port 0's own lane, whose pool does not fill, and only seal tokens need every lane.
+  The run was 2674 - 54 - 17 - 82 = 2521 cycles on port 0, counted from the earlier bound. With
+  every port mapped to its own lane the run ended 242 cycles before the end of step 10, because
+  the samples of ``G - 15`` then go to port 0's own lane, whose pool does not fill, and only seal
+  tokens need every lane.
 
 pool_stall_queue_full and hold_sparse_backlog stay further below ``T_hold``, because their
 unshed steps do not end next to the release of ``G - 29``. The full-size tests after a drop count
@@ -892,16 +997,16 @@ unshed steps do not end next to the release of ``G - 29``. The full-size tests a
 
 At small size the sample queue of a port holds back the flush of its step ``G`` only until step ``G
 - 56`` has started and the lanes have passed that start on, and the specification bounds that hold
-by ``T_hold = 4 * ChPerPort + 19`` cycles (51). A run can start only once step ``G + 2`` is in
+by ``T_hold = 4 * ChPerPort + 20`` cycles (52). A run can start only once step ``G + 2`` is in
 progress. With RELEASE_DELAY at most 4095, ``P`` at least 72 and ``D_max`` (46) below ``P``, the
 step in progress is at most 58 steps past the last started one, so a run can only start inside the
 tail. In hold_small_drop, ``G - 56`` is the last long-delay step, released in cycle 9256, and ``G +
 2`` starts in cycle 9265. Eight hits, one per channel, do not fill the 16-entry ingest FIFO before
 the tail ends, and with that stimulus ``hit_ready`` never fell. The test therefore adds two hits
-below the threshold per channel and step, which fill the FIFO without changing a sample value. Both
-ports then hold ``hit_ready`` low for 19 cycles from cycle 9281, and the run ends 44 cycles after
-the release. It lies 3 cycles above ``T_ready``, and its length depends on the actual tail, for
-which the specification gives only the upper bound.
+below the threshold per channel and step, which fill the FIFO without changing a sample value. In
+the run of the table both ports then held ``hit_ready`` low for 19 cycles from cycle 9281, and the
+run ended 44 cycles after the release. It lies 3 cycles above ``T_ready``, and its length depends on
+the actual tail, for which the specification gives only the upper bound.
 
 The descriptor queue fills across the drop, and the engine counts 41 release misses. At least 30 of
 them are forced. Up to the last long-delay release the queue holds that step and steps 0 to 30 of
@@ -912,6 +1017,17 @@ its start, reaches 32 from cycle 6241, so it leaves out the step lines of GSN 7 
 RELEASE_MISS, and compares 39 steps instead of all 152. With one hit per channel and step and
 compared without the region, all 152 steps matched the exact schedule and only RELEASE_MISS
 differed (41 against 0), so the region is wider than this design needs.
+
+Release at the minimum
+~~~~~~~~~~~~~~~~~~~~~~
+
+At the RELEASE_DELAY minimum the model expects every release on schedule, so skew_latency_drop,
+batch_seal_dense_steps and batch_seal_latency_zero fail on any miss there. The minimum credits
+three cycles per step in ``HL_eff``. With the registered flush event a dense flush takes 69
+cycles at full size, so a lane gains exactly three cycles in each step of 72 cycles and the credit
+has no margin per step left. The only margin is the 12 cycles that the minimum leaves above the
+first step of a timer seal. This is derived from the stage lengths and has not been measured,
+and the tests at the minimum run it only for their own traffic.
 
 Release misses below the minimum
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1040,6 +1156,8 @@ Cover points
 - window start refused for each of its five reasons
 - STEP_BUDGET written during a step, MASK_ON = 0 and STUCK_STEPS = 0 under hot and stuck
   channels
+- scrubber SEC and DED shown by one IRQ_STATUS read, SCRUB_CORRECTED and SCRUB_DED each up by two
+  or more between two reads, and PARITY_ERRORS up by exactly two between two reads
 - the first hit accepted in cycle 129, and a seal update with hits arriving
 
 Quantization check
@@ -1069,7 +1187,7 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 53 passed
+     - 111 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
 
@@ -1104,7 +1222,12 @@ ones.
        end, reset with pool reads in flight
    * - core
      - products and rounding, saturation, both resets, IF mode, recurrence, last-step zeroing,
-       every single-bit flip position, double-bit zeroing, scrubbing and cancelled write-back
+       every single-bit flip position, double-bit zeroing, scrubbing and cancelled write-back,
+       compares on the sequencer's timeline, membrane flips overwritten, read by the next window
+       and read by the compares of one step (the stored words against the model and the cycle of
+       every parity error), the walk over the rows above W1, rows reloaded in ``t + 1`` to
+       ``t + 4`` of their scrub read, and every scrub read, write-back, counter step and
+       IRQ_STATUS set of a walk after reset against the walk timing (see Scrubber checks)
    * - out
      - every rule in both modes, ties, early decisions, flags, exact trigger cycles at latencies 0,
        1, 50 and 1023, a full trigger queue, random TREADY, a full record FIFO
@@ -1115,8 +1238,8 @@ The sample queue depth of 975 entries at full size counts 15 whole steps of ``Ch
 entries, and no traffic within the specification fills the fifteenth outside a queue hold. While
 the oldest queued step ``g`` waits for the partial tables of ``g - 2``, the entries of ``g + 14``
 can arrive only from ``T_end(g - 2) + 16 * 72``. The tables of ``g - 2`` are free by
-``T_end(g - 2) + 1023 + 2 * ChPerPort + 23``. At one entry per cycle at most 22 entries of
-``g + 14`` are then queued, 932 in all. The binner test queue_late_ports_peak drives the queue
+``T_end(g - 2) + 1023 + 2 * ChPerPort + 24``. At one entry per cycle at most 23 entries of
+``g + 14`` are then queued, 933 in all. The binner test queue_late_ports_peak drives the queue
 as close to that as the ports allow:
 
 - Port 0 hits every channel and offers its samples of each step from ``T_end``.
@@ -1125,13 +1248,16 @@ as close to that as the ports allow:
   delay the specification allows. The test checks that delay.
 - RELEASE_DELAY is at its minimum of 1311.
 
-Port 0's queue then peaks at 921 entries at full size and 117 of 117 at small size, with no
-refused sample, no pool stall, no full descriptor queue, no release miss and every entry checked
-in the pools and descriptors. From the peak, the tables are free about 140 cycles after the timer
-seal, against 151 in the bound. The test requires more entries than one step less than the depth
-count holds (910 at full size, 108 at small size), so the queue holds entries of every counted
-step at once, and at most the bound above (932 and 117). The specification keeps the depth count
-of 975 as its own limit, because the 932 rests on the lane stage lengths of the design notes. The quiet-port test queue_quiet_port_full_depth peaks at 858 and 117.
+Port 0's queue then peaks at 922 entries at full size and 117 of 117 at small size, with no refused
+sample, no pool stall, no full descriptor queue, no release miss and every entry checked in the
+pools and descriptors. In an earlier run, before the registered flush event, the tables were free
+about 140 cycles after the timer seal, against 151 in the bound then (152 now). The test requires
+more entries than one step less than the depth count holds (910 at full size, 108 at small size), so
+the queue holds entries of every counted step at once, and at most the bound above (933 and 117).
+The specification keeps the depth count of 975 as its own limit, because the 933 rests on the lane
+stage lengths of the design notes. The quiet-port test queue_quiet_port_full_depth peaks at 859 and
+117. These peaks come from a run of the binner testbench on the current RTL, with the registered
+flush event.
 
 Bound assertions
 ----------------
@@ -1166,7 +1292,7 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - capacity, macro port conflicts, order, GSN rebuild and reset
    * - cb_bin_lane_chk
      - cb_pool_lane
-     - pool ring ownership and conservation per step
+     - pool ring ownership, the lengths of the flush and sort passes and conservation per step
    * - cb_bin_desc_chk
      - cb_desc_queue
      - FIFO bounds, GSN order and the release schedule
@@ -1178,8 +1304,9 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - event bus, phase order, pool reads and step length
    * - cb_core_chk
      - cb_core_slice
-     - weight pipeline, error pulses, macro sharing, table handshake, scrub write-back, recurrent
-       carry, select copies and the parameter store at a compare
+     - weight pipeline, error pulses, macro sharing, table handshake, scrub write-back and
+       events, recurrent carry, select copies, the parameter store at a compare, parity errors
+       and membrane write-back rows
    * - cb_readout_chk
      - cb_readout
      - the parameter set index around the decision cycle
@@ -1190,7 +1317,7 @@ top-level test and in the unit testbenches that list them, and a failing asserti
      - cb_regs
      - APB protocol, parameter queue, table access, init window and interrupt status
 
-The interrupt status and parameter set assertions are:
+The interrupt status, error, parameter set and lane stage assertions are:
 
 .. list-table::
    :header-rows: 1
@@ -1212,6 +1339,20 @@ The interrupt status and parameter set assertions are:
    * - ``a_sec_from_read``, ``a_ded_from_read``, ``a_parity_from_compare``
      - a core's SEC and DED pulses come exactly three cycles after its datapath read, and its
        parity pulse one cycle after its compare
+   * - ``a_parity_exact``
+     - a core's parity pulse comes exactly one cycle after each compare that reads at least one
+       word of odd parity, and at no other time
+   * - ``a_writeback_row``
+     - outside init every membrane write-back goes to the row of the layer compared seven cycles
+       earlier
+   * - ``a_scrub_ded_from_read``, ``a_scrub_sec_from_writeback``, ``a_scrub_writeback_counted``
+     - a scrubber's DED pulse comes exactly three cycles after its scrub read and its SEC pulse
+       one cycle after a write-back, and every write-back gives a SEC pulse
+   * - ``a_scrub_ded_not_loaded``
+     - no DED pulse for a row that a table write reached after its scrub read
+   * - ``a_flush_length``, ``a_low_pass_length``, ``a_high_pass_length``
+     - a lane's flush of ``n`` events takes at most ``n + 5`` cycles and each sort pass exactly
+       ``n + 3``, counted with the start cycle
    * - ``a_ro_set_stable``
      - the readout's parameter set index in the decision cycle equals that of the cycle before,
        in which the readout takes the set's fields. The row registers take the index in the
@@ -1222,7 +1363,8 @@ The interrupt status and parameter set assertions are:
        compare of the core the store with the slot select of its layer.
 
 Together these fix the set cycles of the interface specification for the datapath DED and SEC,
-PARITY and OVERRUN. The event lines of the other sources sit at their reference cycles by the
+PARITY and OVERRUN, and those of the scrubber's DED and SEC from its scrub read and write-back.
+The event lines of the other sources sit at their reference cycles by the
 structure of their units (the push, the trigger pin, the arrival, the ``window_start`` cycle, the
 cycle before ``R'(g)`` and ``u + 2``), which no assertion checks. The set cycles at the pins are
 left to a top-level test.
@@ -1243,7 +1385,10 @@ The run times below are from one ``make formal`` with two proofs in parallel on 
 machine under load, which took about 13 minutes and passed all seven proofs and the cover run,
 with ``hit_conservation`` still bounded at depth 20. The unbounded ``hit_conservation`` and
 ``hit_cover`` were run later on their own, one at a time on the loaded machine, and their rows
-give those runs. A full ``make formal`` has not been run since.
+give those runs. ``bin_conservation``, ``bin_release`` and ``scrub_exclusion`` changed with the
+registered flush event and the cancelled DED. They were run again on the current RTL through
+``run_formal.py``, one at a time on the loaded machine, and their rows give those runs. A full
+``make formal`` has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -1278,13 +1423,13 @@ give those runs. A full ``make formal`` has not been run since.
        exactly once into the descriptor queue, as total or masked hits
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 235 s
+     - 102 s
    * - bin_release
      - every hit count taken by the binner leaves exactly once in a popped descriptor, as total
        or masked hits
      - smtbmc bitwuzla
-     - 21
-     - 152 s
+     - 22
+     - 68 s
    * - queue_conservation
      - at the full queue depth of 32, every entry written into the descriptor queue leaves
        exactly once, in push order, with its total and masked hits, and the queue never pops
@@ -1304,10 +1449,11 @@ give those runs. A full ``make formal`` has not been run since.
      - unbounded
      - 52 s
    * - scrub_exclusion
-     - the scrubber never uses the RAM in a datapath or table cycle, a load cancels its write-back
+     - the scrubber never uses the RAM in a datapath or table cycle, and a load write to the row
+       in flight cancels its write-back and its DED
      - abc pdr
      - unbounded
-     - 7 s
+     - 3 s
 
 Step bound
 ~~~~~~~~~~
@@ -1364,7 +1510,8 @@ state, so it holds for steps of any length and density and for every step after 
 
 - The hits taken equal the hits queued plus the hits held. Every place a hit can wait is counted
   once: the sample queues, the read and write stages of the partial tables, the table entries,
-  the seal counts, the flush, the list and sorted slots, the high pass and the done queues. A
+  the seal counts, the flush and its registered event, the list and sorted slots, the high pass
+  and the done queues. A
   table entry counts from its first write, and in the flush of its buffer only until it is read.
   Masked hits count in lane 0 only, because only lane 0's copy goes into the descriptor.
 - A sample in the read or write stage has its entry touched and its buffer open, a second sample
@@ -1396,15 +1543,16 @@ Each of three planted faults in a copy of the pooling lane made the induction fa
 drops the earlier hits of an entry, a write that ignores the forwarding path, and a flush that
 takes the masked hits of one port only. These faults were run with the earlier harness, which
 counted the crossbar's two-entry buffers, and have not been repeated with the sample queues. Two
-planted faults in a copy of the sample queue each make the induction fail at ``h_queues`` within
-20 s: a bypass into the head while a macro read is in flight, and a macro read that does not count
-the read already in flight against the free head entries. ``bin_release`` passes at depth 21
-with either fault, because a sample reaches the macro only behind a full head and a lost hit
-shows there only once the binner is empty again, so the bounded run does not reach the queue's
-macro path.
+planted faults in a copy of the sample queue each make the induction fail at ``h_queues`` within 20
+s: a bypass into the head while a macro read is in flight, and a macro read that does not count the
+read already in flight against the free head entries. ``bin_release`` passed at depth 21, before the
+registered flush event, with either fault, because a sample reaches the macro only behind a full
+head and a lost hit shows there only once the binner is empty again, so the bounded run does not
+reach the queue's macro path.
 
-``bin_release`` adds the descriptor queue and its release schedule and is bounded. Depth 21 takes
-a step of up to two events per lane from its first sample to its popped descriptor. A cover run
+``bin_release`` adds the descriptor queue and its release schedule and is bounded. Depth 22 takes
+a step of up to two events per lane from its first sample to its popped descriptor, one cycle
+more than before the flush event was registered. A cover run
 with the earlier crossbar buffers popped a descriptor with data and masked hits in cycle 18. An
 idle sample queue writes a sample into its head in the cycle that the crossbar buffer took it,
 so the lanes see it in the same cycle, but the cover has not been repeated with the sample
@@ -1568,12 +1716,15 @@ arm of an ``if``, ``case`` or conditional operator. Every exclusion in ``dv/cove
 carries its reason, and an exclusion that matches no point is reported. The run fails below 90%
 of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed.
 
-The figures below come from ``make coverage`` on the data of one ``make test`` of the current
-RTL, with every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the
-exclusions as they stand. The run of ``.ci/run`` on this revision passed 100 top-level tests at
-full size, 37 at the small size and 10,503 unit checks, and hit all 54 cover points. The four
-failing runs of known issues (``scrub_walk_bound`` at both sizes, ``membrane_flip_traffic`` at
-small size with two seeds) ran with coverage as well, and their data is merged.
+The figures below come from ``make coverage`` on the data of one ``make test`` of the RTL before
+the scrubber event timing, the membrane rows and the registered flush event were merged, with
+every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions
+as they stand. The run of ``.ci/run`` on that revision passed 100 top-level tests at full size, 37
+at the small size and 10,503 unit checks, and hit all 54 cover points. The four failing runs of
+the known issues of the time (``scrub_walk_bound`` at both sizes, ``membrane_flip_traffic`` at
+small size with two seeds) ran with coverage as well, and their data is merged. Neither the
+coverage nor the CI totals have been measured on the current revision, which adds three
+top-level tests at both sizes, four cover points (58 in all) and new unit cases.
 
 .. list-table::
    :header-rows: 1
@@ -1624,7 +1775,7 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 39 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 40 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
 the results. The last run of the whole table, on the RTL after the rework of the neuron core, the
 sequencer merge, the binner with its sample queues, and the readout and output, covered the 32
@@ -1645,11 +1796,17 @@ not run again with them. The stick operator now casts its constant to the type o
 m45 builds and is back in the table with the layer register held at ``layer_e'('0)``. It was run
 with m46, m17 and m42, and all four are killed.
 
+The scrubber held no row when its DED cancel changed. A draw held to ``cb_scrubber.sv`` gave m47,
+a control row that brings the table back to 20 control and 20 data rows. It was run on its own in
+the core unit testbench and is killed. With the registered flush event the line of m39 moved
+without a change of its text, and m39 run on its own on the current RTL is still killed.
+
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
 =============== ====== ====== ========== ======== ====== =====================
 m01 to m39      32     31     1          0        0      16 and 16
 m40 to m46      7      7      0          0        0      3 and 4
+m47             1      1      0          0        0      1 and 0
 =============== ====== ====== ========== ======== ====== =====================
 
 Gate-level simulation
