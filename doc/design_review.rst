@@ -128,7 +128,8 @@ Closure changes
 
 The timing and area rework after the second review changed memories, pipelines and a few cycle
 relations inside the units. The cases below are a hazard that the rework brought in and the
-faults that its tests found, each with the fix and the test that covers it.
+faults and gaps of the specification that its tests found, each with the fix and the test that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -177,15 +178,46 @@ faults that its tests found, each with the fix and the test that covers it.
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
      - core unit testbench, ``make test``, ``make sta``, ``make pnr-core``
+   * - The pooling lane's flush path, from the partial sums through the saturation and the sort
+       digit into the histograms, took about 9 ns after layout, and the lane's second layout
+       missed setup at the slow corner by 0.30 ns.
+     - medium
+     - The summed, saturated event is registered ahead of the histograms and the event list. The
+       flush takes ``n + 5`` cycles and the lane pipeline ``3 * ChPerPort + 14``, and the tails of
+       ``T_hold`` grow by one cycle. The lane has not been synthesized or laid out with the
+       register yet.
+     - binner unit testbench, ``a_flush_length`` and the sort pass lengths in the lane checker,
+       ``bin_conservation``, ``bin_release``
+   * - A load write to the row in flight cancelled the scrubber's write-back but not its DED
+       event, so a reloaded row could still be reported as a double error.
+     - medium
+     - The load cancels the row's event as well, and the specification says so.
+     - core unit testbench (rows reloaded in ``t + 1`` to ``t + 4``), ``a_scrub_ded_not_loaded``,
+       ``scrub_exclusion`` (``a_cancelled_no_ded``)
+   * - The scrubber's events had no defined set cycle, so a test could only poll for them.
+     - low
+     - The specification gives the scrub read and write-back cycles with the synapse memory idle,
+       the SEC and DED set cycles and the counters from the same cycles.
+     - core unit testbench (the walk timing after reset), ``scrub_multi_core_events``,
+       ``irq_set_cycles`` at both sizes, the scrub event assertions of the core checker
+   * - The layer of a membrane row, the value that a compare uses after a parity error and how
+       often the error is counted were not specified, so flips in a core with two layers could
+       not be predicted.
+     - low
+     - The specification gives the rows of each core, uses the word as read, and counts one
+       error for each core and compare with a word of odd parity.
+     - ``membrane_flip_between_compares``, ``membrane_two_flips_one_step``, core unit testbench
+       (membrane flip cases), ``a_parity_exact``, ``a_writeback_row``, model tests
 
 Sample queue proposal
 ---------------------
 
 The proposal to put a sample queue per port ahead of the pooling lanes (design notes, "Sample
 queues ahead of the pooling lanes") was reviewed before any of it was built. Its depth budget
-holds when recomputed. ``Δ = 2 * ChPerPort + 23`` gives 15 steps and 975 entries at full size and
-13 steps and 117 entries at small size, and ``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers,
-one-step and back-to-back windows and changes of HIT_LATENCY and P. The 11-bit hit counts, the
+holds when recomputed. ``Δ = 2 * ChPerPort + 24``, as it now stands, gives 15 steps and 975
+entries at full size and 13 steps and 117 entries at small size, and
+``F(s) <= T_end(s) + 1023 + Δ`` survives stragglers, one-step and back-to-back windows and changes
+of HIT_LATENCY and P. The 11-bit hit counts, the
 four GSN bits also check out. The ``T_hold`` figures restated then (1864 and 3691) let the oldest
 step in the held lane's pool start at its release. They were replaced by 3352 and 5758, which
 count the steps ahead that hold no room in the lane, and then by 282 and 4996 at full size and
@@ -194,17 +226,20 @@ still added up to 822 cycles for every queue head older than ``G - 15`` after a 
 RELEASE_DELAY, with no bound on the number of such heads.
 
 The bound now in the Overload section of the specification bounds the end of ``G - 37`` from
-``W_eff`` for any queued steps and counts the tail stage by stage as ``4 * ChPerPort + 17``
-cycles. It gives 273 at full size with one parameter set and RELEASE_DELAY from its minimum up
-to ``22 * P``, at most 2674 after a drop (RELEASE_DELAY 4095 followed by steps of ``P = 72``)
-and 51 at small size for any traffic. It needs no release on schedule, so it holds with release
+``W_eff`` for any queued steps and counts the tail stage by stage as ``4 * ChPerPort + 18``
+cycles. It gives 274 at full size with one parameter set and RELEASE_DELAY from its minimum up
+to ``22 * P``, at most 2675 after a drop (RELEASE_DELAY 4095 followed by steps of ``P = 72``)
+and 52 at small size for any traffic. It needs no release on schedule, so it holds with release
 misses and below the RELEASE_DELAY minimum as well, but it needs ``18 + caps`` of every window
 below the shortest STEP_PERIOD in use. Three points remain open:
 
 - After a drop to a shorter STEP_PERIOD, a window whose caps give ``18 + caps`` at or above the
   shortest period can fall behind the shorter steps that follow, and no bound is given.
-- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. The tests at
-  the ``HL_eff`` minimum run it only for their own traffic, and its margin has not been measured.
+- The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. With the
+  registered flush event a dense flush takes 69 cycles in a 72-cycle step, so the credit has no
+  margin per step at full size, only the 12 cycles that the minimum leaves above the first step
+  of a timer seal. The tests at the ``HL_eff`` minimum run it only for their own traffic, and
+  the margin has not been measured.
 - The statement that the conditioners and lanes keep pace with the bounds on the step ends is
   argued from the stage lengths, not proved cycle by cycle.
 
@@ -293,7 +328,7 @@ The cases below failed for the proposal as first written. The fix column gives t
        bound rested on the port's traffic.
      - medium
      - ``T_hold`` is counted back from the step ``G`` whose flush holds the conditioner. The
-       queue is full only while ``G - 15`` is in it, so a run ends within ``4 * ChPerPort + 17``
+       queue is full only while ``G - 15`` is in it, so a run ends within ``4 * ChPerPort + 18``
        cycles after the end of ``G - 37`` whatever the queued steps hold. The end of ``G - 37``
        is bounded by induction over the steps from ``W_eff``, which needs no release on
        schedule and no count of older queue heads.
