@@ -105,7 +105,11 @@ completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An inte
 bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
 so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``, and every other counter
 follows the same rule. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
-are exact. PSLVERR is expected exactly on unmapped and unaligned addresses, whose read data is not
+are exact. The model decides COMMIT against the shadows and the allocated parameter entries of
+its setup cycle, withdraws a pending commit on a shadow write and refuses a start with nothing
+pending and an empty queue. A COMMIT that the design refuses and the model accepts fails the
+run. Inside a pool stall or a late release the model's record cycles, and so its entry free
+cycles, are not exact, and no test commits near a free cycle there. PSLVERR is expected exactly on unmapped and unaligned addresses, whose read data is not
 compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
@@ -331,8 +335,8 @@ reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hol
 pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
 step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
-scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step, the random
-tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
+commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -343,6 +347,14 @@ tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
      - Checks
    * - reg_reset_values, reg_access, reg_pslverr
      - reset values, access types, every PSLVERR case, an access in the first cycle after reset
+   * - commit_caps_mixed_periods
+     - COMMIT against the parameter sets in flight: a window on a long set (``P = 600``, cost
+       368), then COMMITs exactly at the other set's boundary (refused with PSLVERR, no effect,
+       PQ_USED unchanged) and one below it (accepted), in both directions, with the blocking
+       entry as the newest entry, behind one and behind two newer entries, and after it is
+       freed. A shadow write withdraws a pending commit, and a LENGTH write in a start's own
+       cycle is not taken. Nine windows on the accepted sets are compared with the model. It
+       never has four entries allocated at a refusal, and no step of it runs in shed mode
    * - load_paused_vs_running, ws_during_weight_load
      - table commands only while paused, a start in the middle of a weight load is refused
    * - rule_* (membrane and spike-count)
@@ -564,8 +576,7 @@ tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
        10. Every run of ``hit_ready`` low must stay within ``T_hold``, step 10 must run
        unshed, port 0's longest run must end within the tail after the end of ``G - 37`` with
        ``G`` taken from the run's first cycle, and two shower windows after a drain are checked
-       in full. The tail checked is still ``4 * ChPerPort + 17`` cycles, one cycle less than the
-       specification's ``4 * ChPerPort + 18`` (see Queue hold). Full size only
+       in full. The tail checked is the specification's ``4 * ChPerPort + 18`` cycles. Full size only
    * - reset_queue_one_cycle
      - a one-cycle reset at step 20 of a HIT_LATENCY 1023 window while port 0's queue holds
        about 14 steps, then traffic on ports 0 and 1 compared with the model. Port 0 hits 48 of
@@ -917,12 +928,12 @@ Queue hold
 ~~~~~~~~~~
 
 Every run of ``hit_ready`` low in the queue hold tests is measured against ``T_hold`` of the
-Overload section as ``hold_bound`` in ``dv/tb/cb_tb_hold.svh`` computes it. That function still
-adds the tails of ``4 * ChPerPort + 17`` at full size and ``4 * ChPerPort + 19`` at small size, from
-before the flush event was registered, so the tests check a limit one cycle below the
-specification's. A run as long as the specification allows would fail them. The longest runs
-below were measured with the seeds of the ``TESTS`` table on the RTL before the registered flush
-event and have not been measured again.
+Overload section as ``hold_bound`` in ``dv/tb/cb_tb_hold.svh`` computes it, with the tails of
+``4 * ChPerPort + 18`` at full size and ``4 * ChPerPort + 20`` at small size. The longest runs of
+hold_one_set_backlog, hold_sparse_backlog, hold_drop_late_end and hold_small_drop below were
+measured with the seeds of the ``TESTS`` table on the RTL with the registered flush event. Those
+of pool_stall_overload and pool_stall_queue_full are from the RTL before it and were not measured
+again.
 
 .. list-table::
    :header-rows: 1
@@ -937,38 +948,38 @@ event and have not been measured again.
    * - pool_stall_overload
      - full
      - 274
-     - 273
+     - 274
      - 0
      - 0
    * - hold_one_set_backlog
      - full
      - 274
-     - 273
-     - 88
+     - 274
+     - 89
      - 0
    * - pool_stall_queue_full
      - full
      - 2675
-     - 2674
+     - 2675
      - 259
      - 59
    * - hold_sparse_backlog
      - full
      - 2675
-     - 2674
-     - 1535
+     - 2675
+     - 1536
      - 94
    * - hold_drop_late_end
      - full
      - 2675
-     - 2674
-     - 2521
+     - 2675
+     - 2522
      - 66
    * - hold_small_drop
      - small
      - 52
-     - 51
-     - 19
+     - 52
+     - 20
      - 41
 
 Two tests come close to the bound, and their gaps are accounted for cycle by cycle on the RTL of
@@ -983,10 +994,11 @@ grew with it.
   ``RELEASE_DELAY + D_max - 30 * P + 4 * ChPerPort + 18``, 164 cycles (163 with the earlier tail),
   and ``T_hold`` rounds the negative first term up to 0. ``G`` is step 75, and the unshed step 38
   ended 462 cycles after ``R(u + 8)``, 4 short of ``D_max``. The run was 163 - 54 - 17 - 4 = 88
-  cycles on every port.
+  cycles on every port with the earlier tail, and 89 with the registered flush event.
 - hold_drop_late_end. Step 10 (``G - 37``) runs unshed for 402 cycles, because 192 inputs are
   mapped, and ends 384 cycles after the release of step 18 (``G - 29``), 82 short of ``D_max``.
-  The run was 2674 - 54 - 17 - 82 = 2521 cycles on port 0, counted from the earlier bound. With
+  The run was 2674 - 54 - 17 - 82 = 2521 cycles on port 0 with the earlier tail, and 2522 with
+  the registered flush event. With
   every port mapped to its own lane the run ended 242 cycles before the end of step 10, because
   the samples of ``G - 15`` then go to port 0's own lane, whose pool does not fill, and only seal
   tokens need every lane.
