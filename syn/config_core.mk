@@ -18,3 +18,12 @@ export MACRO_PLACE_HALO = 10 10
 # reached on Metal5 across the macros. Global routing overflowed at those pins.
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude top:*
 export PLACE_DENSITY = 0.65
+
+# The routed tree and wires took up to 0.31 ns of hold slack from flop to output paths after
+# the clock tree stage (first runs of the registers and the pooling lane), which left them short
+# at the fast corner with the shared 0.2 ns margin. As in the lane, hold is repaired to 0.45 ns,
+# and the buffer limit is raised to 40 % of the instances, because the larger margin puts delay
+# cells on every short flop to flop path as well.
+export HOLD_SLACK_MARGIN = 0.45
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
