@@ -22,3 +22,11 @@ export PLACE_DENSITY = 0.55
 export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
   -exclude bottom:1335-2080 -exclude top:0-745 -exclude top:1335-2080
+
+# The first finished run missed hold at the fast corner by 0.085 ns at macro data pins and by
+# 0.04 ns at outputs such as lane_data, after the routed tree and wires took about 0.28 ns from
+# the 0.2 ns margin of the clock tree stage. Hold is repaired to 0.45 ns, as in the lane, with
+# the buffer limit raised for the delay cells of the short flop to flop paths.
+export HOLD_SLACK_MARGIN = 0.45
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
