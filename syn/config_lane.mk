@@ -30,3 +30,9 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # 0.07 ns short at the fast corner with the shared 0.2 ns margin. The lane repairs hold at the
 # clock tree stage to 0.45 ns instead.
 export HOLD_SLACK_MARGIN = 0.45
+
+# With the registered flush event, the third run still had its clock tree stage's hold repair
+# stop at a setup slack of +0.02 ns, and global routing then took the path from remaining_q to
+# flush_gsn_q, with seven delay cells, to -0.52 ns, which nothing repairs after global routing.
+# Hold repair therefore keeps 0.6 ns of setup slack, and setup is repaired to that margin too.
+export SETUP_SLACK_MARGIN = 0.6
