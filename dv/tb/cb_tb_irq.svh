@@ -607,25 +607,27 @@
     // ========================================================================
     // SCRUBBER WALK BOUND
     // ========================================================================
-    localparam int ScrubRowCycles = 4;
-    localparam int ScrubWalkSlack = 2;
-    localparam int ScrubEventCycles = 16;
+    localparam int ScrubFirstRead = 2;  // first row read after the SCRUB_EN write
+    localparam int ScrubRowCycles = 3;
+    localparam int ScrubWriteBack = 1;  // extra cycle of a row that is written back
+    localparam int ScrubSecDelay = 6;  // SEC after the read of a written-back row
+    localparam int ScrubDedDelay = 5;
     localparam int ScrubReadSpacing = 3;  // back-to-back reads with one wait state
     localparam int ScrubSecBit = 5;
     localparam int ScrubDedBits[2] = '{3, 20};
+    localparam int ScrubStopDelay = 4;  // SCRUB_EN cleared after the last check read
 
     typedef enum int {
       ScrubReadStatus,
       ScrubReadCounters
     } scrub_read_e;
 
-    // Latest cycle in which an event of the core's walk may set its counter and status bit
-    function int scrub_bound(int core, int enable_cycle);
-      return enable_cycle + ScrubRowCycles * syn_rows(core) + ScrubWalkSlack + ScrubEventCycles;
+    // Read cycle of row k of a walk from row 0 with the synapse memory idle and j write-backs
+    // among the rows before it
+    function int scrub_read(int enable_cycle, int k, int j);
+      return enable_cycle + ScrubFirstRead + ScrubRowCycles * k + ScrubWriteBack * j;
     endfunction
 
-    // At small size the synapse macros are shallower than flip_weight_bit expects, so they are
-    // found here by their place in the core and mapped to the same bit numbers
     function bit scrub_flip(int core, int row, int bit_index);
       string key = $sformatf("g_core[%0d].u_core.u_syn.", core);
       cb_mem_handle halves[$];
@@ -665,10 +667,11 @@
     endtask
 
     // One flipped bit in the last row of sec_core and two in the last row of ded_core, found by
-    // a walk that starts at row 0 after reset with the synapse memory idle. Event 0 is SEC and
-    // event 1 is DED. Either IRQ_STATUS or the two counters are read every three cycles, and
-    // exactly once with the first access in each event's bound.
-    task scrub_case(int sec_core, int ded_core, scrub_read_e mode);
+    // a walk that starts at row 0 after reset with the synapse memory idle and every other row
+    // clean. Event 0 is SEC and event 1 is DED. Either IRQ_STATUS or the two counters are read
+    // every three cycles, and once for each event in its set cycle or in the cycle before it.
+    // Every read must show exactly the events whose set cycle is at or before its first access.
+    task scrub_case(int sec_core, int ded_core, scrub_read_e mode, bit in_set_cycle);
       int core[2] = '{sec_core, ded_core};
       int row[2];
       int irq_bit[2] = '{IrqSec, IrqDed};
@@ -678,25 +681,30 @@
       bit [31:0] base[2];
       bit [31:0] data;
       int enable_cycle;
-      int bound[2];
+      int set_cycle[2];
       int seen[2] = '{-1, -1};  // first read that shows the event
       int unseen[2] = '{-1, -1};  // last read that does not
-      bit at_bound[2];
-      int quiet_read = -1;  // last IRQ_STATUS read with neither bit
+      int wrong[2] = '{0, 0};
       int exact_cycle[$];
       int exact_event[$];
       int cycle;
       int limit;
       int polls = 0;
       int from;
-      int rise;
+      int first_set;
+      int stop_cycle;
+      int again;
+      string read_text;
 
       count_addr[0] = counter_addr("SCRUB_CORRECTED");
       count_addr[1] = counter_addr("SCRUB_DED");
       foreach (core[k]) row[k] = syn_rows(core[k]) - 1;
+      if (mode == ScrubReadStatus) read_text = "IRQ_STATUS";
+      else read_text = "counters";
+      if (in_set_cycle) read_text = {read_text, " in the set cycle"};
+      else read_text = {read_text, " in the cycle before it"};
       what = $sformatf("scrub walk, SEC in core %0d row %0d, DED in core %0d row %0d, %s", core[0],
-                       row[0], core[1], row[1], mode == ScrubReadStatus ? "IRQ_STATUS" :
-                       "counters");
+                       row[0], core[1], row[1], read_text);
 
       // Flips with the scrubber off and the engine paused
       apb.set(RegCtrl, 1 << CtrlPause);
@@ -708,98 +716,176 @@
       apb.set(RegIrqEnable, 1 << IrqSec | 1 << IrqDed);
       from = vif.cycle_now + 1;
 
+      // Set cycles from the enable, no write-back ahead of either row
       enable_cycle = vif.next_cycle + 4;
       write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
-      foreach (bound[k]) bound[k] = scrub_bound(core[k], enable_cycle);
-      check(bound[0] - bound[1] >= ScrubReadSpacing || bound[1] - bound[0] >= ScrubReadSpacing,
-            $sformatf("%s: bounds %0d and %0d too close for two reads", what, bound[0], bound[1]));
-      if (bound[0] <= bound[1]) begin
-        exact_cycle = '{bound[0], bound[1]};
+      set_cycle[0] = scrub_read(enable_cycle, row[0], 0) + ScrubSecDelay;
+      set_cycle[1] = scrub_read(enable_cycle, row[1], 0) + ScrubDedDelay;
+      check(set_cycle[0] - set_cycle[1] >= ScrubReadSpacing ||
+            set_cycle[1] - set_cycle[0] >= ScrubReadSpacing, $sformatf(
+            "%s: set cycles c + %0d and c + %0d too close for two reads", what,
+            set_cycle[0] - enable_cycle, set_cycle[1] - enable_cycle));
+      if (set_cycle[0] <= set_cycle[1]) begin
+        exact_cycle = '{set_cycle[0], set_cycle[1]};
         exact_event = '{0, 1};
       end else begin
-        exact_cycle = '{bound[1], bound[0]};
+        exact_cycle = '{set_cycle[1], set_cycle[0]};
         exact_event = '{1, 0};
       end
-      limit = exact_cycle[1] + ScrubRowCycles * syn_rows(0);
+      foreach (exact_cycle[i]) if (!in_set_cycle) exact_cycle[i]--;
+      first_set = exact_cycle[0] + !in_set_cycle;
+      limit = exact_cycle[1] + ScrubReadSpacing;
 
-      // Reads from the first free read slot after the enable
-      cycle = enable_cycle + 2;
+      // Polls from the first row read, each check read in its own cycle
+      cycle = enable_cycle + ScrubFirstRead;
       while (cycle <= limit && !apb.aborted) begin
         int event_index = -1;
         int read_cycle = cycle;
-        bit exact = 0;
         bit [15:0] addr = RegIrqStatus;
         if (exact_cycle.size() > 0 && exact_cycle[0] < cycle + ScrubReadSpacing) begin
           read_cycle = exact_cycle.pop_front();
           event_index = exact_event.pop_front();
-          exact = 1;
         end
         if (mode == ScrubReadCounters) begin
-          if (!exact) event_index = (seen[0] >= 0) ? 1 : (seen[1] >= 0) ? 0 : polls % 2;
+          if (event_index < 0) event_index = polls % 2;
           addr = count_addr[event_index];
         end
         read_at(read_cycle, addr, data);
         polls++;
         foreach (seen[k]) begin
           bit shown;
+          bit expected = read_cycle >= set_cycle[k];
           if (mode == ScrubReadStatus) shown = data[irq_bit[k]];
-          else if (k == event_index) shown = data > base[k];
-          else continue;
+          else if (k == event_index) begin
+            check(data == base[k] + 32'(expected), $sformatf(
+                  "%s: %s counter %0d with first access in c + %0d, expected %0d (set c + %0d)",
+                  what, name[k], data, read_cycle - enable_cycle, base[k] + 32'(expected),
+                  set_cycle[k] - enable_cycle));
+            shown = data > base[k];
+          end else continue;
           if (shown && seen[k] < 0) seen[k] = read_cycle;
           if (!shown) unseen[k] = read_cycle;
-          if (exact && k == event_index) at_bound[k] = shown;
+          if (shown != expected) begin
+            wrong[k]++;
+            if (mode == ScrubReadStatus) begin
+              tb_error($sformatf(
+                  "%s: IRQ_STATUS %s read %0d with first access in c + %0d, set cycle c + %0d",
+                  what, name[k], shown, read_cycle - enable_cycle, set_cycle[k] - enable_cycle));
+            end
+          end
         end
-        if (mode == ScrubReadStatus && !data[IrqSec] && !data[IrqDed]) quiet_read = read_cycle;
         cycle = read_cycle + ScrubReadSpacing;
-        if (seen[0] >= 0 && seen[1] >= 0 && exact_cycle.size() == 0) break;
       end
 
-      // Walk stopped, then the results
-      apb.set(RegCtrl, 1 << CtrlPause);
+      // Walk stopped before the DED row comes round again
+      stop_cycle = vif.next_cycle + ScrubStopDelay;
+      again = scrub_read(enable_cycle, row[1] + syn_rows(core[1]), 0);
+      check(stop_cycle < again, $sformatf("%s: stop in c + %0d, DED row read again in c + %0d",
+                                          what, stop_cycle - enable_cycle, again - enable_cycle));
+      write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
       foreach (seen[k]) begin
-        string event_what = $sformatf("%s: %s in core %0d", what, name[k], core[k]);
-        check(at_bound[k], $sformatf(
-              "%s not shown by the read with its first access in the bound c + %0d (c = %0d)",
-              event_what, bound[k] - enable_cycle, enable_cycle));
-        check(unseen[k] < seen[k] || seen[k] < 0, $sformatf(
-              "%s shown in c + %0d but not in c + %0d", event_what, seen[k] - enable_cycle,
-              unseen[k] - enable_cycle));
-        if (seen[k] >= 0) begin
-          $display("SCRUB %s: first shown in c + %0d, last not shown in c + %0d, bound c + %0d",
-                   event_what, seen[k] - enable_cycle, unseen[k] - enable_cycle,
-                   bound[k] - enable_cycle);
-        end else begin
-          $display("SCRUB %s: not shown by c + %0d, bound c + %0d", event_what,
-                   unseen[k] - enable_cycle, bound[k] - enable_cycle);
-        end
+        $display("SCRUB %s: %s core %0d shown c + %0d, unshown c + %0d, set c + %0d, %0d wrong",
+                 what, name[k], core[k], seen[k] - enable_cycle, unseen[k] - enable_cycle,
+                 set_cycle[k] - enable_cycle, wrong[k]);
       end
 
-      // One correction, which the write-back removes, and at least one pass over the DED row
-      apb.get(count_addr[0], data);
-      check(data == base[0] + 1, $sformatf("%s: SCRUB_CORRECTED moved from %0d to %0d, expected +1",
-                                           what, base[0], data));
-      apb.get(count_addr[1], data);
-      check(data > base[1], $sformatf("%s: SCRUB_DED moved from %0d to %0d", what, base[1], data));
-
-      // irq follows the first bit to set
-      if (mode == ScrubReadStatus) begin
-        int first = (seen[0] >= 0 && (seen[1] < 0 || seen[0] < seen[1])) ? seen[0] : seen[1];
-        wait_cycles(2);
-        rise = irq_rise(from, vif.cycle_now - 1);
-        check(rise >= 0 && rise > quiet_read && (first < 0 || rise <= first), $sformatf(
-              "%s: irq rose in %0d, IRQ_STATUS clear in the read of %0d and set in that of %0d",
-              what, rise, quiet_read, first));
-        if (rise >= 0) expect_irq(rise, vif.cycle_now - 1, 1, what);
+      // One event of each kind, the write-back removes the single error
+      wait_cycles(8);
+      foreach (count_addr[k]) begin
+        apb.get(count_addr[k], data);
+        check(data == base[k] + 1, $sformatf("%s: %s counter moved from %0d to %0d, expected +1",
+                                             what, name[k], base[k], data));
       end
+      apb.get(RegIrqStatus, data);
+      check(data[IrqSec] && data[IrqDed], $sformatf("%s: IRQ_STATUS 0x%03h after the walk", what,
+                                                    data[11:0]));
+
+      // irq rises in the earlier set cycle
+      wait_cycles(2);
+      expect_irq(from, first_set - 1, 0, what);
+      expect_irq(first_set, vif.cycle_now - 1, 1, what);
 
       scrub_restore_row(core[0], row[0]);
       scrub_restore_row(core[1], row[1]);
     endtask
 
+    // One flipped bit in every row of the core, so every row is written back and the last one
+    // is read in the bound c + 4 * N - 2. SEC is set by row 0 and SCRUB_CORRECTED reaches N with
+    // the last row. IRQ_STATUS and the counter are each read in their set cycle or in the cycle
+    // before it.
+    task scrub_every_row(int core, bit in_set_cycle);
+      int rows = syn_rows(core);
+      int enable_cycle;
+      int first_set;
+      int last_read;
+      int last_set;
+      int from;
+      int stop_cycle;
+      int lead = in_set_cycle ? 0 : 1;
+      bit [15:0] count_addr = counter_addr("SCRUB_CORRECTED");
+      bit [31:0] base;
+      bit [31:0] base_ded;
+      bit [31:0] data;
+      string what = $sformatf("scrub walk, SEC in every row of core %0d, reads in the ", core);
+
+      if (in_set_cycle) what = {what, "set cycle"};
+      else what = {what, "cycle before it"};
+      apb.set(RegCtrl, 1 << CtrlPause);
+      apb.get(count_addr, base);
+      apb.get(counter_addr("SCRUB_DED"), base_ded);
+      for (int r = 0; r < rows; r++) void'(scrub_flip(core, r, (ScrubSecBit + 7 * r) % 144));
+      apb.set(RegIrqEnable, 0);
+      apb.set(RegIrqStatus, 32'hFFF);
+      apb.set(RegIrqEnable, 1 << IrqSec | 1 << IrqDed);
+      from = vif.cycle_now + 1;
+
+      enable_cycle = vif.next_cycle + 4;
+      write_at(enable_cycle, RegCtrl, 1 << CtrlPause | 1 << CtrlScrubEn);
+      first_set = scrub_read(enable_cycle, 0, 0) + ScrubSecDelay;
+      last_read = scrub_read(enable_cycle, rows - 1, rows - 1);
+      last_set = last_read + ScrubSecDelay;
+      check(last_read == enable_cycle + 4 * rows - 2, $sformatf(
+            "%s: last row read in c + %0d, the bound is c + %0d", what, last_read - enable_cycle,
+            4 * rows - 2));
+
+      // Status with row 0, counter with the last row
+      read_at(first_set - lead, RegIrqStatus, data);
+      check(data[IrqSec] == in_set_cycle && !data[IrqDed], $sformatf(
+            "%s: IRQ_STATUS 0x%03h with first access in c + %0d, SEC set c + %0d", what,
+            data[11:0], first_set - lead - enable_cycle, first_set - enable_cycle));
+      read_at(last_set - ScrubReadSpacing - lead, count_addr, data);
+      check(data == base + rows - 1, $sformatf(
+            "%s: SCRUB_CORRECTED %0d with first access in c + %0d, expected %0d", what,
+            data - base, last_set - ScrubReadSpacing - lead - enable_cycle, rows - 1));
+      read_at(last_set - lead, count_addr, data);
+      check(data == base + rows - 1 + 32'(in_set_cycle), $sformatf(
+            "%s: SCRUB_CORRECTED %0d with first access in c + %0d, last set c + %0d, expected %0d",
+            what, data - base, last_set - lead - enable_cycle, last_set - enable_cycle,
+            rows - 1 + int'(in_set_cycle)));
+
+      // Second pass over the repaired rows finds nothing
+      stop_cycle = last_set + ScrubStopDelay + ScrubRowCycles * rows;
+      write_at(stop_cycle, RegCtrl, 1 << CtrlPause);
+      wait_cycles(8);
+      apb.get(count_addr, data);
+      check(data == base + rows, $sformatf("%s: SCRUB_CORRECTED moved by %0d, expected %0d", what,
+                                           data - base, rows));
+      apb.get(counter_addr("SCRUB_DED"), data);
+      check(data == base_ded, $sformatf("%s: SCRUB_DED moved from %0d to %0d", what, base_ded,
+                                        data));
+      wait_cycles(2);
+      expect_irq(from, first_set - 1, 0, what);
+      expect_irq(first_set, vif.cycle_now - 1, 1, what);
+      $display("SCRUB %s: last row read in c + %0d, last SEC in c + %0d", what,
+               last_read - enable_cycle, last_set - enable_cycle);
+      for (int r = 0; r < rows; r++) scrub_restore_row(core, r);
+    endtask
+
     // Both sizes. At full size the rows are 448 in cores 0 to 3, 320 in core 4 and 256 in the
-    // others. At small size they are 28 in core 0 and 20 in core 1. Each case runs twice, once
-    // for IRQ_STATUS and once for the counters, with a reset before each so that every walk
-    // starts at row 0.
+    // others. At small size they are 28 in core 0 and 20 in core 1. The walk over a core with
+    // every row written back runs first, then each pair of last rows four times, IRQ_STATUS and
+    // the counters each read in the set cycles and in the cycles before them. A reset comes
+    // before each walk so that it starts at row 0.
     task test_scrub_walk_bound();
       int ro_core = num_cores / 2;
       int sec_core[2] = '{0, num_cores - 1};
@@ -809,13 +895,20 @@
       join_none
       wait_init();
       load_weights();
+      for (int m = 0; m < 2; m++) begin
+        if (m > 0) begin
+          do_reset(8);
+          wait_init();
+        end
+        scrub_every_row(0, m);
+        if (apb.aborted) return;
+      end
       for (int c = 0; c < 2; c++) begin
-        for (int m = 0; m < 2; m++) begin
-          if (c + m > 0) begin
-            do_reset(8);
-            wait_init();
-          end
-          scrub_case(sec_core[c], ded_core[c], m == 0 ? ScrubReadStatus : ScrubReadCounters);
+        for (int m = 0; m < 4; m++) begin
+          do_reset(8);
+          wait_init();
+          scrub_case(sec_core[c], ded_core[c], m / 2 == 0 ? ScrubReadStatus : ScrubReadCounters,
+                     m % 2);
           if (apb.aborted) return;
         end
       end
