@@ -3379,26 +3379,52 @@ package cb_tb_tests_pkg;
     // ========================================================================
     // MEMBRANE FLIP WINDOWS
     // ========================================================================
-    localparam int FlipCases = 7;
     localparam int FlipInputs = 3;
     localparam int FlipWriteBack = 7;  // membrane write-back after the compare
+    localparam int FlipSetDelay = 3;  // PARITY after the compare that reads the word
+
+    typedef struct {
+      int row;  // 0 for layer 1, 1 for layer 2
+      int cycle;  // flip cycle from S of step 1 of F
+      string name;
+    } window_flip_t;
 
     // Each case flips one stored membrane bit around step 1 of a two-step window F, with window
-    // N behind it. A flip before a compare poisons the window of that step, one from the compare
-    // to the cycle before its write-back is overwritten, and a later one is read by N. Core 7
-    // hosts layer 1 alone. At small size core 0 also hosts layer 2, and the cases are placed
-    // where both of its compares give the same outcome, so the set cycle of PARITY is checked as
-    // a range.
+    // N behind it. Only the compare of the flipped row's layer reads it. A flip before that
+    // compare poisons F, one from the compare to the cycle before its write-back is overwritten,
+    // and a later one is read by the same compare of step 0 of N. Core 7 hosts layer 1 alone. At
+    // small size core 0 also hosts layer 2 in row 1, and its cases are flipped there as well.
+    // PARITY is read three cycles before its set cycle and in it, the pin must rise exactly
+    // then, and PARITY_ERRORS is read on either side of the set cycle.
     task test_membrane_flip_windows();
       bit full = ch_per_port == ChPerPortFull;
       int core = full ? 7 : 0;
+      int compare_1 = FlipInputs + 6;  // from S, no layer 1 spikes
+      int compare_2 = FlipInputs + 11;
+      int step_cycles = FlipInputs + 18;
+      window_flip_t cases[$];
       bit poisoned[$];
       bit [31:0] counted = 0;
-      string names[FlipCases] = '{"before the start", "in the start cycle",
-                                  "in the cycle before the first compare",
-                                  "in the last compare cycle",
-                                  "in the cycle before the first write-back",
-                                  "in the last write-back cycle", "in the end cycle"};
+
+      // Cases, cycles from S
+      cases.push_back('{0, -1, "row 0 before the start"});
+      cases.push_back('{0, 0, "row 0 in the start cycle"});
+      cases.push_back('{0, compare_1 - 1, "row 0 in the cycle before the layer 1 compare"});
+      cases.push_back('{0, compare_1, "row 0 in the layer 1 compare"});
+      if (!full) cases.push_back('{0, compare_2, "row 0 in the layer 2 compare"});
+      cases.push_back('{0, compare_1 + FlipWriteBack - 1,
+                        "row 0 in the cycle before its write-back"});
+      cases.push_back('{0, compare_1 + FlipWriteBack, "row 0 in its write-back cycle"});
+      cases.push_back('{0, step_cycles, "row 0 in the end cycle"});
+      if (!full) begin
+        cases.push_back('{1, compare_1, "row 1 in the layer 1 compare"});
+        cases.push_back('{1, compare_2 - 1, "row 1 in the cycle before the layer 2 compare"});
+        cases.push_back('{1, compare_2, "row 1 in the layer 2 compare"});
+        cases.push_back('{1, compare_2 + FlipWriteBack - 1,
+                          "row 1 in the cycle before its write-back"});
+        cases.push_back('{1, compare_2 + FlipWriteBack, "row 1 in its write-back cycle"});
+      end
+
       fork
         watch_irq();
       join_none
@@ -3407,8 +3433,9 @@ package cb_tb_tests_pkg;
       apb.set(RegL2Cfg, layer_cfg('h80));
       commit();
 
-      for (int i = 0; i < FlipCases; i++) begin
-        string what = $sformatf("membrane flip %s", names[i]);
+      foreach (cases[i]) begin
+        string what = $sformatf("membrane flip %s", cases[i].name);
+        bit [15:0] count_addr = counter_addr("PARITY_ERRORS");
         int from;
         int t0_f;
         int t0_n;
@@ -3417,15 +3444,12 @@ package cb_tb_tests_pkg;
         int gsn_f;
         int gsn_n;
         int start;
-        int first;
-        int last;
+        int compare;
         int next_start;
-        int next_last;
+        int next_compare;
         int flip_cycle;
-        int set_first;
-        int set_last;
+        int set_cycle;
         int push;
-        int rise;
         bit lost;
         bit next;
         string reader;
@@ -3439,66 +3463,65 @@ package cb_tb_tests_pkg;
           irq_hit(tag_f, ch_per_port + 2 * k, 1, IrqQuietAmp, t0_f + period + 10 + k);
         end
         start = idle_start(t0_f, 1);
-        first = start + FlipInputs + 6;
-        last = full ? first : start + FlipInputs + 11;
         next_start = idle_start(t0_n, 0);
-        next_last = next_start + (full ? 6 : 11);
-        model_agrees(gsn_f + 1, start, FlipInputs + 18, what);
+        compare = start + (cases[i].row == 0 ? compare_1 : compare_2);
+        next_compare = next_start + (cases[i].row == 0 ? compare_1 : compare_2) - FlipInputs;
+        model_agrees(gsn_f + 1, start, step_cycles, what);
         model_agrees(gsn_n, next_start, 18, what);
 
-        case (i)
-          0: flip_cycle = start - 1;
-          1: flip_cycle = start;
-          2: flip_cycle = first - 1;
-          3: flip_cycle = last;
-          4: flip_cycle = first + FlipWriteBack - 1;
-          5: flip_cycle = last + FlipWriteBack;
-          default: flip_cycle = start + FlipInputs + 18;
-        endcase
-        lost = flip_cycle >= last && flip_cycle < first + FlipWriteBack;
-        next = flip_cycle >= last + FlipWriteBack;
-        set_first = (next ? next_start + 6 : first) + 3;
-        set_last = (next ? next_last : last) + 3;
+        flip_cycle = start + cases[i].cycle;
+        lost = flip_cycle >= compare && flip_cycle < compare + FlipWriteBack;
+        next = flip_cycle >= compare + FlipWriteBack;
+        set_cycle = (next ? next_compare : compare) + FlipSetDelay;
 
         // Flip
         wait_until(flip_cycle);
         check(vif.next_cycle == flip_cycle, $sformatf(
               "%s: flip in cycle %0d, planned for %0d", what, vif.next_cycle, flip_cycle));
-        void'(flip_membrane_bit(core, 0, 0));
+        void'(flip_membrane_bit(core, cases[i].row, 0));
 
-        // Status, pin and counter
+        // Status and counter around the set cycle
         if (lost) begin
-          expect_status(next_last + 3, IrqParity, 0, what);
+          expect_status(next_compare + FlipSetDelay, IrqParity, 0, what);
         end else begin
-          if (next && last + 2 >= vif.next_cycle) expect_status(last + 3, IrqParity, 0, what);
-          expect_status(set_last, IrqParity, 1, what);
+          int early = set_cycle - 2 * FlipSetDelay;
+          if (early - 1 >= vif.next_cycle) expect_status(early, IrqParity, 0, what);
+          if (set_cycle - FlipSetDelay - 1 >= vif.next_cycle) begin
+            read_at(set_cycle - FlipSetDelay, count_addr, count);
+            check(count == counted, $sformatf(
+                  "%s: PARITY_ERRORS %0d with first access in %0d, set cycle %0d, expected %0d",
+                  what, count, set_cycle - FlipSetDelay, set_cycle, counted));
+          end
+          expect_status(set_cycle, IrqParity, 1, what);
+          read_at(set_cycle + FlipSetDelay, count_addr, count);
+          check(count == counted + 1, $sformatf(
+                "%s: PARITY_ERRORS %0d with first access in %0d, set cycle %0d, expected %0d",
+                what, count, set_cycle + FlipSetDelay, set_cycle, counted + 1));
         end
         push = quiet_push(t0_n, 2);
-        read_at(push + 4, counter_addr("PARITY_ERRORS"), count);
+        read_at(push + 4, count_addr, count);
         check(count == counted + !lost, $sformatf("%s: PARITY_ERRORS %0d, expected %0d", what,
                                                   count, counted + !lost));
         counted = count;
+
+        // Pin
         if (lost) begin
           expect_irq(from, push, 0, what);
-          rise = -1;
         end else begin
-          expect_irq(from, set_first - 1, 0, what);
-          rise = irq_rise(set_first, set_last);
-          check(rise >= 0, $sformatf("%s: irq did not rise from %0d to %0d", what, set_first,
-                                     set_last));
-          if (rise >= 0) expect_irq(rise, push, 1, what);
+          expect_irq(from, set_cycle - 1, 0, what);
+          expect_irq(set_cycle, push, 1, what);
         end
         if (lost) reader = "no window";
         else if (next) reader = "window N";
         else reader = "window F";
-        $display("FLIP %s: cycle %0d, S %0d, compares %0d to %0d, read by %s, irq in %0d", what,
-                 flip_cycle, start, first, last, reader, rise);
+        $display("FLIP %s: cycle %0d, S %0d, compare %0d, read by %s, PARITY expected in %0d",
+                 what, flip_cycle, start, compare, reader, lost ? -1 : set_cycle);
         poisoned.push_back(!lost && !next);
         poisoned.push_back(next);
       end
 
       // Poisoned flag of every record
-      wait_records(2 * FlipCases);
+      wait_records(poisoned.size());
       foreach (obs_rec[i]) begin
         bit [63:0] rec;
         void'($sscanf(obs_rec[i], "%h", rec));
@@ -3507,6 +3530,8 @@ package cb_tb_tests_pkg;
               "record %0d of window %0d poisoned %0d, expected %0d", i, rec[55:48], rec[61],
               poisoned[i]));
       end
+      check(obs_rec.size() == poisoned.size(), $sformatf("%0d records, expected %0d",
+                                                         obs_rec.size(), poisoned.size()));
       expect_nonzero = '{"PARITY_ERRORS"};
     endtask
 
