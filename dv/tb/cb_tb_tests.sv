@@ -3392,13 +3392,14 @@ package cb_tb_tests_pkg;
     // Each case flips one stored membrane bit around step 1 of a two-step window F, with window
     // N behind it. Only the compare of the flipped row's layer reads it. A flip before that
     // compare poisons F, one from the compare to the cycle before its write-back is overwritten,
-    // and a later one is read by the same compare of step 0 of N. Core 7 hosts layer 1 alone. At
-    // small size core 0 also hosts layer 2 in row 1, and its cases are flipped there as well.
+    // and a later one is read by the same compare of step 0 of N. Row 0 is flipped in core 7 at
+    // full size, which hosts layer 1 alone, and in core 0 at small size. Row 1 holds layer 2 in
+    // core 0 at both sizes.
     // PARITY is read three cycles before its set cycle and in it, the pin must rise exactly
     // then, and PARITY_ERRORS is read on either side of the set cycle.
     task test_membrane_flip_windows();
       bit full = ch_per_port == ChPerPortFull;
-      int core = full ? 7 : 0;
+      int layer_1_core = full ? 7 : 0;
       int compare_1 = FlipInputs + 6;  // from S, no layer 1 spikes
       int compare_2 = FlipInputs + 11;
       int step_cycles = FlipInputs + 18;
@@ -3411,19 +3412,17 @@ package cb_tb_tests_pkg;
       cases.push_back('{0, 0, "row 0 in the start cycle"});
       cases.push_back('{0, compare_1 - 1, "row 0 in the cycle before the layer 1 compare"});
       cases.push_back('{0, compare_1, "row 0 in the layer 1 compare"});
-      if (!full) cases.push_back('{0, compare_2, "row 0 in the layer 2 compare"});
+      cases.push_back('{0, compare_2, "row 0 in the layer 2 compare cycle"});
       cases.push_back('{0, compare_1 + FlipWriteBack - 1,
                         "row 0 in the cycle before its write-back"});
       cases.push_back('{0, compare_1 + FlipWriteBack, "row 0 in its write-back cycle"});
       cases.push_back('{0, step_cycles, "row 0 in the end cycle"});
-      if (!full) begin
-        cases.push_back('{1, compare_1, "row 1 in the layer 1 compare"});
-        cases.push_back('{1, compare_2 - 1, "row 1 in the cycle before the layer 2 compare"});
-        cases.push_back('{1, compare_2, "row 1 in the layer 2 compare"});
-        cases.push_back('{1, compare_2 + FlipWriteBack - 1,
-                          "row 1 in the cycle before its write-back"});
-        cases.push_back('{1, compare_2 + FlipWriteBack, "row 1 in its write-back cycle"});
-      end
+      cases.push_back('{1, compare_1, "row 1 in the layer 1 compare"});
+      cases.push_back('{1, compare_2 - 1, "row 1 in the cycle before the layer 2 compare"});
+      cases.push_back('{1, compare_2, "row 1 in the layer 2 compare"});
+      cases.push_back('{1, compare_2 + FlipWriteBack - 1,
+                        "row 1 in the cycle before its write-back"});
+      cases.push_back('{1, compare_2 + FlipWriteBack, "row 1 in its write-back cycle"});
 
       fork
         watch_irq();
@@ -3478,7 +3477,7 @@ package cb_tb_tests_pkg;
         wait_until(flip_cycle);
         check(vif.next_cycle == flip_cycle, $sformatf(
               "%s: flip in cycle %0d, planned for %0d", what, vif.next_cycle, flip_cycle));
-        void'(flip_membrane_bit(core, cases[i].row, 0));
+        void'(flip_membrane_bit(cases[i].row == 0 ? layer_1_core : 0, cases[i].row, 0));
 
         // Status and counter around the set cycle
         if (lost) begin
