@@ -28,7 +28,7 @@
     localparam int CommitShedSpikes1 = 15;
     localparam int CommitShedSpikes2 = 6;
     localparam int CommitShedCost = 18 + CommitShedInputs + CommitShedSpikes1 + CommitShedSpikes2;
-    localparam int CommitBehindSteps = 8;
+    localparam int CommitBehindSteps = 12;
 
     int commit_windows;
     string commit_windows_names[4] = '{"J", "K", "L", "M"};
@@ -153,8 +153,9 @@
 
     // X at P = 120 with caps of cost 89 builds a backlog with its dense steps and sheds. Y at
     // P = 90 is tried at the boundary 89 against X while X is allocated and runs behind it, so
-    // the shed steps of X take at most one cycle less than the period of Y. At small size no
-    // step takes as long as 72 cycles, so no backlog builds and neither window sheds.
+    // the shed steps of X take at most one cycle less than the period of Y. Y is long enough
+    // for its first steps to shed on their own caps too. At small size no step takes as long as
+    // 72 cycles, so no backlog builds and neither window sheds.
     task commit_shed_boundary();
       bit full = ch_per_port == ChPerPortFull;
       int first = obs_rec.size();
@@ -186,8 +187,8 @@
       $display("COMMIT shed windows X and Y: SHED_STEPS %0d, %0d of 2 records degraded",
                shed_steps, degraded);
       if (full) begin
-        check(shed_steps > 0 && degraded > 0, $sformatf(
-              "SHED_STEPS %0d and %0d degraded records after X and Y, expected shed steps",
+        check(shed_steps > 0 && degraded == 2, $sformatf(
+              "SHED_STEPS %0d and %0d degraded records after X and Y, expected both shed",
               shed_steps, degraded));
       end else begin
         check(shed_steps == 0 && degraded == 0, $sformatf(
