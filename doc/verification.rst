@@ -353,8 +353,13 @@ commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The l
        PQ_USED unchanged) and one below it (accepted), in both directions, with the blocking
        entry as the newest entry, behind one and behind two newer entries, and after it is
        freed. A shadow write withdraws a pending commit, and a LENGTH write in a start's own
-       cycle is not taken. Nine windows on the accepted sets are compared with the model. It
-       never has four entries allocated at a refusal, and no step of it runs in shed mode
+       cycle is not taken. With four entries allocated, only the fourth blocks (cost 200 refused
+       and 199 accepted against its period, period 150 refused and 151 accepted against its
+       cost). A window of ``P = 120`` and cost 89 with dense steps runs shed steps of exactly 89
+       cycles back to back while the next window, refused at ``P = 89`` and accepted at 90,
+       sheds its first steps. SHED_STEPS and the degraded bits are compared with the model. At
+       the small size no step reaches 72 cycles, so neither window sheds there. Every window is
+       compared with the model
    * - load_paused_vs_running, ws_during_weight_load
      - table commands only while paused, a start in the middle of a weight load is refused
    * - rule_* (membrane and spike-count)
@@ -626,18 +631,18 @@ commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The l
        STEP_OVERRUN must count the two. Full and small size
    * - membrane_flip_windows
      - one stored membrane bit flipped around step 1 of a two-step window F, whose three input
-       events fire no neuron, with window N behind it, in seven cases. With ``f`` the core's
-       compare, a flip in ``S - 1``, in ``S`` or in ``f - 1`` must poison F, one in ``f`` or in
-       ``f + 6`` must poison neither window and leave PARITY_ERRORS, IRQ_STATUS and ``irq``
-       unchanged, and one in ``f + 7`` or in ``E`` must poison N. At full size the flip is in
-       core 7, which hosts layer 1 alone, and ``irq`` must rise exactly three cycles after the
-       compare that reads it. At small size it is in core 0, which also hosts layer 2 (compares
-       ``f1`` and ``f2 = f1 + 5``). The flipped word lies in row 0, which layer 1 holds, but
-       the lost and late cases are placed where both compares agree: ``f2``, ``f1 + 6``,
-       ``f2 + 7`` and ``E``, of which the last two are the same cycle. There ``irq`` must rise
-       from three cycles after the first compare that can read the flip to three cycles after
-       the second, and the model predicts the set cycle of the layer 1 compare. Each case reads
-       IRQ_STATUS and PARITY_ERRORS, the step times must match the model's STEP lines, and every
+       events fire no neuron, with window N behind it, in 13 cases. With ``f`` the compare of
+       the flipped row's layer, a flip in ``S - 1``, in ``S`` or in ``f - 1`` must poison F, one
+       in ``f`` or in ``f + 6`` must poison neither window, and one in ``f + 7`` or in ``E`` must
+       poison N. At full size the flip is in core 7, which hosts layer 1 alone, and at small
+       size in core 0, which also hosts layer 2 (compares ``f1`` and ``f2``). Only the compare of
+       the row's layer reads it, so a row 0 flip in the layer 2 compare cycle must be lost, and
+       five cases flip row 1 of core 0, which holds layer 2 at both sizes. PARITY must be set in
+       exactly ``f + 3`` of the compare that reads the flip: IRQ_STATUS reads 0 in ``set - 6``
+       where that read can be placed and 1 in the set cycle, PARITY_ERRORS reads the old count in
+       ``set - 3`` and one more in ``set + 3``, and ``irq`` is low up to ``set - 1`` and high from
+       ``set``. Two APB reads cannot be one cycle apart, so the counter's first cycle is held
+       only to ``(set - 3, set + 3]``. Each case's step times must match the model's STEP lines, and every
        result is compared with the model. The ``f + 7`` flip shares its clock edge with the
        write-back, so the probe applies every flip one time unit after the edge, behind the
        RAM's own write. Every case flips bit 0 of row 0 while the membranes hold 0, so a flip
@@ -673,17 +678,18 @@ commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The l
        and DED in core 4, then SEC in core 7 and DED in core 2. At small size the row map gives
        28 rows in core 0 and 20 in core 1, and the cases are SEC in core 0 and DED in core 1,
        then the reverse. Each case runs twice after a reset, so the walk starts at row 0, and
-       the flipped rows are reloaded through TBL_CMD after it. One run reads IRQ_STATUS and the
-       other SCRUB_CORRECTED and SCRUB_DED in turn, every three cycles from ``c + 2``. One read
-       per event has its first access exactly in ``c + 4 * N + 18`` for the ``N`` rows of the
-       event's core and must show the event. SCRUB_CORRECTED must move by exactly one,
-       SCRUB_DED by at least one, and ``irq`` must rise after the last IRQ_STATUS read with
-       neither bit and no later than the first with one. The counters are held to the same
-       cycle as the status bits, as the specification now states. The bound is the older and
-       looser one, every row read by ``c + 4 * N + 2`` and its event by ``t + 16``, not the
-       exact cycles that the specification now gives (see Scrubber checks). The earlier failures
-       at both sizes came from the RAM probe, which applied each flip in another core. Full and
-       small size
+       the flipped rows are reloaded through TBL_CMD after it. Each case runs four walks, each
+       after a reset, and reads IRQ_STATUS or the counters in the set cycle of each event and
+       in the cycle before it, with SEC in ``c + 8 + 3k`` and DED in ``c + 7 + 3k`` for row
+       ``k``, because no row before them is written back. Every read must show exactly the
+       events whose set cycle is at or before its first access cycle, a counter must read its
+       base or one more, ``irq`` must rise exactly in the earlier set cycle, and both counters
+       must have moved by exactly one once the walk is stopped. A further case flips one bit in
+       every row of core 0, so every row is written back and the last row is read exactly at
+       the bound ``c + 4 * N - 2``. It checks SEC at ``c + 8``, SCRUB_CORRECTED at ``N - 1`` and
+       then exactly ``N`` at ``c + 4 * N + 4``, no change on the second pass, and SCRUB_DED
+       unchanged. The earlier failures at both sizes came from the RAM probe, which applied
+       each flip in another core. Full and small size
    * - scrub_multi_core_events
      - scrubber events of several cores in one row, at their exact set cycles. After a reset,
        with the engine paused and the synapse memory idle, row 40 (row 2 at the small size) is
@@ -771,10 +777,8 @@ does not predict these events, and they are checked as follows:
   ``a_cancelled_no_ded``.
 - scrub_multi_core_events and irq_set_cycles check the set cycles, the counter steps and ``irq``
   at the top level at both sizes.
-- scrub_walk_bound still checks only the older bound of ``c + 4 * N + 18`` for its events in the
-  last row, where the specification gives ``c + 3 * N + 5`` for its SEC and ``c + 3 * N + 4`` for
-  its DED (no write-back before them). The test would pass an event ``N + 13`` or ``N + 14``
-  cycles late, 461 cycles for the SEC of core 0 at full size.
+- scrub_walk_bound checks the idle walk at its exact read and set cycles, also with every row
+  of core 0 written back.
 
 Ingest FIFO runs
 ~~~~~~~~~~~~~~~~
