@@ -15,3 +15,11 @@ export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_cond.tcl
 
 # The 785 um wide history macro covers the bottom edge up to Metal4 from the left corner
 export PLACE_PINS_ARGS = -exclude bottom:0-830
+
+# The first finished run missed hold by 0.18 ns at the slow corner and 0.09 ns at the fast corner
+# at seven data pins of the history macro, whose hold time reaches 0.78 ns at the slow corner,
+# after routing took the 0.2 ns margin of the clock tree stage. Hold is repaired to 0.45 ns, as in
+# the lane, with the buffer limit raised for the delay cells of the short flop to flop paths.
+export HOLD_SLACK_MARGIN = 0.45
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
