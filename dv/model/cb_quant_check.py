@@ -90,7 +90,7 @@ def main():
     stim, end = build_stimulus(read_load_file(args.model), windows)
     engine = Engine(FULL, Stimulus(text=stim.text(end)))
     engine.run()
-    records = [word for _, word in sorted(engine.records)]
+    records = [record[1] for record in sorted(engine.records)]
     if len(records) != args.windows:
         print("fixed-point model closed %d of %d windows" % (len(records), args.windows))
         print("0 passed, 1 failed")
