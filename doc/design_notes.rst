@@ -638,7 +638,7 @@ become:
    * - queue hold at full size, one parameter set with RELEASE_DELAY from its minimum up to
        ``22 * P``
      - 274
-   * - queue hold at full size, any other case with ``18 + caps`` below every ``P`` in use
+   * - queue hold at full size, any other case that COMMIT accepts
      - ``T_hold`` of the specification, at most 2675 (RELEASE_DELAY 4095 followed by steps of
        ``P = 72``)
    * - queue hold at small size
@@ -659,7 +659,9 @@ RELEASE_DELAY of the windows involved or the RELEASE_DELAY minimum of their larg
 whichever is larger. The bound takes no release on schedule and no count of the queued steps, so
 it also holds after a drop of RELEASE_DELAY, with release misses and below the minimum. It needs
 every shed step to be shorter than the shortest STEP_PERIOD in use, that is ``18 + caps`` below
-that period for the caps of every window. The COMMIT check gives this within one parameter set.
+that period for the caps of every window. COMMIT refuses any set whose cost reaches the period of
+a set still allocated, or whose period a set still allocated reaches, so every accepted
+combination gives it.
 With one parameter set and ``RELEASE_DELAY <= 22 * P`` a run lasts at most the tail and the hold
 causes no release miss. At small size the pool never fills, only a full descriptor queue holds
 the lanes, and the bound reduces to a tail of ``4 * ChPerPort + 20`` cycles.

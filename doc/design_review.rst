@@ -247,10 +247,11 @@ cycles. It gives 274 at full size with one parameter set and RELEASE_DELAY from 
 to ``22 * P``, at most 2675 after a drop (RELEASE_DELAY 4095 followed by steps of ``P = 72``)
 and 52 at small size for any traffic. It needs no release on schedule, so it holds with release
 misses and below the RELEASE_DELAY minimum as well, but it needs ``18 + caps`` of every window
-below the shortest STEP_PERIOD in use. Three points remain open:
+below the shortest STEP_PERIOD in use. After a drop to a shorter STEP_PERIOD, a window whose
+caps gave ``18 + caps`` at or above the shortest period could fall behind the shorter steps that
+follow. COMMIT now refuses such a combination against every allocated parameter entry
+(``commit_caps_mixed_periods``). Two points remain open:
 
-- After a drop to a shorter STEP_PERIOD, a window whose caps give ``18 + caps`` at or above the
-  shortest period can fall behind the shorter steps that follow, and no bound is given.
 - The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. With the
   registered flush event a dense flush takes 69 cycles in a 72-cycle step, so the credit has no
   margin per step at full size, only the 12 cycles that the minimum leaves above the first step

@@ -116,20 +116,26 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 100.0% (1000 of 1000, unit and top-level tests) | `make test`, `make coverage` |
-| RTL branch coverage | 90% | 99.7% (888 of 891) | `make test`, `make coverage` |
-| Test-plan cover points | all | 54 of 54 | `make test`, `make coverage` |
+| RTL line coverage | 90% | 100.0% (1012 of 1012, unit and top-level tests) | `make test`, `make coverage` |
+| RTL branch coverage | 90% | 99.7% (902 of 905) | `make test`, `make coverage` |
+| Test-plan cover points | all | 58 of 58 | `make test`, `make coverage` |
 | Planted faults killed | 30 rows, at most 2 waived | 38 killed, 1 proved equivalent, 0 waived (39 rows) | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes. The small netlist of this revision passes `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X. The full-size netlist of this revision passes `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
-| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 21) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output. Hold at the SRAM inputs (-0.35 ns) is left to the layouts | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns) and readout and output (setup +0.62 ns, hold +0.00 ns) finished with no DRC violation or antenna net. Pooling lane 0 finished twice with no DRC violation or antenna net and misses in both (hold -0.07 ns at the fast corner, then setup -0.30 ns at the slow corner). The registers finished with no DRC violation or antenna net and setup +0.63 ns, but hold -0.11 ns at the fast corner. Core slice 0 and the binner front end were stopped in detailed routing, and the noise conditioner has no routed run with its crossing times | `make pnr` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel and the COMMIT compare. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns) and pooling lane 0 with its registered flush event (setup +0.27 ns, hold +0.05 ns). Finished with no DRC violation or antenna net but short of hold: the binner front end (-0.085 ns), noise conditioner 0 (-0.18 ns) and the registers (-0.11 ns, earlier RTL). Core slice 0 has no finished run | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
 `doc/design_notes.rst`.
 
 ### Synthesis
+
+The figures of this section come from the last `make synth`, `make sta` and `make area`, on the
+RTL before the pooling lane's flush register, the scrubber's DED cancel and the registers'
+COMMIT compare against the parameter queue. They were not run again on this revision, because
+synthesis may not share the machine with the layouts. The lane's layout of this revision gives
+its own timing below.
 
 `make synth` runs the stock OpenROAD flow synthesis (slang front end, `-noabc`, hierarchy kept)
 on the full design with the IHP SG13G2 SRAM macros. `make area` reads its statistic per layout
@@ -196,85 +202,92 @@ thousands of violations on IHP SG13G2, as the flow's own designs for this platfo
 removes most of them from its third to fifth iteration.
 
 Each run was made on a copy of main at the revision given, and the partition's RTL, its wrapper,
-its flow settings and its constraints are unchanged from that revision to this one, except for
-the lane's hold margin after its first run and the conditioner's `ing_gsn` crossing time after
-its runs. The runs shared the machine with each other, the gate-level runs and `.ci/run`, so
-their times say little. The peak memory of a run was at most 2.8 GB (core slice 0 in detailed
-routing). The
-lane's macro script has since moved its grid and placement procedures into the shared
-`syn/macros_common.tcl`, and its macro placement at floorplan was compared and is the same.
+its flow settings and its constraints are unchanged from that revision to this one, except where
+the table says otherwise. The peak memory of a run was at most 3.9 GB.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
 | sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 0cdee78 (and 55ffc02, same figures), finished, met |
 | hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 0cdee78 (and f2ba157, same figures), finished, met |
-| pooling lane 0, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
-| pooling lane 0, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
-| registers | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, resumed from its global routing, finished, not met (hold at the fast corner) |
-| core slice 0 | 64,279 at global routing | 2.46 mm² | 48.0% at global routing | +0.38 ns at global routing | +0.20 ns at global routing | 19,755 violations at 90% of the first detailed routing pass | not routed | `make pnr-core` on 71cfa0f, resumed from its global routing and stopped in the first pass of detailed routing, because its later passes could not finish before this revision landed |
-| binner front end | 45,036 at global routing | 3.25 mm² | 69.9% at global routing | +0.01 ns at global routing | +0.19 ns at global routing | 18,905 violations after the first detailed routing pass | not routed | `make pnr-binner` on 7789ea9, stopped in the second pass of detailed routing, because it could not finish before this revision landed |
-| noise conditioner 0 | 75,364 at global routing | 2.01 mm² | 57.9% at global routing | -0.15 ns at global routing | +0.20 ns at global routing | not routed | not routed | `make pnr-cond` on 55ffc02, before its crossing times, stopped in the router's pin access. A run on 0cdee78 at low priority was stopped in global routing, and the `ing_gsn` crossing time has changed since |
+| pooling lane 0, registered flush event | 29,538 | 1.77 mm² | 72.4% | +0.27 / +0.91 ns | +0.41 / +0.05 ns | 0 | 0 | `make pnr-lane` on c75c5d1, finished, met |
+| binner front end | 45,052 | 3.25 mm² | 69.9% | +0.20 / +1.72 ns | -0.07 / -0.09 ns | 0 | 0 | `make pnr-binner` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
+| noise conditioner 0 | 75,280 | 2.01 mm² | 57.8% | +0.24 / +1.27 ns | -0.18 / -0.09 ns | 0 | 0 | `make pnr-cond` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
+| registers, earlier RTL | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, finished, not met (hold at the fast corner). The COMMIT compare and the flow settings have changed since |
+REGS_ROW
+CORE_ROW
+| pooling lane 0, earlier RTL, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
+| pooling lane 0, earlier RTL, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 
-`make pnr-report` reports only the finished runs and fails on the others. Figures at global
-routing come from the flow's `5_1_grt.json` and `5_global_route.rpt`, worst over both corners.
+`make pnr-report` reports only the finished runs and fails on the others.
 
-Pooling lane 0 has had its two runs and misses in both. The first run missed hold at the fast
-corner by 0.07 ns at 12 flip-flop to output paths such as `pool_rd_data[23]`. The lane skips the
-repair after global routing (the incremental router stopped with an internal error there), and
-its hold slack fell by up to 0.28 ns from the clock tree stage to the final report. The second
-run therefore repaired hold to a 0.45 ns margin at the clock tree stage (`syn/config_lane.mk`).
-Hold then holds at both corners, but the delay cells that the repair put on the path from
-`stage2_hits_q` to `flush_hits_q` (0.70 and 0.58 ns) leave it 0.30 ns short of setup at the slow
-corner, and with no repair after global routing nothing takes them out again. The best figure is
-the first run's -0.07 ns. The flush path itself needs about 9 ns, so a pipeline stage in the
-lane's flush sum, or a working repair after global routing, is the way to close it.
+Pooling lane 0 now registers the summed, saturated flush event ahead of its histograms, so the
+four-port sums and the histogram update no longer share a cycle. Its layout of this revision
+meets timing at both corners. A run with the new RTL and the 0.45 ns hold margin of the second
+run was stopped at global routing, because the hold repair of its clock tree stage had stopped at
+a setup slack of +0.02 ns and global routing took the path from `remaining_q` to `flush_gsn_q`,
+which then carried seven delay cells, to -0.52 ns, and the lane has no repair after global
+routing (the incremental router stopped with an internal error there in an earlier run). The
+finished run keeps 0.6 ns of setup slack in that repair (`SETUP_SLACK_MARGIN` in
+`syn/config_lane.mk`).
 
-The registers' first finished run misses hold at the fast corner by 0.11 ns on flip-flop to output
-paths such as `cfg_stuck_clear[21]`, against the same port minimum delay as the lane's first run:
-it carries the block's 0.9 ns tree latency also at the fast corner, where the registers' own tree
-is shorter. The flow's hold repair at the clock tree stage left these paths. A clock latency per
-corner in the SDC, or the lane's larger hold margin, is the fix for their second run.
+The binner front end and noise conditioner 0 finished their first runs with their crossing times
+and no DRC violation, and both miss hold. The binner misses at 295 endpoints, at the data pins
+of its descriptor queue macros (-0.085 ns at the fast corner) and at outputs such as `lane_data`
+(-0.04 ns). The conditioner misses at seven data pins of its history macro, whose hold time is
+0.78 ns at the slow corner (-0.18 ns there). Both came out of global routing with their hold at
+the 0.2 ns margin, and the routed tree and wires took about 0.28 ns from it, the pattern of the
+registers and of the lane's first run. Their second runs, like the registers and core slice 0,
+repair hold to 0.45 ns with the raised buffer limit of the lane. At that margin the clock tree
+stage of both stopped at the flow's default limit of 20% (13,518 hold buffers in the
+conditioner), because the margin also puts delay cells on short flop to flop paths. A clock
+latency per corner in the SDC is not used: the minimum input delays of every receiving
+partition assume the 0.9 ns tree of the slow corner, so lowering the drivers' output minimum to
+the shorter tree of the fast corner would leave the receivers' inputs unchecked, and the
+finished layouts would need new runs.
 
-The binner front end now has its crossing times, the balanced floorplan and the window timer's
-tag compare, and its worst setup slack at global routing went from -2.53 ns (earlier SDC and
-RTL) to +0.01 ns. The registers, core slice 0 and the binner front end shared the machine with
-up to four other layouts and `.ci/run`, and each pass of detailed routing took about an hour;
-core slice 0 needs a run with the machine to itself, resumed from its global routing.
+`make crossing` on the binner front end, pooling lane 0 and noise conditioner 0 of these runs
+times the four pairs between the binner and the lane, which all fit (setup +2.20 ns or more,
+hold +0.22 ns or more), and fails because 14 pairs lack the other side (sequencer, hit ingest
+and registers, whose layouts were made on another machine).
 
 ## Known issues
 
-Each line is a failing test, a missed target or a weakness found while building the block.
+Each line is a missed target or a weakness found while building the block. No test is listed
+as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
 
-- Not every partition is laid out, so release 1.0 is not declared. The sequencer, hit ingest 0 and
-  readout and output finished with no violation and no negative slack at either corner. Pooling
-  lane 0 misses after its two runs: hold at the fast corner by 0.07 ns in the first, and setup at
-  the slow corner by 0.30 ns in the second, whose larger hold margin put delay cells on its flush
-  path. The registers finished with no DRC violation or antenna net but miss hold at the fast
-  corner by 0.11 ns on flip-flop to output paths such as `cfg_stuck_clear[21]`, the pattern of the
-  lane's first run. Core slice 0 and the binner front end were stopped in detailed routing because
-  they could not finish before this revision landed, and the noise conditioner has not been routed
-  with its crossing times.
-- Ports on a path that crosses a partition in one cycle now have crossing times of their own in
-  `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). The tightest is
-  `window_tag` to `cfg_ws_accept`, -0.10 ns in the binner's synthesized netlist to its 0.75
-  crossing, most of it the synthesis buffer tree behind the accept, which the layout rebuilds.
-  The registers' side of that path needs 2.73 ns in synthesis, 0.33 ns more than the crossing
-  leaves it, and their layout runs with the 40% budget. Two crossing times rest on the RTL of a
-  finished layout, not on its constraints: the ingest's `ing_gsn` and the status bits that the
-  registers take at their port (0.84 ns). `make crossing` on the ingest layout of this revision
-  brings `ing_gsn` out 1.94 ns after the edge, later than the 1.56 ns that its first crossing
-  time (0.15) gave the conditioner, so that time is now 0.19 (1.98 ns). The conditioner has
-  not been laid out against it. The registers' side is not timed yet.
+- Not every partition meets timing after layout, so release 1.0 is not declared. The sequencer,
+  hit ingest 0, readout and output and pooling lane 0 finished with no violation and no negative
+  slack at either corner. The binner front end (hold -0.085 ns at the fast corner) and noise
+  conditioner 0 (hold -0.18 ns at the slow corner) finished their first runs with no DRC
+  violation and miss hold at macro data pins and outputs. REGS_LINE CORE_LINE
+- Hold after routing falls by about 0.28 ns below the margin that the clock tree stage and the
+  repair after global routing leave, at flip-flop to output paths and at SRAM data pins, in
+  every partition that missed hold. The partitions laid out from now on repair hold to 0.45 ns
+  with a buffer limit of 40%, which costs setup slack on short flop to flop paths that share
+  logic with long ones (the lane needs its 0.6 ns setup margin for that). The cause of the fall,
+  the difference between the flow's estimate after global routing and the extracted wires and
+  tree, was not analysed.
 - The port constraints carry one clock tree latency (0.9 ns) at both corners. At the fast corner
-  the tree inside a unit is shorter (0.51 ns in readout and output at the earlier layout), so
-  the flow adds hold buffers behind the outputs there. In pooling lane 0 (first run) it left 12
-  output paths 0.07 ns short of hold, and in the registers output paths 0.11 ns short. A latency
-  per corner in the SDC would model the surrounding block's faster tree.
+  the tree inside a unit is shorter (0.51 ns in readout and output), so outputs need more hold
+  delay than the surrounding block does. A latency per corner would need the receivers' minimum
+  input delays changed with it (see Layout).
+- Ports on a path that crosses a partition in one cycle have crossing times of their own in
+  `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). `make crossing` has
+  timed the four pairs between the binner front end and the lane after layout, which fit. The
+  other 14 pairs lack the sequencer, hit ingest or registers side on this machine. In the
+  binner's layout `cfg_ws_accept` leaves 8.29 ns after the edge at its clock port, and the
+  registers' side of that path needed 2.73 ns in synthesis. Two crossing times rest on the RTL
+  of a finished layout, not on its constraints: the ingest's `ing_gsn`, which its layout brought
+  out 1.94 ns after the edge against the conditioner's 0.19 crossing (1.98 ns), and the status
+  bits that the registers take at their port (0.84 ns).
 - The pop path from the descriptor queue's head through the sequencer to the pool read of the
   lanes crosses three partitions in one cycle. The crossing times give the binner 40% of the
   period to bring the head out, the sequencer its own 20% and the lane 40% to its macro pins,
   and the whole path is timed as one only in the full-design `make sta`.
+- `make synth`, `make sta`, `make area` and `make gls` were not run on this revision, because
+  synthesis may not share the machine with the layouts. Their figures are from the RTL before the
+  lane's flush register, the scrubber's DED cancel and the COMMIT compare.
 - Netlist runs compare records, triggers, register reads and counters, not the internal step
   lines, because the bound monitors need the RTL hierarchy. At the full size only
   `reset_mid_traffic` is run, because a pass is limited to 900 s and the build takes about 25
@@ -284,31 +297,38 @@ Each line is a failing test, a missed target or a weakness found while building 
   through the descriptor queue alone at its full depth of 32. The queue proof follows one picked
   entry, so conservation of the sums follows from it by argument and is not asserted directly.
   It takes release times as free inputs, so it says nothing about release timing, and it runs at
-  two lanes. Its run time (about 460 to 590 s here) is about half of its 1200 s limit, so a much
-  slower machine could turn it into a time-out, which fails `make formal`. Hit conservation
-  through the port is proved unbounded only under the assumption that the conditioner takes at
-  most 2046 hits of one step, which the window timer's seal gives by the specification but which
-  is not proved. The property also runs as concurrent SVA in every simulation.
+  two lanes. Its run time (QUEUE_TIME here) is well inside its 1200 s limit, but a much slower
+  machine could turn it into a time-out, which fails `make formal`. Hit conservation through the
+  port is proved unbounded only under the assumption that the conditioner takes at most 2046 hits
+  of one step, which the window timer's seal gives by the specification but which is not proved.
+  The property also runs as concurrent SVA in every simulation.
 - The stage 3 bound `T_hold` is bounded from the latest end of step `G - 37` for any number of
-  queued steps: 273 cycles at full size with one parameter set, at most 2674 after a drop of
-  RELEASE_DELAY (4095 followed by `P = 72`) and 51 at small size. It holds only while every
-  window's shed caps give `18 + caps` below the shortest STEP_PERIOD in use, and larger caps
-  after a drop are not bounded. The argument that every stage keeps pace with bounds at least `P`
-  apart is argued, not proved cycle by cycle. `hold_drop_late_end` reaches 2521 of 2674 cycles,
-  `hold_one_set_backlog` 88 of 273, and `hold_small_drop` 19 of 51, only 3 cycles above `T_ready`,
+  queued steps: 274 cycles at full size with one parameter set, at most 2675 after a drop of
+  RELEASE_DELAY (4095 followed by `P = 72`) and 52 at small size. It needs `18 + caps` of every
+  window below the STEP_PERIOD of every window in flight with it, which COMMIT now enforces
+  against every allocated parameter entry. The argument that every stage keeps pace with bounds
+  at least `P` apart, and that no unchecked pair of parameter sets can be in flight, is argued,
+  not proved cycle by cycle. `hold_drop_late_end` reaches 2522 of 2675 cycles,
+  `hold_one_set_backlog` 89 of 274, and `hold_small_drop` 20 of 52, 4 cycles above `T_ready`,
   with a length that depends on how fast the lanes pass a release on, for which the
   specification gives only an upper limit.
 - The three-cycle credit per step in the `HL_eff` release minimum is derived from the stage
-  lengths, and the tests at the minimum run it only for their own traffic. The tail of `T_hold`
-  (`4 * ChPerPort + 17`) was counted stage by stage from the RTL. The depth count of 975 queue
-  entries cannot be reached outside a hold, because the release of the partial tables bounds the
-  peak at 932. The binner unit test `queue_late_ports_peak` reaches 921 at full size and 117 of
-  117 at small size, and it requires more than 910, a figure that a faster lane within the
-  specification could miss.
+  lengths, and the tests at the minimum run it only for their own traffic. With the registered
+  flush event a dense flush takes 69 cycles of a 72-cycle step at full size, so a lane gains
+  exactly the three cycles of the credit and the only margin left is the 12 cycles that the
+  minimum leaves above the first step. The tail of `T_hold` (`4 * ChPerPort + 18`) was counted
+  stage by stage from the RTL. The depth count of 975 queue entries cannot be reached outside a
+  hold, because the release of the partial tables bounds the peak at 933. The binner unit test
+  `queue_late_ports_peak` reaches 922 at full size and 117 of 117 at small size, and it requires
+  more than 910, a figure that a faster lane within the specification could miss.
+- `rtl/bin/cb_bin_pkg.sv` sizes the sample queues from the tables' free time before the flush
+  register (`2 * ChPerPort + 23`), where the specification now gives `+ 24`. Both give 15 steps
+  at full size and 13 at small size, and the package was left as it is while the binner front
+  end was laid out.
 - `hit_ready` cannot fall for long in `pool_stall_overload`, because with one parameter set at
-  `P = 186` its sample queues cannot fill, so its `T_hold` limit (273) cannot fail. In
-  `batch_seal_dense_steps` at small size the longest run equals `T_ready` (28 of 28), so the bound
-  is met with no margin there. `lane_hold_short_period` at small size now sends port 0's hits
+  `P = 186` its sample queues cannot fill, so its `T_hold` limit (274) cannot fail. In
+  `batch_seal_dense_steps` at small size the longest run equals `T_ready` (28 cycles), so the
+  bound is met with no margin there. `lane_hold_short_period` at small size sends port 0's hits
   back to back and reaches 16 of 16, also with no margin. The tests that must drop `hit_ready`
   require a run longer than one seal (3 cycles), a floor from the specification's seal length
   rather than a bound of each test, so a shorter burst run would still pass (6 cycles in
@@ -326,24 +346,21 @@ Each line is a failing test, a missed target or a weakness found while building 
   the pins.
 - The model does not predict a pool stall, a full descriptor queue or a release below the
   `HL_eff` minimum. Through any of them it checks only what they cannot change, and everything
-  again after the engine has drained. The values that the model does not predict are listed in
-  `doc/verification.rst` with the test that checks each.
-- `scrub_walk_bound` fails at both sizes and is listed in `dv/run_top.py` as a known issue, so it
-  does not fail `make test`. The specification now bounds the scrubber's walk with the synapse
-  memory idle (every row by `c + 4 * N + 2`, the event by 16 cycles after the row's read). At full
-  size every IRQ_STATUS read meets the bound, but a DED row that the test reloads through
-  TBL_CMD is found as DED again by a later walk, and SCRUB_DED then does not move in the
-  counter runs. At small size the scrubber of core 0 shows flips in rows 0 to 19 and none in
-  rows 20 to 27 of its 28. A probe outside the committed test also lost a DED in core 1 that was
-  found in the same row and walk as a SEC in core 0. Whether the RTL (walk length, table write
-  of a row, event merge across cores) or the test is at fault was not found, and the core and
-  registers layouts were made on the RTL as it is. `irq_set_cycles` checks only that
-  the scrubber's SEC and DED set. TRIG_DROP
-  cannot be provoked within the specification's limits and is checked only to stay clear. The
-  release-miss step of `irq_set_cycles` lies below the `HL_eff` minimum, where the model skips
-  it, so its start is taken from the trigger pin and checked against the sequencer's own step
-  report through a hook, not against the model. DED, SEC, PARITY and DEGRADED are checked at
-  full size only.
+  again after the engine has drained. Its COMMIT decisions depend on its record cycles, which are
+  not exact there, and no test commits near an entry's free cycle in such a region. The values
+  that the model does not predict are listed in `doc/verification.rst` with the test that checks
+  each.
+- The model does not predict the scrubber's events. `scrub_walk_bound`, `scrub_multi_core_events`
+  and `irq_set_cycles` predict them from the specification's idle walk.
+- Until this revision the testbench's flip probes applied a flip to the last RAM or membrane store
+  of the same shape, not to the probed one, because the simulator builds one class per parameter
+  set. That was the cause of the earlier `scrub_walk_bound` and small-size
+  `membrane_flip_traffic` failures, and the earlier passes of `weight_flip_ded`,
+  `load_meets_scrub`, `irq_set_cycles` and the membrane tests had their flips in other cores.
+  Each probe now applies its own flips.
+- `membrane_flip_windows` holds the first cycle of PARITY_ERRORS only to `(set - 3, set + 3]`,
+  because two APB reads cannot be one cycle apart. In `commit_caps_mixed_periods` only the tail
+  of one window and the first three steps of the next run shed at an accepted boundary.
 - The reset tests compare a step before a reset once its readout write-back in `E + 5` is done
   (`E <= r - 6`, from the specification), and read every counter and IRQ_STATUS just before the
   reset. The margin's edge is run by one step per size (`reset_after_write_back`). The
@@ -351,19 +368,7 @@ Each line is a failing test, a missed target or a weakness found while building 
   cycle is not compared.
 - The fault runner switches a continuous assignment through a width cast, which does not build
   on an enum target. The stick operator casts its constant to the enum type, and no row of
-  another operator has such a target, but a later draw could pick one. The drawer now takes the
+  another operator has such a target, but a later draw could pick one. The drawer takes the
   target types from slang's AST, so a draw depends on the slang version.
 - The sequencer and readout keep internal `mon_` aliases that only the testbench's bound
   monitors read. They are signals, not ports.
-- `membrane_flip_traffic` fails at small size on both seeds and is listed in `dv/run_top.py` as a
-  known issue of that size, so it does not fail `make test`. It passes at full size. A flip of
-  slot 1 of core 0 (its layer 2 row) in cycle `f1 + 6` of a two-layer core's step, which the
-  specification's write-back at `f + 7` should overwrite, raises PARITY three cycles after the
-  step's readout compare and poisons the record (seed 175, S = 5382, flip in 5394, PARITY in
-  5401). A flip of the same row in `E + 3`, which the next window's compare should read, is never
-  seen (seed 175, S = 7024, flip in 7045). The cause, in the RTL's compare or write-back timing
-  of a core that hosts two layers at small size or in the test's cycle prediction, was not found.
-- The membrane flip tests place read flips only in quiet one-step windows with every threshold at
-  32767, because the specification does not give the value a compare uses after a parity error.
-  A flip between the two compares of a two-layer core and two read flips in one step are not
-  tested.
