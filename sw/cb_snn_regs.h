@@ -59,7 +59,7 @@
 #define CB_THR_MIN                 1u
 #define CB_THR_MAX                 32767u
 #define CB_TRIG_LATENCY_MAX        1023u
-#define CB_STEP_OVERHEAD           18u  /* COMMIT needs caps + 18 < STEP_PERIOD */
+#define CB_STEP_OVERHEAD           18u  /* COMMIT needs caps + 18 below every STEP_PERIOD in flight */
 
 #define CB_WIN_LENGTH_RESET        256u
 #define CB_STEP_PERIOD_RESET       96u
