@@ -5,10 +5,12 @@ export DESIGN_NICKNAME = cb_regs
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_regs_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# The die is sized for about 47 % utilization once the synthesis buffers are removed,
-# because placement adds port and fanout buffers that took the first run from 63 % to 77 %.
-export DIE_AREA = 0 0 1140 1140
-export CORE_AREA = 20 20 1120 1120
+# The die is sized for about 36 % utilization once the synthesis buffers are removed, because
+# placement adds port and fanout buffers (the first run went from 63 % to 77 % on a smaller die)
+# and the 0.45 ns hold repair adds about 12,000 delay cells. On the 1140 um die of the first run
+# global routing then overflowed at 1,334 edges on Metal2 to Metal5.
+export DIE_AREA = 0 0 1300 1300
+export CORE_AREA = 20 20 1280 1280
 export REMOVE_ABC_BUFFERS = 1
 export PLACE_DENSITY = 0.65
 
