@@ -22,3 +22,9 @@ export PLACE_DENSITY = 0.65
 export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+
+# On the 1300 um die global routing still ended with 13 overflowing edges at 27 % total usage,
+# in spots near the pins, so it may finish with that little congestion and leave the rest to
+# detailed routing, whose result is checked for violations as in every run.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
