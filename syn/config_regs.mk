@@ -23,11 +23,3 @@ export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 
-# On the 1300 um die global routing still ended with 13 overflowing edges at 27 % total usage,
-# in spots near the pins, so it may finish with that little congestion and leave the rest to
-# detailed routing, whose result is checked for violations as in every run. The incremental
-# routing of the repair after global routing takes no such option and stopped on the same
-# congestion, so that repair is skipped, as in the lane, and hold rests on the clock tree stage.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-  -allow_congestion
-export SKIP_INCREMENTAL_REPAIR = 1
