@@ -124,7 +124,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel and the COMMIT compare. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns) and pooling lane 0 with its registered flush event (setup +0.27 ns, hold +0.05 ns). Finished with no DRC violation or antenna net but short of hold: the binner front end (-0.085 ns), noise conditioner 0 (-0.18 ns) and the registers (-0.11 ns, earlier RTL). Core slice 0 has no finished run | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 with its registered flush event (setup +0.27 ns, hold +0.05 ns) and core slice 0 (setup +0.01 ns, hold +0.10 ns). Finished with no DRC violation or antenna net but short of hold: the binner front end (-0.085 ns) and noise conditioner 0 (-0.18 ns). The registers of this RTL stopped in global routing by congestion, and their earlier RTL missed hold by 0.11 ns | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -215,8 +215,8 @@ the table says otherwise. The peak memory of a run was at most 3.9 GB.
 | binner front end | 45,052 | 3.25 mm² | 69.9% | +0.20 / +1.72 ns | -0.07 / -0.09 ns | 0 | 0 | `make pnr-binner` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
 | noise conditioner 0 | 75,280 | 2.01 mm² | 57.8% | +0.24 / +1.27 ns | -0.18 / -0.09 ns | 0 | 0 | `make pnr-cond` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
 | registers, earlier RTL | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, finished, not met (hold at the fast corner). The COMMIT compare and the flow settings have changed since |
-REGS_ROW
-CORE_ROW
+| core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 82bffa9, finished, met |
+| registers, this RTL | 54,368 nets at global routing | 1.59 mm² | not placed to the end | not timed | not timed | not routed | not routed | `make pnr-regs` on 33cebe2 and later, stopped in global routing by congestion (see below) |
 | pooling lane 0, earlier RTL, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
 | pooling lane 0, earlier RTL, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 
@@ -247,6 +247,18 @@ partition assume the 0.9 ns tree of the slow corner, so lowering the drivers' ou
 the shorter tree of the fast corner would leave the receivers' inputs unchecked, and the
 finished layouts would need new runs.
 
+Core slice 0 finished for the first time, on the RTL with the scrubber's DED cancel and with the
+0.45 ns hold repair and raised buffer limit (9,158 hold buffers at the clock tree stage). It meets
+both corners, with only +0.01 ns of setup slack at the slow corner.
+
+The registers of this RTL have no routed run. With the 0.45 ns repair (12,171 hold buffers) on
+the 1140 um die of their first run, global routing overflowed at 1,334 edges on Metal2 to
+Metal5. On a 1300 um die (6,585 hold buffers) it overflowed at 13 edges at 27% total usage.
+Letting global routing finish with that overflow did not help, because the incremental routing
+after the repair and after the flow's power recovery stops on the same congestion, and that
+setting was taken back. The overflow sits near the pins, so the pin placement or a larger die is
+the next step.
+
 `make crossing` on the binner front end, pooling lane 0 and noise conditioner 0 of these runs
 times the four pairs between the binner and the lane, which all fit (setup +2.20 ns or more,
 hold +0.22 ns or more), and fails because 14 pairs lack the other side (sequencer, hit ingest
@@ -261,7 +273,10 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   hit ingest 0, readout and output and pooling lane 0 finished with no violation and no negative
   slack at either corner. The binner front end (hold -0.085 ns at the fast corner) and noise
   conditioner 0 (hold -0.18 ns at the slow corner) finished their first runs with no DRC
-  violation and miss hold at macro data pins and outputs. REGS_LINE CORE_LINE
+  violation and miss hold at macro data pins and outputs. Core slice 0 finished and met, with
+  only +0.01 ns of setup slack at the slow corner. The registers of this RTL have no routed run:
+  with the 0.45 ns hold repair their global routing overflowed on the first run's die and again,
+  at 13 edges, on a 1300 um die. Their earlier RTL missed hold at the fast corner by 0.11 ns.
 - Hold after routing falls by about 0.28 ns below the margin that the clock tree stage and the
   repair after global routing leave, at flip-flop to output paths and at SRAM data pins, in
   every partition that missed hold. The partitions laid out from now on repair hold to 0.45 ns
