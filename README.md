@@ -216,7 +216,7 @@ the table says otherwise. The peak memory of a run was at most 3.9 GB.
 | noise conditioner 0 | 75,280 | 2.01 mm² | 57.8% | +0.24 / +1.27 ns | -0.18 / -0.09 ns | 0 | 0 | `make pnr-cond` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
 | registers, earlier RTL | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, finished, not met (hold at the fast corner). The COMMIT compare and the flow settings have changed since |
 | core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 82bffa9, finished, met |
-| registers, this RTL | 54,368 nets at global routing | 1.59 mm² | not placed to the end | not timed | not timed | not routed | not routed | `make pnr-regs` on 33cebe2 and later, stopped in global routing by congestion (see below) |
+| registers, this RTL | 54,368 nets at global routing | 1.59 mm² | - | - | - | not routed | not routed | `make pnr-regs` on 4ce5edc (1140 um die) and 33cebe2 (1300 um die), stopped in global routing by congestion (see below) |
 | pooling lane 0, earlier RTL, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
 | pooling lane 0, earlier RTL, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 
