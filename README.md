@@ -97,8 +97,9 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 with `JOBS=4`, beside two layouts. It ran 118 model tests, 105 full-size and 44 small-size
 top-level tests, 11,315 unit checks, 7 proofs and two cover runs, with no known failing test, and
 then failed in `make mutants`, because the line hint of row m29 no longer matched. With the hints
-of m29 and m39 updated, `make mutants` alone passed on 0fda00a (40 rows). The later commits change
-documents only.
+of m29 and m39 updated, `make mutants` alone passed on 0fda00a (40 rows). The other commits after
+82bffa9 change documents, the register header's comments, `make quant` and flow settings, none
+of which `.ci/run` reads.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -237,7 +238,7 @@ and no DRC violation, and both miss hold. The binner misses at 295 endpoints, at
 of its descriptor queue macros (-0.085 ns at the fast corner) and at outputs such as `lane_data`
 (-0.04 ns). The conditioner misses at seven data pins of its history macro, whose hold time is
 0.78 ns at the slow corner (-0.18 ns there). Both came out of global routing with their hold at
-the 0.2 ns margin, and the routed tree and wires took about 0.28 ns from it, the pattern of the
+the 0.2 ns margin, and the routed tree and wires took 0.28 to 0.38 ns from it, the pattern of the
 registers and of the lane's first run. Their second runs, like the registers and core slice 0,
 repair hold to 0.45 ns with the raised buffer limit of the lane. At that margin the clock tree
 stage of both stopped at the flow's default limit of 20% (13,518 hold buffers in the
