@@ -5,14 +5,15 @@ export DESIGN_NICKNAME = cb_regs
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_regs_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# The die is sized for about 36 % utilization once the synthesis buffers are removed, because
-# placement adds port and fanout buffers (the first run went from 63 % to 77 % on a smaller die)
-# and the 0.45 ns hold repair adds about 12,000 delay cells. On the 1140 um die of the first run
-# global routing then overflowed at 1,334 edges on Metal2 to Metal5.
-export DIE_AREA = 0 0 1300 1300
-export CORE_AREA = 20 20 1280 1280
+# The die is sized for about 31 % utilization once the synthesis buffers are removed, because
+# placement adds port and fanout buffers and the 0.45 ns hold repair adds several thousand delay
+# cells. Global routing overflowed at 1,334 edges on a 1140 um die and at 13 edges on a 1300 um
+# die, all of them horizontal and within 80 um of the right edge, where the 3,479 ports leave
+# the core. The larger die and the lower placement density spread the cells behind those pins.
+export DIE_AREA = 0 0 1400 1400
+export CORE_AREA = 20 20 1380 1380
 export REMOVE_ABC_BUFFERS = 1
-export PLACE_DENSITY = 0.65
+export PLACE_DENSITY = 0.55
 
 # The routed tree and wires took up to 0.31 ns of hold slack from flop to output paths after
 # the clock tree stage (first runs of the registers and the pooling lane), which left them short
