@@ -1192,14 +1192,16 @@ class Engine:
         step.end = end
         binned = int(hits[:n_in].sum())
         shed_hits = int(hits.sum()) - binned
+        # The specification gives these counters no closer cycle than the step's run, so a
+        # read may see them from its start to E + 3
         done = end + TRIG_PATH
-        self.count("STEPS", decision_cycle, bound=done)
-        self.count("BINNED", decision_cycle, binned, bound=done)
-        self.count("SHED", decision_cycle, shed_hits, bound=done)
+        self.count("STEPS", start, bound=done)
+        self.count("BINNED", start, binned, bound=done)
+        self.count("SHED", start, shed_hits, bound=done)
         if shed:
-            self.count("SHED_STEPS", decision_cycle, bound=done)
+            self.count("SHED_STEPS", start, bound=done)
             window.degraded = True
-            self.count("SPIKES_DROPPED", decision_cycle,
+            self.count("SPIKES_DROPPED", start,
                        len(sources1) - n_s1 + len(sources2) - n_s2, bound=done)
 
         self.step_max.append((decision_cycle, cycles))

@@ -896,6 +896,22 @@ def test_counter_shows_event_three_cycles_late():
     assert reads[(t0 + 2 * PERIOD + 4, 0x124)] == (2, 2)
 
 
+def test_step_counters_from_step_start():
+    """STEPS may show a step from its start, because no closer cycle is specified."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    start = t0 + PERIOD + 400
+    for seen in (start + 2, start + 10, start + 30):
+        stim.read(seen + 1, 0x130, 0)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert result["steps"][0][3] == start
+    assert reads[(start + 3, 0x130)] == (0, 0)
+    assert reads[(start + 11, 0x130)] == (0, 1)  # before the decision cycle, start + 17
+    assert reads[(start + 31, 0x130)] == (1, 1)
+
+
 def test_unwritten_rows_read_undefined():
     stim = StimWriter()
     cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1), (ADDR_TBL_DATA, 0x03050608),
