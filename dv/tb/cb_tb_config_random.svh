@@ -207,7 +207,7 @@
       set.ro_thr = config_threshold();
       set.class_thr = spike_mode ? config_signed(0, 6) : config_signed(-'h1000, 'h2000);
       case ($urandom_range(4))
-        0: set.trig_class_mask = 'hFFFF;
+        0, 2: set.trig_class_mask = 'hFFFF;
         1: set.trig_class_mask = 0;
         default: set.trig_class_mask = int'($urandom_range('hFFFF));
       endcase
@@ -361,7 +361,7 @@
         if (config_maybe_allocated(e)) accept_sure = 0;
       end
       apb.write(RegCommit, 1, err);
-      $display("CONFIG COMMIT in cycle %0d: P %0d cost %0d length %0d HL %0d RD %0d %s, PSLVERR %0d",
+      $display("CONFIG COMMIT %0d: P %0d cost %0d length %0d HL %0d RD %0d %s, PSLVERR %0d",
                vif.cycle_now, set.period, config_cost(set), set.length, set.hit_latency,
                set.release_delay, set.heavy ? "heavy" : "quiet", err);
       if (refuse_sure) begin
@@ -682,7 +682,7 @@
     endtask
 
     task test_config_random();
-      int windows = (ch_per_port == ChPerPortFull ? 12 : 20) + int'($urandom_range(8));
+      int windows = (ch_per_port == ChPerPortFull ? 24 : 32) + int'($urandom_range(8));
       random_busy = 1;
       fork
         config_sink();
