@@ -135,6 +135,8 @@ TESTS = [
     ("random_config", 401, 1000000),
     ("random_config", 402, 1000000),
     ("random_config", 403, 1000000),
+    ("random_config", 510, 1000000),
+    ("random_config", 517, 1000000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
