@@ -70,52 +70,59 @@ module cb_tb_readout_mon #(
   end
 endmodule
 
+// ==========================================================================
+// FLIP PROBES
+// ==========================================================================
+// In Verilator a class declared in a module has one copy for each parameter set, and its methods
+// reach one fixed instance of that set. The handle is therefore declared in a package and only
+// queues the flips, and each probe applies the flips of its handle from its process.
+package cb_tb_flip_pkg;
+  typedef struct {
+    int addr;
+    int bit_index;
+  } flip_t;
+
+  class flip_handle extends cb_tb_pkg::cb_mem_handle;
+    local int rows;
+    local int bits;
+    flip_t asked[$];
+
+    function new(int depth, int width);
+      rows = depth;
+      bits = width;
+    endfunction
+
+    virtual function int width();
+      return bits;
+    endfunction
+
+    virtual function int depth();
+      return rows;
+    endfunction
+
+    virtual function void flip(int addr, int bit_index);
+      asked.push_back('{addr, bit_index});
+    endfunction
+  endclass
+endpackage
+
 // Registers every behavioral RAM array so a test can flip stored bits.
 module cb_tb_ram_probe #(
     parameter int Depth = 512,
     parameter int Width = 64
 ) ();
-  // The simulator builds one class per parameter set, so a reference from the class into the
-  // RAM reaches only one instance of that set. The class queues the flips instead, and the
-  // process of each instance applies its own in the same time step.
-  class ram_handle extends cb_tb_pkg::cb_mem_handle;
-    int   flip_addr[$];
-    int   flip_bit [$];
-    event flip_asked;
+  cb_tb_flip_pkg::flip_handle handle = new(Depth, Width);
+  cb_tb_flip_pkg::flip_t      flip;
 
-    virtual function int width();
-      return Width;
-    endfunction
+  initial cb_tb_pkg::mem_probes[$sformatf("%m")] = handle;
 
-    virtual function int depth();
-      return Depth;
-    endfunction
-
-    virtual function void flip(int addr, int bit_index);
-      flip_addr.push_back(addr);
-      flip_bit.push_back(bit_index);
-      ->flip_asked;
-    endfunction
-  endclass
-
-  ram_handle handle;
-
-  function automatic string path();
-    return $sformatf("%m");
-  endfunction
-
-  initial begin
-    int addr;
-    int bit_index;
-    handle = new();
-    cb_tb_pkg::mem_probes[path()] = handle;
-    forever begin
-      @(handle.flip_asked);
-      while (handle.flip_addr.size() > 0) begin
-        addr = handle.flip_addr.pop_front();
-        bit_index = handle.flip_bit.pop_front();
-        g_behav.mem[addr][bit_index] = ~g_behav.mem[addr][bit_index];
-      end
+  // Tests ask for flips at a falling edge, so the queue is read one time unit after that edge and
+  // never races them. The flips land before the read of the coming rising edge.
+  always @(negedge cb_ram_1p.clk) begin
+    #1;
+    while (handle.asked.size() > 0) begin
+      flip = handle.asked.pop_front();
+      g_behav.mem[flip.addr][flip.bit_index] ^= 1'b1;
     end
   end
 endmodule
@@ -127,47 +134,20 @@ module cb_tb_ff_probe #(
 ) (
     input logic clk
 );
-  // In Verilator every instance of one parameter set shares a single copy of a class declared in
-  // the module, so a method that touched the module's variables would reach one fixed instance.
-  // The handle keeps the request, and each instance applies its own.
-  class ff_handle extends cb_tb_pkg::cb_mem_handle;
-    int addr;
-    int bit_index;
-    int asked;
+  cb_tb_flip_pkg::flip_handle handle = new(Depth, Width);
+  cb_tb_flip_pkg::flip_t      flip;
 
-    virtual function int width();
-      return Width;
-    endfunction
+  initial cb_tb_pkg::ff_probes[$sformatf("%m")] = handle;
 
-    virtual function int depth();
-      return Depth;
-    endfunction
-
-    // Takes effect at the next rising edge
-    virtual function void flip(int addr, int bit_index);
-      this.addr = addr;
-      this.bit_index = bit_index;
-      asked++;
-    endfunction
-  endclass
-
-  ff_handle handle = new();
-  int flips_done;
-
-  // The flip lands one time unit after the edge, so it always follows the RAM's own write of
-  // that edge and never races it
+  // Flips asked before a rising edge land one time unit after it, so they follow the store's own
+  // write of that edge and never race it
   always @(posedge clk) begin
-    if (handle.asked != flips_done) begin
-      flips_done = handle.asked;
-      #1
-      cb_ram_ff.mem[handle.addr][handle.bit_index] =
-          ~cb_ram_ff.mem[handle.addr][handle.bit_index];
+    if (handle.asked.size() > 0) begin
+      #1;
+      while (handle.asked.size() > 0) begin
+        flip = handle.asked.pop_front();
+        cb_ram_ff.mem[flip.addr][flip.bit_index] ^= 1'b1;
+      end
     end
   end
-
-  function automatic string path();
-    return $sformatf("%m");
-  endfunction
-
-  initial cb_tb_pkg::ff_probes[path()] = handle;
 endmodule
