@@ -86,68 +86,52 @@ module cb_bin_lane_chk
   // ==========================================================================
   // A stage of n events ends in its cycle n + 4 (flush, at most) or n + 2 (each pass), counted
   // from 0 at its start, so it takes n + 5 or n + 3 cycles with the start.
-  logic                flush_busy_q;
-  logic [PoolCntW-1:0] flush_events_q;
-  logic [PoolCntW-1:0] flush_age_q;
-  logic                low_busy_q;
-  logic [PoolCntW-1:0] low_events_q;
-  logic [PoolCntW-1:0] low_age_q;
-  logic                high_busy_q;
-  logic [PoolCntW-1:0] high_events_q;
-  logic [PoolCntW-1:0] high_age_q;
+  localparam int Flush = 0;
+  localparam int LowPass = 1;
+  localparam int HighPass = 2;
+
+  logic [2:0]               stage_start;
+  logic [2:0]               stage_done;
+  logic [2:0][PoolCntW-1:0] stage_count;
+  logic [2:0]               busy_q;
+  logic [2:0][PoolCntW-1:0] events_q;
+  logic [2:0][PoolCntW-1:0] age_q;
+
+  assign stage_start = {high_start, low_start, flush_start};
+  assign stage_done  = {high_done, low_done, flush_done};
+  assign stage_count = {high_count, low_count, PoolCntW'($countones(touched_union))};
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush_busy_q <= 1'b0;
-      low_busy_q   <= 1'b0;
-      high_busy_q  <= 1'b0;
-    end else begin
-      if (flush_start) begin
-        flush_busy_q   <= 1'b1;
-        flush_events_q <= PoolCntW'($countones(touched_union));
-        flush_age_q    <= PoolCntW'(1);
-      end else if (flush_done) begin
-        flush_busy_q <= 1'b0;
-      end else if (flush_busy_q) begin
-        flush_age_q <= flush_age_q + 1'b1;
-      end
-
-      if (low_start) begin
-        low_busy_q   <= 1'b1;
-        low_events_q <= low_count;
-        low_age_q    <= PoolCntW'(1);
-      end else if (low_done) begin
-        low_busy_q <= 1'b0;
-      end else if (low_busy_q) begin
-        low_age_q <= low_age_q + 1'b1;
-      end
-
-      if (high_start) begin
-        high_busy_q   <= 1'b1;
-        high_events_q <= high_count;
-        high_age_q    <= PoolCntW'(1);
-      end else if (high_done) begin
-        high_busy_q <= 1'b0;
-      end else if (high_busy_q) begin
-        high_age_q <= high_age_q + 1'b1;
+    for (int s = 0; s < 3; s++) begin
+      if (!rst_n) begin
+        busy_q[s] <= 1'b0;
+      end else if (stage_start[s]) begin
+        busy_q[s]   <= 1'b1;
+        events_q[s] <= stage_count[s];
+        age_q[s]    <= PoolCntW'(1);
+      end else if (stage_done[s]) begin
+        busy_q[s] <= 1'b0;
+      end else if (busy_q[s]) begin
+        age_q[s] <= age_q[s] + 1'b1;
       end
     end
   end
 
   a_flush_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_done |-> flush_busy_q && flush_age_q <= flush_events_q + PoolCntW'(4))
-  else $error("flush of %0d events ends in its cycle %0d", flush_events_q, flush_age_q);
+      flush_done |-> busy_q[Flush] && age_q[Flush] <= events_q[Flush] + PoolCntW'(4))
+  else $error("flush of %0d events ends in its cycle %0d", events_q[Flush], age_q[Flush]);
 
   a_low_pass_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      low_done |-> low_busy_q && low_age_q == low_events_q + PoolCntW'(2))
-  else $error("low pass of %0d events ends in its cycle %0d", low_events_q, low_age_q);
+      low_done |-> busy_q[LowPass] && age_q[LowPass] == events_q[LowPass] + PoolCntW'(2))
+  else $error("low pass of %0d events ends in its cycle %0d", events_q[LowPass], age_q[LowPass]);
 
   a_high_pass_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      high_done |-> high_busy_q && high_age_q == high_events_q + PoolCntW'(2))
-  else $error("high pass of %0d events ends in its cycle %0d", high_events_q, high_age_q);
+      high_done |-> busy_q[HighPass] && age_q[HighPass] == events_q[HighPass] + PoolCntW'(2))
+  else $error("high pass of %0d events ends in its cycle %0d", events_q[HighPass],
+              age_q[HighPass]);
 
   // ==========================================================================
   // HIT CONSERVATION
