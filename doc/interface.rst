@@ -286,6 +286,12 @@ the flush of ``g`` has handed over its seal token. Clears that would need a fift
 the clears held for the newest of the four, and all of them take effect with that later update.
 A clear for an update that already holds clears simply joins them.
 
+Changes of MASK_CFG and RELEASE_STEPS wait for their update in the same way. A port holds new
+settings for up to four seal updates that its conditioner has not applied yet, and the update of
+a step uses the settings of its seal cycle. A change that would need a fifth entry replaces the
+settings held for the newest of the four and moves them to its own later update, so the updates
+in between keep the settings before that entry.
+
 Pooling, events and release
 ---------------------------
 
@@ -1392,3 +1398,5 @@ Changes against the architecture
   instead of 32. The drop path stays as a guard and never acts within the limits.
 - Stuck clears. A port keeps clears for at most four pending seal updates, because the
   conditioner can lag its ingest by several seals during a sample stall.
+- Masking settings. A port keeps changed MASK_CFG and RELEASE_STEPS settings for at most four
+  pending seal updates, for the same reason, so each update uses the settings of its seal cycle.

@@ -30,12 +30,21 @@ module cb_noise_conditioner
   localparam int ClearDelay = 2;
   localparam int ClearDepth = 4;  // seal updates with clears waiting
   localparam int ClearCntW = $clog2(ClearDepth + 1);
+  localparam int SetDepth = 4;  // seal updates with new masking settings waiting
+  localparam int SetCntW = $clog2(SetDepth + 1);
 
   typedef enum logic [1:0] {
     SealIdle,
     SealRead,
     SealApply
   } seal_state_e;
+
+  typedef struct packed {
+    logic [6:0]  mask_on;
+    logic [6:0]  mask_off;
+    logic [15:0] release_steps;
+    logic [7:0]  stuck_steps;
+  } mask_set_t;
 
   typedef struct packed {
     logic [ValW-1:0]    value;
@@ -460,9 +469,90 @@ module cb_noise_conditioner
     end
   end
 
+  // ==========================================================================
+  // MASKING SETTINGS
+  // ==========================================================================
+  // An update takes MASK_CFG and RELEASE_STEPS as they were when the port sealed its step, not
+  // when this conditioner applies it. A change is tagged like a stuck clear, with the open step
+  // it meets after the same two-cycle delay, and the update of that step takes it over. A change
+  // with the tag of the newest entry replaces its values, and with every entry taken the newest
+  // one takes the change and its later tag.
+  mask_set_t                               set_delay [2];
+  mask_set_t                               set_in;
+  mask_set_t                               set_newest;
+  mask_set_t                               set_used;  // settings of the last applied update
+  mask_set_t                               upd_set;
+  mask_set_t   [SetDepth-1:0]              set_value;
+  mask_set_t   [SetDepth-1:0]              set_value_next;
+  logic        [SetDepth-1:0][   GsnW-1:0] set_gsn;
+  logic        [SetDepth-1:0][   GsnW-1:0] set_gsn_next;
+  logic        [ SetCntW-1:0]              set_count;
+  logic        [ SetCntW-1:0]              set_count_next;
+  logic        [ SetCntW-1:0]              set_kept;
+  logic                                    set_change;
+  logic                                    set_merge;
+  logic                                    set_pop;
+
+  assign set_in = set_delay[1];
+  assign set_newest = (set_count != '0) ? set_value[set_count-1'b1] : set_used;
+  assign set_change = set_in != set_newest;
+  assign set_merge = (set_count != '0) && (set_gsn[set_count-1'b1] == ing.open_gsn);
+  assign set_pop = apply && (set_count != '0) && (set_gsn[0] == cond_open);
+  assign set_kept = set_count - SetCntW'(set_pop);
+  assign upd_set = set_pop ? set_value[0] : set_used;
+
+  // Tagged queue, oldest entry first
+  always_comb begin
+    set_value_next = set_value;
+    set_gsn_next   = set_gsn;
+    set_count_next = set_kept;
+    if (set_pop) begin
+      for (int i = 0; i < SetDepth - 1; i++) begin
+        set_value_next[i] = set_value[i+1];
+        set_gsn_next[i]   = set_gsn[i+1];
+      end
+    end
+
+    if (set_change) begin
+      if (set_merge || (set_kept == SetCntW'(SetDepth))) begin
+        set_value_next[set_kept-1'b1] = set_in;
+        set_gsn_next[set_kept-1'b1]   = ing.open_gsn;
+      end else begin
+        set_value_next[set_kept] = set_in;
+        set_gsn_next[set_kept]   = ing.open_gsn;
+        set_count_next           = set_kept + 1'b1;
+      end
+    end
+  end
+
+  // The used settings reset to zero, so settings other than zero are queued for the update of
+  // step 0 in the first cycles after reset, while the history is still being cleared.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_delay[0] <= '0;
+      set_delay[1] <= '0;
+      set_value    <= '0;
+      set_gsn      <= '0;
+      set_count    <= '0;
+      set_used     <= '0;
+    end else begin
+      set_delay[0] <= '{
+          mask_on: cfg.glob.mask_on,
+          mask_off: cfg.glob.mask_off,
+          release_steps: cfg.glob.release_steps,
+          stuck_steps: cfg.glob.stuck_steps
+      };
+      set_delay[1] <= set_delay[0];
+      set_value    <= set_value_next;
+      set_gsn      <= set_gsn_next;
+      set_count    <= set_count_next;
+      if (apply) set_used <= upd_set;
+    end
+  end
+
   // A zero MASK_ON or STUCK_STEPS turns that detector off
-  assign mask_enable  = cfg.glob.mask_on != '0;
-  assign stuck_enable = cfg.glob.stuck_steps != '0;
+  assign mask_enable  = upd_set.mask_on != '0;
+  assign stuck_enable = upd_set.stuck_steps != '0;
 
   always_comb begin
     for (int ch = 0; ch < ChPerPort; ch++) begin
@@ -474,7 +564,7 @@ module cb_noise_conditioner
         run_next[ch] = RunW'(had_hit[ch]);
       end
       stuck_new[ch] = apply && !stuck_mask[ch] && !clear_now[ch] && stuck_enable &&
-          (run_next[ch] >= cfg.glob.stuck_steps);
+          (run_next[ch] >= upd_set.stuck_steps);
     end
   end
 
@@ -494,11 +584,11 @@ module cb_noise_conditioner
           run[ch]      <= run_next[ch];
           if (auto_mask[ch]) begin
             mask_age[ch] <= age_next[ch];
-            if (rate_next[ch] <= RateW'(cfg.glob.mask_off) &&
-                age_next[ch] >= cfg.glob.release_steps) begin
+            if (rate_next[ch] <= RateW'(upd_set.mask_off) &&
+                age_next[ch] >= upd_set.release_steps) begin
               auto_mask[ch] <= 1'b0;
             end
-          end else if (mask_enable && rate_next[ch] >= RateW'(cfg.glob.mask_on)) begin
+          end else if (mask_enable && rate_next[ch] >= RateW'(upd_set.mask_on)) begin
             auto_mask[ch] <= 1'b1;
             mask_age[ch]  <= '0;
           end
