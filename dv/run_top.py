@@ -132,6 +132,9 @@ TESTS = [
     ("membrane_flip_between_compares", 179, 200000),
     ("membrane_two_flips_one_step", 180, 200000),
     ("commit_caps_mixed_periods", 181, 200000),
+    ("shed_spikes_without_input", 191, 200000),
+    ("arrival_jitter_shed_twins", 192, 200000),
+    ("mask_change_at_hit_seal", 193, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -156,7 +159,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "step_budget_decision_cycle", "membrane_flip_windows",
                "membrane_flip_traffic",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
-               "membrane_two_flips_one_step", "commit_caps_mixed_periods"]
+               "membrane_two_flips_one_step", "commit_caps_mixed_periods",
+               "mask_change_at_hit_seal"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -742,7 +742,7 @@ package cb_tb_tests_pkg;
         "membrane_flip_between_compares": test_membrane_flip_between_compares();
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
-        default: tb_error($sformatf("unknown test %s", test_name));
+        default: run_review_test();
       endcase
     endtask
 
@@ -3862,6 +3862,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_irq.svh"
     `include "cb_tb_errors.svh"
     `include "cb_tb_commit.svh"
+    `include "cb_tb_review.svh"
   endclass
 
 endpackage
