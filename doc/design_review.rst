@@ -22,13 +22,14 @@ First review
      - high
      - Window tag in the hit word. Each port closes the old window's open step while the new one
        runs, and a newer-window hit seals it.
-     - ``back_to_back_stragglers``, ``one_step_unchanged_params``
+     - ``back_to_back_stragglers``, ``one_step_unchanged_params``, ``three_live_windows``
    * - Two parameter banks refuse a third short window's start while the sequencer lags after a
        dense step.
      - high
      - Four-entry parameter queue. Consecutive windows with unchanged parameters share one entry,
        which is freed at the last user's record.
-     - ``one_step_unchanged_params``, ``one_step_rewritten_params``
+     - ``one_step_unchanged_params``, ``one_step_rewritten_params``,
+       ``param_queue_full_refusal``
    * - A window_start during a model load runs a window on mixed weights.
      - high
      - window_start is ignored and counted while CTRL.PAUSE is set.
@@ -37,13 +38,14 @@ First review
      - high
      - Shed mode caps input events, layer 1 spike events and layer 2 spike events, with caps that
        keep a shed step under one step period.
-     - ``burst_shed_boundary``
+     - ``burst_shed_boundary``, ``shed_spikes_without_input``
    * - Whether a step was shed depended on hit arrival inside HIT_LATENCY, so the model could not
        predict it.
      - high
      - Step s is released at T_end(s) + RELEASE_DELAY and starts at the later of its release and
        the previous step's end.
-     - ``arrival_jitter_early`` and ``arrival_jitter_late`` (compared with each other)
+     - ``arrival_jitter_early`` and ``arrival_jitter_late`` (compared with each other, no
+       shed step), ``arrival_jitter_shed_twins``
    * - Sorting on value bits 7:4 shed a 63 and kept a 48 of the same class.
      - medium
      - Two-pass stable radix sort on the full 8-bit value, merge by value with ties to the lower
@@ -56,7 +58,8 @@ First review
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - ``make sta`` at the slow corner and ``make pnr-core`` (core slice 0 with its macros)
+     - ``make sta`` at the slow corner and ``make pnr-core`` (core slice 0 with its macros).
+       Neither runs in ``make test`` or ``.ci/run``.
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium
@@ -74,7 +77,7 @@ First review
      - medium
      - The conditioner finishes the seal update before it takes the next step's first hit.
        Ingest buffers hits in a small FIFO meanwhile and drops ready only when it fills.
-     - ``mask_release_burst``, hit port unit testbench
+     - ``mask_change_at_hit_seal``, hit port unit testbench (``release_during_burst``)
 
 Second review
 -------------
