@@ -135,6 +135,7 @@ TESTS = [
     ("shed_spikes_without_input", 191, 200000),
     ("arrival_jitter_shed_twins", 192, 200000),
     ("mask_change_at_hit_seal", 193, 200000),
+    ("start_refused_without_set", 194, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -160,7 +161,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "membrane_flip_traffic",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
                "membrane_two_flips_one_step", "commit_caps_mixed_periods",
-               "mask_change_at_hit_seal"]
+               "mask_change_at_hit_seal", "start_refused_without_set"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -6,6 +6,7 @@
         "shed_spikes_without_input": test_shed_spikes_without_input();
         "arrival_jitter_shed_twins": test_arrival_jitter_shed_twins();
         "mask_change_at_hit_seal": test_mask_change_at_hit_seal();
+        "start_refused_without_set": test_start_refused_without_set();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -282,4 +283,44 @@
       check(obs_cnt["REJ_THRESHOLD"] == 0 && obs_cnt["REJ_TIMESTAMP"] == 0, $sformatf(
             "REJ_THRESHOLD %0d REJ_TIMESTAMP %0d", obs_cnt["REJ_THRESHOLD"],
             obs_cnt["REJ_TIMESTAMP"]));
+    endtask
+
+    // ========================================================================
+    // START WITH NO PARAMETER SET
+    // ========================================================================
+    // After reset the commit is pending and the queue is empty. The shadow writes withdraw that
+    // commit, so the first start has no set to run on and must be refused.
+    task test_start_refused_without_set();
+      bit [31:0] status;
+      wait_init();
+      if (apb.aborted) return;
+      load_channels();
+      load_weights();
+      set_front_end(4, 96, hit_latency, release_delay);
+      run_engine();
+      apb.get(RegStatus, status);
+      check(!status[StatCommitPending] && status[18:16] == 0, $sformatf(
+            "STATUS 0x%08h before the first start, expected no commit pending and PQ_USED 0",
+            status));
+
+      shower.kind = ShowerNarrow;
+      shower.centre = 60;
+      next_window = vif.next_cycle + 32;
+      void'(window());
+      wait_until(last_t0() + 4);
+      apb.get(RegStatus, status);
+      check(!status[StatWindowOpen] && status[18:16] == 0, $sformatf(
+            "STATUS 0x%08h after the start, expected no window and PQ_USED 0", status));
+      apb.read_expect(RegIrqStatus, 1 << IrqWinRefused, 1 << IrqWinRefused,
+                      .what("after the start with no set"));
+
+      commit();
+      shower.centre = 140;
+      void'(window());
+      drain();
+      read_counters();
+      check(obs_cnt["WIN_REFUSED"] == 1 && obs_cnt["WIN_OPENED"] == 1, $sformatf(
+            "WIN_REFUSED %0d WIN_OPENED %0d, expected 1 each", obs_cnt["WIN_REFUSED"],
+            obs_cnt["WIN_OPENED"]));
+      check(obs_rec.size() == 1, $sformatf("%0d records, expected 1", obs_rec.size()));
     endtask
