@@ -33,7 +33,8 @@ First review
    * - A window_start during a model load runs a window on mixed weights.
      - high
      - window_start is ignored and counted while CTRL.PAUSE is set.
-     - ``ws_during_weight_load``
+     - ``ws_during_weight_load``, ``start_meets_apb_and_eos`` (PAUSE written in the cycle of a
+       start)
    * - Shedding inputs alone does not bound step time when both hidden layers fire densely.
      - high
      - Shed mode caps input events, layer 1 spike events and layer 2 spike events, with caps that
@@ -72,7 +73,7 @@ First review
    * - Subtract reset wraps for a membrane at 32767 and a negative threshold.
      - medium
      - Thresholds are 1 to 32767 and the reset result saturates.
-     - ``saturated_subtract``
+     - ``saturated_subtract``, ``reg_pslverr`` (threshold 0 refused)
    * - A mask change lands in the middle of a step.
      - medium
      - The conditioner finishes the seal update before it takes the next step's first hit.

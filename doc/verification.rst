@@ -336,7 +336,8 @@ pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
 step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
 scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
-commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The last two run at the small size only.
+commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, the random tests,
+gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -371,11 +372,54 @@ commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The l
    * - reject_reasons, pileup, pool_cross_group, pool_one_lane
      - ingest, conditioner and pooling maps that cross groups or load one lane
    * - arrival_jitter_early, arrival_jitter_late
-     - identical steps, records and triggers for different arrival times within the allowance
+     - identical steps, records and triggers for different arrival times within the allowance.
+       The runner compares their STEP, MEM, SPK, RO, REC and TRIG lines with each other. Their
+       showers leave the sequencer idle, so no step of theirs runs in shed mode
+   * - arrival_jitter_shed_twins
+     - shed decisions that do not depend on arrival. The traffic of shed_cut_equal_nibble runs
+       twice over three 16-step windows at HIT_LATENCY 300 and its RELEASE_DELAY minimum (588),
+       once with every hit within 8 cycles after its step end and, after a reset, once within
+       150 cycles. Both runs start their windows in the same cycle after reset, and the backlog
+       stays around eight steps, so shed decisions fall at the boundary. The test requires
+       shed steps and no REJ_TIMESTAMP, and the step lines (start, length, shed flag, event
+       counts), membranes, spikes, readout values, records, trigger cycles and every counter of
+       the second run must equal those of the first. Both runs are also compared with the model.
+       Full size only, because no step reaches 72 cycles at the small size
    * - step_budget_nominal, dense_step_no_shed, burst_shed_boundary
-     - the 96-cycle nominal and 512-cycle dense targets, shedding across a window boundary
+     - the 96-cycle nominal and 512-cycle dense targets, shedding across a window boundary.
+       burst_shed_boundary keeps every step dense for two windows, and the model checks its step
+       starts and shed flags
+   * - shed_spikes_without_input
+     - spikes that go on without input. Full-scale weights, decay 0xFF and subtract reset
+       saturate every membrane in three dense steps of an 80-step window, and the hidden layers
+       then keep firing with no input events, so an unshed step takes about 210 cycles at
+       ``P = 96``. With ``lag = S - R`` of each step, every shed step must take at most
+       ``18 + caps`` (82) cycles, the lag must fall after every shed step, some shed step must
+       have no input event and the full 16 layer 1 spike events, and the last step must start at
+       its release. SHED_STEPS must equal the shed steps seen, SPIKES_DROPPED must be above zero,
+       RELEASE_MISS and POOL_STALL 0, and every run of ``hit_ready`` low must stay within
+       ``T_ready``. Full size only
    * - stuck_eight_masked, mask_release_burst, saturated_subtract
-     - eight stuck channels masked within 64 steps, a release during a burst
+     - eight stuck channels masked within 64 steps in 12-step windows. mask_release_burst masks
+       four hot channels, lets them go quiet and then runs a pile-up burst over channels 30 to
+       60 with them inside it, and the burst masks further channels while it runs. No mask is
+       released in it, because the burst keeps the hot channels' counts above MASK_OFF (the
+       model's mask updates show only masks set). saturated_subtract fires layers 1 and 2 at
+       threshold 32767, which needs a saturated membrane, and stores the decayed 32766 of a
+       saturated membrane at threshold 1
+   * - mask_change_at_hit_seal
+     - a mask released and one set by the seal update of step 64, which the first hit of step
+       65 makes. With MASK_ON 4, MASK_OFF 3, RELEASE_STEPS 8 and stuck detection off, channel 5
+       is hot in steps 0 to 3 and channel 6 in steps 61 to 64 at HIT_LATENCY 200, so port 0's
+       hits seal every step from 59 on. Two hits of channel 5 below its threshold in step 64 must
+       end MASKED, and every other channel of port 0 has a hit in step 64, so its flush is long.
+       From the first cycle of step 65 port 0 sends 24 hits back to back on channels 5, 6 and
+       7, the first on channel 5, so the burst meets that flush. It does not fill the ingest
+       FIFO, and ``hit_ready`` stays high at both sizes with seed 193. Every hit of
+       channel 5 must be binned and every hit of channel 6 masked. MASK_STATUS is read in steps
+       64 and 66, ACCEPTED, MASKED and BINNED must equal the counts of the stimulus,
+       REJ_THRESHOLD and REJ_TIMESTAMP must be 0, and every run of ``hit_ready`` low must stay
+       within ``T_ready``. Full and small size
    * - weight_flip_ded
      - single and double flipped bits mid-window, poisoned record. Its passes before the probe
        fix had the flips in another core (see Flip probes)
@@ -416,8 +460,15 @@ commit_caps_mixed_periods, the random tests, gsn_wrap and hold_small_drop. The l
        probe fix had the flip in another core
    * - start_meets_apb_and_eos, param_queue_full_refusal, load_meets_scrub
      - requests that meet in one cycle (APB write, COMMIT, PAUSE and eos against a start, eos at
-       a step boundary, a weight load against the scrubber) and every refusal reason. The passes
-       of load_meets_scrub before the probe fix had the flips in another core
+       a step boundary, a weight load against the scrubber) and every refusal reason but a start
+       with no commit pending and an empty parameter queue. The passes of load_meets_scrub
+       before the probe fix had the flips in another core
+   * - start_refused_without_set
+     - the refusal of a start with no commit pending and an empty parameter queue. After reset
+       the shadow writes withdraw the commit that reset leaves pending, so STATUS must show
+       neither COMMIT_PENDING nor an entry, and the first start must be refused with no window
+       open, PQ_USED 0 and WIN_REFUSED in IRQ_STATUS. After a COMMIT the next start must run,
+       and WIN_REFUSED and WIN_OPENED must read 1 each with one record. Full and small size
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
