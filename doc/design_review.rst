@@ -51,7 +51,7 @@ First review
      - medium
      - Two-pass stable radix sort on the full 8-bit value, merge by value with ties to the lower
        input index.
-     - ``shed_cut_equal_nibble``, binner unit testbench (pool order)
+     - ``shed_cut_equal_nibble``, ``shed_cut_equal_values``, binner unit testbench (pool order)
    * - An input could not pool channels from two front-end groups.
      - medium
      - Pooling lanes own input ranges behind a 4x4 crossbar.

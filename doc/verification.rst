@@ -458,6 +458,14 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
      - the shed cut among values with equal upper bits, masking across 16-step windows, a
        flipped membrane bit poisoning its window. The passes of membrane_parity_poison before the
        probe fix had the flip in another core
+   * - shed_cut_equal_values
+     - the shed cut inside a tie. Three dense steps put the sequencer into shed mode, and 39
+       inputs of every later step rank above the 40-input cut, so the last kept event comes
+       from a tie at value 70, which fires its layer 1 neuron alone under zero reset. On even
+       GSNs input 44 of lane 0 ties with inputs 84 and 86 of lane 1, on odd GSNs with input 46
+       of lane 0, and input 84 then sits one below. Every shed step must keep 40 inputs and fire
+       neuron 22 but none of neurons 23, 42 and 43, and both kinds of tie must be cut at least
+       once. Masking and stuck detection are off. Full size only
    * - start_meets_apb_and_eos, param_queue_full_refusal, load_meets_scrub
      - requests that meet in one cycle (APB write, COMMIT, PAUSE and eos against a start, eos at
        a step boundary, a weight load against the scrubber) and every refusal reason but a start

@@ -136,6 +136,7 @@ TESTS = [
     ("arrival_jitter_shed_twins", 192, 200000),
     ("mask_change_at_hit_seal", 193, 200000),
     ("start_refused_without_set", 194, 200000),
+    ("shed_cut_equal_values", 195, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run

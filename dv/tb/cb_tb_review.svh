@@ -7,6 +7,7 @@
         "arrival_jitter_shed_twins": test_arrival_jitter_shed_twins();
         "mask_change_at_hit_seal": test_mask_change_at_hit_seal();
         "start_refused_without_set": test_start_refused_without_set();
+        "shed_cut_equal_values": test_shed_cut_equal_values();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -324,3 +325,78 @@
             obs_cnt["WIN_OPENED"]));
       check(obs_rec.size() == 1, $sformatf("%0d records, expected 1", obs_rec.size()));
     endtask
+
+    // ========================================================================
+    // SHED CUT AMONG EQUAL VALUES
+    // ========================================================================
+    localparam int TieValue = 70;  // one input of this value fires its neuron alone
+    localparam int TieLane0 = 44;  // neuron 22
+    localparam int TieLane0Next = 46;  // neuron 23
+    localparam int TieLane1 = 84;  // neurons 42 and 43
+    localparam int TieLane1Next = 86;
+
+    // 39 inputs of the shed steps rank above the cut, so the 40th event is one of a tie at
+    // value 70. Even GSNs tie input 44 of lane 0 with inputs 84 and 86 of lane 1, odd GSNs tie
+    // inputs 44 and 46 of lane 0 and put input 84 one below. Input 44 must be kept in both.
+    function void tie_step_hits(int step, int gsn, bit dense, ref hit_t hits[$]);
+      if (dense) begin
+        for (int ch = 0; ch < num_channels(); ch++) cb_shower_gen::add_hit(hits, step, ch, 230);
+        return;
+      end
+      for (int ch = 0; ch < 16; ch++) cb_shower_gen::add_hit(hits, step, ch, 8 + 100);
+      for (int ch = 200; ch < 223; ch++) cb_shower_gen::add_hit(hits, step, ch, 8 + 192);
+      cb_shower_gen::add_hit(hits, step, TieLane0, 8 + TieValue);
+      if (gsn % 2 == 0) begin
+        cb_shower_gen::add_hit(hits, step, TieLane1, 8 + TieValue);
+        cb_shower_gen::add_hit(hits, step, TieLane1Next, 8 + TieValue);
+      end else begin
+        cb_shower_gen::add_hit(hits, step, TieLane0Next, 8 + TieValue);
+        cb_shower_gen::add_hit(hits, step, TieLane1, 8 + TieValue - 1);
+      end
+    endfunction
+
+    // Zero reset, so a neuron fires in a step only from that step's kept inputs. Masking and
+    // stuck detection are off, because the same channels fire in every step.
+    task test_shed_cut_equal_values();
+      bring_up(16);
+      apb.set(RegL1Cfg, layer_cfg('hC0, 0, 1));
+      apb.set(RegMaskCfg, 0);
+      commit();
+      for (int w = 0; w < 2; w++) begin
+        int t0;
+        int tag = open_window(t0);
+        for (int s = 0; s < length; s++) begin
+          hit_t hits[$];
+          tie_step_hits(s, w * length + s, w == 0 && s < 3, hits);
+          twin_queue(hits, tag, t0 + s * period);
+        end
+      end
+      drain();
+      tie_checks();
+    endtask
+
+    function void tie_checks();
+      string lines[string];
+      int cut[2] = '{0, 0};
+      hooks.assemble(lines);
+      foreach (hooks.step_gsn[i]) begin
+        int g = hooks.step_gsn[i];
+        string key = $sformatf("SPK L1 %0d", g);
+        bit [127:0] spikes = '0;
+        if (g < 3 || !hooks.step_shed[i]) continue;
+        check(hooks.step_counts[i][0] == ShedInputsReset, $sformatf(
+              "shed step %0d kept %0d inputs", g, hooks.step_counts[i][0]));
+        if (!lines.exists(key)) begin
+          tb_error($sformatf("no layer 1 spikes for step %0d", g));
+          continue;
+        end
+        void'($sscanf(lines[key], "%h", spikes));
+        cut[g%2]++;
+        check(spikes[TieLane0/2] && !spikes[TieLane0Next/2] && !spikes[TieLane1/2] &&
+              !spikes[TieLane1Next/2], $sformatf(
+              "shed step %0d spikes %s, only input %0d of the tie may be kept", g, lines[key],
+              TieLane0));
+      end
+      $display("TIES %0d shed steps with the tie across lanes, %0d within lane 0", cut[0], cut[1]);
+      check(cut[0] > 0 && cut[1] > 0, "no shed step cut a tie of each kind");
+    endfunction
