@@ -743,7 +743,7 @@ package cb_tb_tests_pkg;
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         "random_config": test_config_random();
-        default: tb_error($sformatf("unknown test %s", test_name));
+        default: run_review_test();
       endcase
     endtask
 
@@ -3864,6 +3864,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_errors.svh"
     `include "cb_tb_commit.svh"
     `include "cb_tb_config_random.svh"
+    `include "cb_tb_review.svh"
   endclass
 
 endpackage
