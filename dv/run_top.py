@@ -132,6 +132,8 @@ TESTS = [
     ("membrane_flip_between_compares", 179, 200000),
     ("membrane_two_flips_one_step", 180, 200000),
     ("commit_caps_mixed_periods", 181, 200000),
+    ("regmap_walk", 191, 400000),
+    ("regmap_commit_strobe", 192, 50000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -156,7 +158,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "step_budget_decision_cycle", "membrane_flip_windows",
                "membrane_flip_traffic",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
-               "membrane_two_flips_one_step", "commit_caps_mixed_periods"]
+               "membrane_two_flips_one_step", "commit_caps_mixed_periods",
+               "regmap_walk", "regmap_commit_strobe"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

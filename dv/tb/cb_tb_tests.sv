@@ -742,6 +742,8 @@ package cb_tb_tests_pkg;
         "membrane_flip_between_compares": test_membrane_flip_between_compares();
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
+        "regmap_walk": test_regmap_walk();
+        "regmap_commit_strobe": test_regmap_commit_strobe();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -3862,6 +3864,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_irq.svh"
     `include "cb_tb_errors.svh"
     `include "cb_tb_commit.svh"
+    `include "cb_tb_regmap.svh"
   endclass
 
 endpackage
