@@ -49,7 +49,9 @@
 #define CB_SHED_SPIKES1            0x04Cu
 #define CB_SHED_SPIKES2            0x050u
 
-/* Ranges: a write outside them ends in an error and changes nothing */
+/* Field ranges. A write whose field value lies outside its range ends in an error and changes
+ * nothing. Bits above a field are ignored, so the *_MAX values without a *_MIN are the field
+ * maxima and never cause an error. */
 #define CB_WIN_LENGTH_MIN          1u
 #define CB_WIN_LENGTH_MAX          256u
 #define CB_STEP_PERIOD_MIN         72u
@@ -59,7 +61,9 @@
 #define CB_THR_MIN                 1u
 #define CB_THR_MAX                 32767u
 #define CB_TRIG_LATENCY_MAX        1023u
-#define CB_STEP_OVERHEAD           18u  /* COMMIT needs caps + 18 below every STEP_PERIOD in flight */
+/* COMMIT needs 18 + caps of the new set below its own STEP_PERIOD and below that of every
+ * allocated set, and 18 + caps of every allocated set below the new STEP_PERIOD */
+#define CB_STEP_OVERHEAD           18u
 
 #define CB_WIN_LENGTH_RESET        256u
 #define CB_STEP_PERIOD_RESET       96u
