@@ -49,6 +49,8 @@
     localparam int RmIrqTrigLate = 3;
     localparam int RmIrqStuck = 9;
     localparam int RmIrqRecord = 10;
+    localparam int RmIrqRecDrop = 2;
+    localparam int RmIrqReleaseMiss = 6;
 
     string rm_counter_names[29] = '{
         "ACCEPTED", "REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP", "REJ_DUPLICATE", "REJ_THRESHOLD",
@@ -646,9 +648,7 @@
     // One one-step window on the committed or newest set, with a hit on each given channel
     task rm_window(ref int channels[$]);
       string what = rm_what;
-      bit [31:0] status;
       int t0 = vif.next_cycle + 8;
-      int polls = 0;
       bit commit_taken = rm_pending;
       rm_what = {what, ", run"};
       rm_set(RmCtrl, 32'h0);
@@ -680,18 +680,53 @@
         rm_pending = 0;
       end
       rm_pq_used = 1;
-      wait_until(t0 + RmPeriod + RmDelay + 40);
+      rm_what = what;
+      rm_wait_paused(t0 + RmPeriod + RmDelay + 40);
+    endtask
+
+    task rm_wait_paused(int from);
+      string what = rm_what;
+      bit [31:0] status;
+      int polls = 0;
+      wait_until(from);
       do begin
         rm_what = {what, ", paused poll"};
         rm_read(RmStatus, status, 0);
         polls++;
         if (!status[0]) wait_cycles(16);
-      end while (!status[0] && polls < 100);
+      end while (!status[0] && polls < 200);
       rm_check(status[0], $sformatf("%s: engine not paused after the window", what));
       rm_busy = 0;
       wait_cycles(8);
       rm_what = {what, ", after the window"};
       rm_expect_status();
+    endtask
+
+    // Nine one-step windows back to back with TREADY low, so the ninth record finds the record
+    // FIFO full
+    task rm_record_burst();
+      string what = rm_what;
+      int t0 = vif.next_cycle + 8;
+      int last = t0 + 8 * RmPeriod;
+      bit commit_taken = rm_pending;
+      rm_what = {what, ", run"};
+      rm_set(RmCtrl, 32'h0);
+      rm_busy = 1;
+      sink.hold_until = last + RmPeriod + RmDelay + 200;
+      for (int w = 0; w < 9; w++) void'(timing.window_start(t0 + w * RmPeriod));
+      if (stim_end < last + RmPeriod + RmLatency) stim_end = last + RmPeriod + RmLatency;
+
+      // A start is refused while PAUSE is set, so the pause waits for the last start
+      wait_until(last + 2);
+      rm_what = {what, ", pause"};
+      rm_set(RmCtrl, 32'h1);
+      if (commit_taken) begin
+        rm_entry_period = '{int'(rm_value[RmStepPeriod])};
+        rm_entry_cost = '{rm_cost()};
+        rm_pending = 0;
+      end
+      rm_what = what;
+      rm_wait_paused(sink.hold_until + 40);
     endtask
 
     // ========================================================================
@@ -742,6 +777,7 @@
         for (int b = 10; b < 16; b++) begin
           rm_what = {rm_name[rm_map[i].addr], " with a high address bit"};
           rm_read(rm_map[i].addr | 16'(1 << b), data, 1);
+          rm_write(rm_map[i].addr | 16'(1 << b), 32'h0, 1);
         end
         for (int offset = 1; offset < 4; offset++) begin
           rm_what = {rm_name[rm_map[i].addr], " unaligned"};
@@ -1185,6 +1221,21 @@
       end
       rm_what = "[Interrupt status] after the stuck window";
       rm_expect_reg(RmIrqStatus);
+
+      // RELEASE_DELAY 0 releases every step before it is complete
+      rm_what = "burst set";
+      rm_set(16'h01C, 0);
+      rm_what = "burst set";
+      rm_commit(1);
+      rm_what = "record burst";
+      rm_record_burst();
+      rm_value[RmIrqStatus] |= 32'(1 << RmIrqRecDrop | 1 << RmIrqReleaseMiss);
+      rm_what = "[Interrupt status] after the record burst";
+      rm_expect_reg(RmIrqStatus);
+      rm_what = "window set again";
+      rm_set(16'h01C, RmDelay);
+      rm_what = "window set again";
+      rm_commit(1);
 
       // Read-only words with content
       rm_snapshot(RmCounterBase, 29);
