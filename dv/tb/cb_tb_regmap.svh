@@ -770,7 +770,6 @@
         if (rm_find(16'(addr)) >= 0) continue;
         rm_what = "unmapped";
         rm_read(16'(addr), data, 1);
-        rm_what = "unmapped";
         rm_write(16'(addr), 32'h0, 1);
       end
       foreach (rm_map[i]) begin
@@ -867,7 +866,6 @@
         if (r.access == RmReadOnly) begin
           rm_what = {rm_name[r.addr], " read-only"};
           rm_write(r.addr, 32'hFFFF_FFFF, 1);
-          rm_what = {rm_name[r.addr], " read-only"};
           rm_write(r.addr, 32'h0, 1);
         end else if (r.addr != RmCommit) begin
           for (int s = 0; s < 15; s++) begin
@@ -900,7 +898,6 @@
         rm_prot = p;
         rm_what = $sformatf("PPROT %0d", p);
         rm_set(RmTblData + 4, 32'h1111_1111 * 32'(p + 1));
-        rm_what = $sformatf("PPROT %0d", p);
         rm_expect_reg(RmTblData + 4);
       end
       rm_prot = -1;
@@ -911,15 +908,10 @@
         rm_gap = gap;
         rm_what = "gap";
         rm_set(RmTblData + 8, 32'hC0DE_0000 | 32'(gap));
-        rm_what = "gap";
         rm_expect_reg(RmTblData + 8);
-        rm_what = "gap";
         rm_set(RmTblData + 8, 32'hFACE_0000 | 32'(gap));
-        rm_what = "gap";
         rm_set(RmTblData + 12, 32'hBEAD_0000 | 32'(gap));
-        rm_what = "gap";
         rm_expect_reg(RmTblData + 8);
-        rm_what = "gap";
         rm_expect_reg(RmTblData + 12);
       end
       rm_gap = 0;
@@ -956,7 +948,6 @@
       rm_commit(1);
       rm_what = "cap";
       rm_set(RmShedInputs, 40);
-      rm_what = "cap";
       rm_set(RmShedSpikes1, 30);
       rm_what = "SHED_SPIKES1 at the period";
       rm_commit(1);
@@ -966,7 +957,6 @@
       rm_commit(1);
       rm_what = "cap";
       rm_set(RmShedSpikes1, 16);
-      rm_what = "cap";
       rm_set(RmShedSpikes2, 22);
       rm_what = "SHED_SPIKES2 at the period";
       rm_commit(1);
@@ -1142,9 +1132,7 @@
       end
       rm_what = "window";
       rm_set(RmWinLength, 1);
-      rm_what = "window";
       rm_set(RmTrigLatency, 1);
-      rm_what = "window";
       rm_commit(1);
       rm_what = "window";
       rm_set(RmStepBudget, 0);
@@ -1174,7 +1162,6 @@
       // COMMIT against the allocated entry, both ways
       rm_what = "entry check";
       rm_set(RmStepPeriod, 200);
-      rm_what = "entry check";
       rm_set(RmShedInputs, 54);
       rm_what = "shadow cost at the entry period";
       rm_commit(1);
@@ -1184,11 +1171,8 @@
       rm_commit(1);
       rm_what = "entry check";
       rm_set(RmShedInputs, 0);
-      rm_what = "entry check";
       rm_set(RmShedSpikes1, 0);
-      rm_what = "entry check";
       rm_set(RmShedSpikes2, 0);
-      rm_what = "entry check";
       rm_set(RmStepPeriod, 82);
       rm_what = "entry cost at the shadow period";
       rm_commit(1);
@@ -1198,11 +1182,8 @@
       rm_commit(1);
       rm_what = "entry check";
       rm_set(RmStepPeriod, RmPeriod);
-      rm_what = "entry check";
       rm_set(RmShedInputs, 40);
-      rm_what = "entry check";
       rm_set(RmShedSpikes1, 16);
-      rm_what = "entry check";
       rm_set(RmShedSpikes2, 8);
       rm_what = "window set again";
       rm_commit(1);
@@ -1225,7 +1206,6 @@
       // RELEASE_DELAY 0 releases every step before it is complete
       rm_what = "burst set";
       rm_set(16'h01C, 0);
-      rm_what = "burst set";
       rm_commit(1);
       rm_what = "record burst";
       rm_record_burst();
@@ -1234,7 +1214,6 @@
       rm_expect_reg(RmIrqStatus);
       rm_what = "window set again";
       rm_set(16'h01C, RmDelay);
-      rm_what = "window set again";
       rm_commit(1);
 
       // Read-only words with content
@@ -1242,13 +1221,11 @@
       for (int k = 0; k < 8; k++) begin
         rm_what = "MASK_STATUS with content";
         rm_write(RmMaskStatus + 16'(4 * k), 32'h0, 1);
-        rm_what = "MASK_STATUS with content";
         rm_write(RmMaskStatus + 16'(4 * k), 32'hFFFF_FFFF, 1);
       end
       for (int i = 0; i < 29; i++) begin
         rm_what = {rm_counter_names[i], " with content"};
         rm_write(RmCounterBase + 16'(4 * i), 32'h0, 1);
-        rm_what = {rm_counter_names[i], " with content"};
         rm_write(RmCounterBase + 16'(4 * i), 32'hFFFF_FFFF, 1);
       end
       rm_what = "read-only words with content";
