@@ -86,7 +86,10 @@
     int rm_failed;
     int rm_scrub_rows;
     int rm_tag;
-    string rm_what;  // label of the next access, for its messages
+
+    // Labels reach the tasks through rm_what instead of an argument. A string built inside the
+    // argument list of a task call corrupted the heap of the simulator (GCC 12 coroutines).
+    string rm_what;
 
     // ========================================================================
     // MAP
@@ -538,7 +541,7 @@
         int target = int'(rm_value[RmTblData][23:16]);
         if (target >= rm_inputs()) begin
           refused = 1;
-          waits = -2;  // the fan-in wait state covers the fifth channel only
+          waits = -2;  // no wait state count is given for a missing input
         end else if (rm_mapped_on(target, index) >= 4) begin
           refused = 1;
           waits = 1;
