@@ -142,6 +142,8 @@ TESTS = [
     ("mask_change_at_hit_seal", 193, 200000),
     ("start_refused_without_set", 194, 200000),
     ("shed_cut_equal_values", 195, 200000),
+    ("regmap_walk", 191, 400000),
+    ("regmap_commit_strobe", 192, 50000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -167,7 +169,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "membrane_flip_traffic",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
                "membrane_two_flips_one_step", "commit_caps_mixed_periods", "random_config",
-               "mask_change_at_hit_seal", "start_refused_without_set"]
+               "mask_change_at_hit_seal", "start_refused_without_set",
+               "regmap_walk", "regmap_commit_strobe"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -743,6 +743,8 @@ package cb_tb_tests_pkg;
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         "random_config": test_config_random();
+        "regmap_walk": test_regmap_walk();
+        "regmap_commit_strobe": test_regmap_commit_strobe();
         default: run_review_test();
       endcase
     endtask
@@ -3865,6 +3867,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_commit.svh"
     `include "cb_tb_config_random.svh"
     `include "cb_tb_review.svh"
+    `include "cb_tb_regmap.svh"
   endclass
 
 endpackage
