@@ -781,8 +781,14 @@ and read as 0. These accesses end in PSLVERR with no effect:
 - an unmapped or unaligned address,
 - a write with ``pstrb`` other than ``4'hF``,
 - a write to a read-only register (reads of write-only registers return 0),
-- a shadow write whose field value is outside its range,
+- a write to a numeric shadow (WIN_LENGTH, STEP_PERIOD, HIT_LATENCY, RELEASE_DELAY, L1_THR,
+  L2_THR, RO_THR, TRIG_LATENCY) whose 32-bit value is outside the field's range, or above the
+  field's largest value where the table gives no range,
 - a refused COMMIT or table command (see below).
+
+The numeric shadows are checked on the whole written word, not on the field alone, so a value
+just above a field (1024 for HIT_LATENCY) or a negative threshold is refused instead of being
+taken modulo the field width.
 
 Every access is decoded in its setup cycle, and PSLVERR is decided there. A write takes effect
 in the cycle in which it completes (PREADY high) and is visible from the next cycle. A read spends
@@ -822,11 +828,14 @@ The wait states of each kind of access are:
      - until the cycle after the target acknowledges
 
 The table request is raised in the first access cycle, or in the second for a channel write,
-whose fan-in is checked first. The channel, neuron and weight write targets acknowledge one cycle
-after the request and a weight read three cycles after it, because the row passes the SRAM and
-the SECDED decoder. A channel write therefore takes 3 wait states, a weight read 4 and every other
-accepted command 2. An access whose setup cycle falls into reset is decoded in its first access
-cycle and takes one wait state more.
+whose fan-in is checked first. The channel target and a weight write acknowledge one cycle after
+the request. A neuron read or write is acknowledged two cycles after it, because the parameter
+store of a neuron core holds the values of a lane group in one row and a write is a
+read-modify-write of that row. A weight read is acknowledged three cycles after the request,
+because the row passes the SRAM and the SECDED decoder. A channel write and a neuron read or
+write therefore take 3 wait states, a weight read 4 and a weight write or channel read 2. An
+access whose setup cycle falls into reset is decoded in its first access cycle and takes one wait
+state more.
 
 .. list-table::
    :header-rows: 1
