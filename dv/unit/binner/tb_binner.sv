@@ -728,6 +728,153 @@ module tb_binner;
   end
 
   // ==========================================================================
+  // POOL SCOREBOARD
+  // ==========================================================================
+  // A lane's pool holds the events of whole steps, from the high pass that reserves them until
+  // the sequencer frees them. The steps up to the last one taken from the done queues are held,
+  // and at most DoneDepth later ones can be, so the lane's count must equal one of those sums.
+  // A stall is allowed only while the next step finds no room, and is required once that lasts.
+  localparam int DoneDepth = cb_bin_pkg::DoneDepth;
+  localparam int StallSettle = 4 * ChPerPort + 40;
+
+  logic [NumLanes-1:0] lane_stall;
+  logic [NumLanes-1:0] lane_pop;
+  int lane_used[NumLanes];
+  int lane_pop_count[NumLanes];
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_pool_view
+    assign lane_stall[k] = u_dut.lane_stall[k];
+    assign lane_pop[k] = u_dut.done_valid[k] & u_dut.done_ready[k];
+    assign lane_used[k] = int'(u_dut.g_lane[k].u_lane.used_q);
+    assign lane_pop_count[k] = int'(u_dut.done_data[k].count);
+  end
+
+  int pool_freed = 0;  // steps freed, in GSN order
+  int pool_popped = 0;  // steps taken from the done queues
+  int pool_held[NumLanes];  // events of the steps from pool_freed to pool_popped
+  int lane_last_used[NumLanes];
+  int lane_still[NumLanes];  // cycles without a change of the lane's pool state
+  int lane_stall_cycles[NumLanes];
+  int lane_stall_due[NumLanes];  // cycles in which the model requires a stall
+  int lane_stall_peak[NumLanes];  // most events held during a stall
+  bit [2:0] lane_reported[NumLanes];
+  bit [2:0] lane_failing[NumLanes];
+
+  function automatic int step_events(input int g, input int k);
+    return (g >= 0 && g < steps.size()) ? steps[g].lane_count[k] : 0;
+  endfunction
+
+  task automatic clear_pool_stats();
+    for (int k = 0; k < NumLanes; k++) begin
+      lane_stall_cycles[k] = 0;
+      lane_stall_due[k] = 0;
+      lane_stall_peak[k] = 0;
+    end
+  endtask
+
+  // A mismatch that persists is counted every cycle and printed once
+  task automatic fail_once(input int k, input int kind, input string msg);
+    if (lane_reported[k][kind]) errors++;
+    else fail(msg);
+    lane_failing[k][kind] = 1'b1;
+  endtask
+
+  task automatic check_lane_pool(input int k);
+    int held;
+    int top;
+    int last_q;
+    bit found;
+    bit room_short;
+    string sums;
+    held  = pool_held[k];
+    top   = -1;
+    found = 1'b0;
+    room_short = 1'b0;
+    sums  = "";
+    last_q = pool_popped + DoneDepth;
+    if (last_q > seal_next) last_q = seal_next;
+    for (int q = pool_popped; q <= last_q; q++) begin
+      sums = {sums, $sformatf(" %0d", held)};
+      if (held == lane_used[k]) begin
+        found = 1'b1;
+        top = q;
+        if (q < seal_next && held + step_events(q, k) > PoolDepth) room_short = 1'b1;
+      end
+      held += step_events(q, k);
+    end
+
+    lane_failing[k] = '0;
+    if (lane_used[k] > PoolDepth)
+      fail_once(k, 0, $sformatf("lane %0d pool holds %0d events", k, lane_used[k]));
+    if (!found)
+      fail_once(k, 0, $sformatf(
+                "lane %0d pool holds %0d events (free %0d), expected one of%s", k, lane_used[k],
+                PoolDepth - lane_used[k], sums));
+    if (lane_stall[k] && !room_short)
+      fail_once(k, 1, $sformatf("lane %0d stalls with %0d free, next step %0d needs %0d", k,
+                                PoolDepth - lane_used[k], top, step_events(top, k)));
+
+    if (lane_used[k] != lane_last_used[k]) lane_still[k] = 0;
+    else if (lane_still[k] < StallSettle) lane_still[k]++;
+    lane_last_used[k] = lane_used[k];
+    if (lane_stall[k]) begin
+      lane_stall_cycles[k]++;
+      if (lane_used[k] > lane_stall_peak[k]) lane_stall_peak[k] = lane_used[k];
+    end
+
+    // Required stall: the newest matching step lacks room, has a done place and is long sealed
+    if (found && top < seal_next && top - pool_popped < DoneDepth
+        && lane_used[k] + step_events(top, k) > PoolDepth && lane_still[k] >= StallSettle
+        && last_seal.exists(top) && cyc - last_seal[top] >= StallSettle) begin
+      lane_stall_due[k]++;
+      if (!lane_stall[k])
+        fail_once(k, 2, $sformatf("lane %0d holds %0d events and does not stall for %0d more",
+                                  k, lane_used[k], step_events(top, k)));
+    end
+    lane_reported[k] = lane_failing[k];
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_freed  = 0;
+      pool_popped = 0;
+      for (int k = 0; k < NumLanes; k++) begin
+        pool_held[k] = 0;
+        lane_last_used[k] = 0;
+        lane_still[k] = 0;
+        lane_reported[k] = '0;
+      end
+    end else begin
+      for (int k = 0; k < NumLanes; k++) check_lane_pool(k);
+      if (stat.pool_stall !== |lane_stall)
+        fail($sformatf("POOL_STALL %0b with lane stalls %b", stat.pool_stall, lane_stall));
+
+      // Done queues are taken together, in GSN order
+      if (lane_pop != '0 && lane_pop != '1)
+        fail($sformatf("done queues taken by lanes %b only", lane_pop));
+      if (lane_pop[0]) begin
+        for (int k = 0; k < NumLanes; k++) begin
+          if (lane_pop_count[k] != step_events(pool_popped, k))
+            fail($sformatf("lane %0d done entry of step %0d counts %0d, expected %0d", k,
+                           pool_popped, lane_pop_count[k], step_events(pool_popped, k)));
+          pool_held[k] = pool_held[k] + step_events(pool_popped, k);
+        end
+        pool_popped = pool_popped + 1;
+      end
+
+      if (free_valid) begin
+        for (int k = 0; k < NumLanes; k++) begin
+          if (int'(free_count[k]) != step_events(pool_freed, k))
+            fail($sformatf("testbench frees %0d in lane %0d for step %0d of %0d", free_count[k],
+                           k, pool_freed, step_events(pool_freed, k)));
+          pool_held[k] = pool_held[k] - step_events(pool_freed, k);
+        end
+        pool_freed = pool_freed + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // STIMULUS
   // ==========================================================================
   int tests_passed = 0;
@@ -920,6 +1067,67 @@ module tb_binner;
              queue_level_max == DescDepth && queue_full_held > 0 && queue_push_pop > 0 &&
              queue_pop_fresh > 0 && queue_pop_forward > 0 && queue_pop_wrap > 0 &&
              info_pop_wrap > 0);
+  endtask
+
+  // ==========================================================================
+  // UNEVEN POOLS
+  // ==========================================================================
+  localparam int UnevenSteps = PoolDepth / ChPerPort + 12;
+
+  // Stalling lanes must stall with their pool full of dense steps, the others never
+  function automatic bit lanes_stalled(input string what, input logic [NumLanes-1:0] expected);
+    bit ok;
+    ok = 1'b1;
+    for (int k = 0; k < NumLanes; k++) begin
+      $display("%s: lane %0d stalled %0d cycles, required in %0d, holding up to %0d", what, k,
+               lane_stall_cycles[k], lane_stall_due[k], lane_stall_peak[k]);
+      if (expected[k])
+        ok &= lane_stall_cycles[k] > 0 && lane_stall_due[k] > 0 && lane_stall_peak[k] == PoolDepth;
+      else ok &= lane_stall_cycles[k] == 0;
+    end
+    return ok;
+  endfunction
+
+  // Every channel feeds the last lane, then lane 0, and the other lanes stay empty. A window of
+  // more dense steps than a pool holds must run without a stall behind a fast sequencer. Behind
+  // a stopped one the dense lane fills its pool with whole steps of ChPerPort events to exactly
+  // PoolDepth at full size and must stall for the next step, while the empty lanes never stall.
+  // At small size the descriptor queue holds the lanes first, so no lane may stall.
+  task automatic pool_uneven_test();
+    bit ok;
+    int dense;
+    logic [NumLanes-1:0] expected;
+    begin_test("pool_uneven");
+    ok = 1'b1;
+    density_pct = 100;
+    value_max = 255;
+    for (int pass = 0; pass < 2; pass++) begin
+      dense = (pass == 0) ? NumLanes - 1 : 0;
+      for (int ch = 0; ch < NumCh; ch++) map[ch] = dense * ChPerPort + ch % ChPerPort;
+
+      clear_pool_stats();
+      strict = 1'b1;
+      seq_delay = 2;
+      commit(UnevenSteps, 96, 96, 96 + 4 * ChPerPort + 32);
+      start_window_at(cyc + 5, next_tag());
+      drain();
+      ok &= lanes_stalled($sformatf("pool_uneven lane %0d, fast", dense), '0);
+
+      clear_pool_stats();
+      strict = 1'b0;
+      seq_delay = 3000;
+      commit(24, 96, 0, 0);
+      start_window_at(cyc + 5, next_tag());
+      while (wins[$].nsteps < 24) tick();
+      seq_delay = 2;
+      drain();
+      strict = 1'b1;
+      expected = '0;
+      if (PoolDepth / ChPerPort <= DescDepth) expected[dense] = 1'b1;
+      ok &= lanes_stalled($sformatf("pool_uneven lane %0d, stopped", dense), expected);
+    end
+    identity_map();
+    end_test(4, 0, ok);
   endtask
 
   int free_tag = 0;
@@ -1333,6 +1541,7 @@ module tb_binner;
 
     // A sequencer too slow for dense steps fills the pools
     begin_test("pool_stall");
+    clear_pool_stats();
     density_pct = 100;
     seq_delay   = 1500;
     commit(24, 96, 0, 0);
@@ -1341,8 +1550,13 @@ module tb_binner;
     seq_delay = 2;
     drain();
     strict = 1'b1;
-    // Only the full-size pool holds fewer dense steps than the descriptor queue
-    end_test(1, 0, stall_count > 0 || PoolDepth / ChPerPort > DescDepth);
+    // Only the full-size pool holds fewer dense steps than the descriptor queue, so there every
+    // lane must stall and at small size none
+    ok = stall_count > 0 || PoolDepth / ChPerPort > DescDepth;
+    ok &= lanes_stalled("pool_stall", (PoolDepth / ChPerPort > DescDepth) ? '0 : '1);
+    end_test(1, 0, ok);
+
+    pool_uneven_test();
 
     // Reset in the middle of a window with samples and descriptors in flight, a strobe in the
     // first cycle after reset, then a normal window
