@@ -1203,6 +1203,140 @@ module tb_core;
     paused = 1'b0;
   endtask
 
+  // ==========================================================================
+  // SECDED POSITIONS
+  // ==========================================================================
+  // Bit b of half h is stored bit 72 * h + b. Every single flip and every pair of flips inside
+  // one half is placed in a W1 row of its own, spread over the cores, and each round reads
+  // every W1 row once in one step.
+  localparam int HalfBits = 72;
+  localparam int Slots = NumCores * NumInputs;
+
+  logic [143:0] damage[NumCores][NumInputs];
+  event damage_event;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_damage
+    always @(damage_event) begin
+      for (int r = 0; r < NumInputs; r++) begin
+        if (damage[c][r] == '0) continue;
+        g_core[c].u_core.u_syn.u_ram_data0.g_behav.mem[r] ^= damage[c][r][63:0];
+        g_core[c].u_core.u_syn.u_ram_data1.g_behav.mem[r] ^= damage[c][r][135:72];
+        g_core[c].u_core.u_syn.u_ram_check.g_behav.mem[r] ^=
+            {damage[c][r][143:136], damage[c][r][71:64]};
+      end
+    end
+  end
+
+  // Damages the rows by their masks, runs one step over every input and restores the rows.
+  // Every row read with one flip counts one SEC and every row read with two flips in a half one
+  // DED, and the model zeroes that half's weights.
+  task automatic secded_round(input logic [143:0] masks[$], input string what);
+    int before_sec[NumCores];
+    int before_ded[NumCores];
+    int before_scrub[NumCores];
+    int sec_exp[NumCores];
+    int ded_exp[NumCores];
+    int index[$];
+    int value[$];
+    paused = 1'b1;
+    for (int c = 0; c < NumCores; c++) begin
+      before_sec[c] = cnt_sec[c];
+      before_ded[c] = cnt_ded[c];
+      before_scrub[c] = cnt_scrub_sec[c] + cnt_scrub_ded[c];
+      sec_exp[c] = 0;
+      ded_exp[c] = 0;
+      for (int r = 0; r < NumInputs; r++) damage[c][r] = '0;
+    end
+    foreach (masks[i]) begin
+      int c;
+      int r;
+      c = i % NumCores;
+      r = i / NumCores;
+      damage[c][r] = masks[i];
+      for (int h = 0; h < 2; h++) begin
+        int flips;
+        flips = $countones(masks[i][HalfBits*h+:HalfBits]);
+        if (flips == 1) sec_exp[c]++;
+        if (flips == 2) begin
+          ded_exp[c]++;
+          ded_half[c][r][h] = 1'b1;
+        end
+      end
+    end
+    ->damage_event;
+    @(posedge clk);
+    paused = 1'b0;
+
+    for (int i = 0; i < NumInputs; i++) begin
+      index.push_back(i);
+      value.push_back($urandom_range(255, 1));
+    end
+    run_step(0, 1'b0, index, value);
+    repeat (12) @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      check(cnt_sec[c] - before_sec[c] == sec_exp[c] && cnt_ded[c] - before_ded[c] == ded_exp[c],
+            $sformatf("%s: core %0d SEC %0d and DED %0d reads, expected %0d and %0d", what, c,
+                      cnt_sec[c] - before_sec[c], cnt_ded[c] - before_ded[c], sec_exp[c],
+                      ded_exp[c]));
+      check(cnt_scrub_sec[c] + cnt_scrub_ded[c] == before_scrub[c],
+            $sformatf("%s: core %0d scrub events with the scrubber off", what, c));
+    end
+
+    paused = 1'b1;
+    ->damage_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < NumInputs; r++) begin
+        damage[c][r] = '0;
+        ded_half[c][r] = '{0, 0};
+      end
+    end
+    ->verify_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++)
+      check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
+    paused = 1'b0;
+  endtask
+
+  task automatic test_secded_positions();
+    logic [143:0] masks[$];
+    int rounds;
+
+    // Single flips, all 144 stored bits
+    rounds = 0;
+    for (int pos = 0; pos < 2 * HalfBits; pos++) begin
+      logic [143:0] mask;
+      mask = '0;
+      mask[pos] = 1'b1;
+      masks.push_back(mask);
+      if (masks.size() == Slots || pos == 2 * HalfBits - 1) begin
+        secded_round(masks, $sformatf("single flips, round %0d", rounds++));
+        masks.delete();
+      end
+    end
+
+    // Double flips, every pair inside each half
+    rounds = 0;
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < HalfBits; i++) begin
+        for (int j = i + 1; j < HalfBits; j++) begin
+          logic [143:0] mask;
+          mask = '0;
+          mask[HalfBits*h+i] = 1'b1;
+          mask[HalfBits*h+j] = 1'b1;
+          masks.push_back(mask);
+          if (masks.size() == Slots || (h == 1 && i == HalfBits - 2)) begin
+            secded_round(masks, $sformatf("double flips, round %0d", rounds++));
+            masks.delete();
+          end
+        end
+      end
+    end
+    run_step(0, 1'b1, '{0}, '{1});
+    repeat (12) @(posedge clk);
+    check_state_zero("SECDED positions");
+  endtask
+
   // The walk covers the rows above W1 in every core, up to the last row it holds
   task automatic test_scrub_upper_rows();
     int before_sec[NumCores];
@@ -1635,6 +1769,7 @@ module tb_core;
     paused = 1'b0;
     for (int w = 0; w < 6; w++) run_window(w % 3, $urandom_range(6, 1), 32);
     test_sec_sweep();
+    test_secded_positions();
     test_scrub_upper_rows();
     test_param_change();
     test_reset();
