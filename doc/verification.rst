@@ -802,9 +802,11 @@ for the behavioral synapse macros and ``cb_tb_ff_probe`` for the flip-flop membr
 (``dv/tb/cb_tb_hook_mon.sv``). Each probe registers a handle under its instance path, and a test
 finds the store of a core by that path. The simulator builds one class per parameter set, so a
 class method that wrote the store reached one fixed instance of that set, whichever handle it was
-called on. Both probes now keep the request in the handle, and each instance applies its own
-flips from a process of its own, in the same time step for a synapse macro and one time unit
-after the next edge for a membrane store.
+called on. Both probes now queue the request in one handle class (``cb_tb_flip_pkg``), and each
+instance applies its own queue from a clocked process of its own, one time unit after the
+falling edge at which the test asks for a synapse flip (ahead of the next read) and one time
+unit after the next rising edge for a membrane store. A membrane probe applies every flip asked
+before an edge.
 
 Before that fix the flips of a parameter set all landed in the same instance, so most of them
 changed another core than the test named. The failures of scrub_walk_bound at both sizes and of

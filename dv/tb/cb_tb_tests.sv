@@ -3631,7 +3631,7 @@ package cb_tb_tests_pkg;
       flip.slot = int'($urandom_range(depth - 1));
       flip.bit_index = int'($urandom_range(width - 1));
 
-      // The probe of a store applies one flip per edge
+      // One flip per store and edge
       foreach (flips[i]) begin
         if (flips[i].core == core && flips[i].group == flip.group && flips[i].cycle == flip.cycle)
           return 0;
