@@ -89,6 +89,10 @@ SHADOWS = {
     ADDR_SHED_SPIKES1: (0xFF, 16, None),
     ADDR_SHED_SPIKES2: (0x7F, 8, None),
 }
+# Shadows range-checked on the whole written word, against the field's range or its largest value
+NUMERIC_SHADOWS = (ADDR_WIN_LENGTH, ADDR_STEP_PERIOD, ADDR_HIT_LATENCY, ADDR_RELEASE_DELAY,
+                   ADDR_L1_THR, ADDR_L2_THR, ADDR_RO_THR, ADDR_TRIG_LATENCY)
+FULL_STROBE = 0xF
 GLOBALS = {
     ADDR_CTRL: (0x3, 0x1),
     ADDR_MASK_CFG: (0xFF7F7F, 48 | (8 << 8) | (32 << 16)),
@@ -194,6 +198,14 @@ def read_only(addr):
     if COUNTER_BASE <= addr < COUNTER_BASE + 4 * len(COUNTERS):
         return True
     return ADDR_MASK_STATUS <= addr < ADDR_MASK_STATUS + 32
+
+
+def shadow_refused(addr, data):
+    mask, _, legal = SHADOWS[addr]
+    if addr not in NUMERIC_SHADOWS:
+        return False
+    low, high = legal if legal is not None else (0, mask)
+    return not low <= data <= high
 
 
 def mapped(addr):
@@ -1278,16 +1290,25 @@ class Engine:
         return all(window.record_cycle is not None and window.record_cycle < cycle
                    for window in self.windows)
 
-    def apb_write(self, cycle, addr, data):
+    def write_refused(self, cycle, addr, data, strobe=FULL_STROBE):
+        """PSLVERR of a write completing in cycle, without its effect."""
+        if not mapped(addr) or strobe != FULL_STROBE or read_only(addr):
+            return True
+        if addr in SHADOWS:
+            return shadow_refused(addr, data)
+        if addr == ADDR_COMMIT:
+            # A write completes one cycle after its setup cycle, which decides PSLVERR
+            return bool(data & 1) and self.commit_refused(cycle - 1)
+        if addr == ADDR_TBL_CMD:
+            return self.table_refused(cycle, data)
+        return False
+
+    def apb_write(self, cycle, addr, data, strobe=FULL_STROBE):
         """Apply a write and return the model's PSLVERR."""
-        if not mapped(addr) or read_only(addr):
+        if self.write_refused(cycle, addr, data, strobe):
             return 1
         if addr in SHADOWS:
-            mask, _, legal = SHADOWS[addr]
-            value = data & mask
-            if legal is not None and not legal[0] <= value <= legal[1]:
-                return 1
-            self.shadows[addr] = value
+            self.shadows[addr] = data & SHADOWS[addr][0]
             self.commit_pending = False
             self.shadows_written = True
             return 0
@@ -1301,10 +1322,7 @@ class Engine:
                 self.scrub_seen = True
             return 0
         if addr == ADDR_COMMIT:
-            # A write completes one cycle after its setup cycle, which decides PSLVERR
             if data & 1:
-                if self.commit_refused(cycle - 1):
-                    return 1
                 self.commit_pending = True
                 self.shadows_written = False
             return 0
@@ -1323,8 +1341,8 @@ class Engine:
             self.irq_clears.append((cycle, data & IRQ_MASK))
             return 0
         if addr == ADDR_TBL_CMD:
-            return self.table_command(cycle, data)
-        return 1
+            self.table_command(cycle, data)
+        return 0
 
     def update_held(self, port, gsn, cycle):
         """The update of gsn is certainly not applied in cycle."""
@@ -1356,45 +1374,58 @@ class Engine:
             port.slots.append(tag)
         port.clears[tag] = port.clears.get(tag, np.zeros(port.size, dtype=bool)) | bits
 
-    def table_command(self, cycle, command):
+    def table_refused(self, cycle, command):
         geo = self.geo
         if command not in (1, 2) or not self.paused(cycle):
-            return 1
+            return True
+        selector = self.globals[ADDR_TBL_INDEX]
+        index = selector & 0xFFF
+        table = selector >> 16 & 3
+        if table == 0:
+            if index >= geo.num_ch:
+                return True
+            word = self.globals[ADDR_TBL_DATA]
+            if command == 1 and word >> 24 & 1:
+                target = word >> 16 & 0xFF
+                if target >= geo.num_inputs:
+                    return True
+                others = self.ch_mapped & (self.ch_input == target)
+                others[index] = False
+                return bool(others.sum() >= 4)
+            return False
+        if table == 1:
+            core, row = index >> 9, index & 0x1FF
+            return core >= geo.cores or row >= geo.rows(core)
+        if table == 2:
+            layer, neuron = index >> 8, index & 0xFF
+            sizes = (geo.n1, geo.n2, geo.classes)
+            return layer > 2 or neuron >= sizes[layer]
+        return True
+
+    def table_command(self, cycle, command):
+        """An accepted TBL_CMD."""
+        geo = self.geo
         selector = self.globals[ADDR_TBL_INDEX]
         index = selector & 0xFFF
         table = selector >> 16 & 3
         data = [self.globals[ADDR_TBL_DATA + 4 * k] for k in range(4)]
         if table == 0:
-            if index >= geo.num_ch:
-                return 1
             if command == 2:
                 word = (self.ch_ped[index] | self.ch_thr[index] << 8 | self.ch_input[index] << 16
                         | int(self.ch_mapped[index]) << 24 | int(self.ch_enable[index]) << 25)
                 # Only the mapped and enable bits are reset
                 fields = CHANNEL_FIELDS if self.ch_written[index] else CHANNEL_FIELDS & ~0xFFFFFF
                 self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
-                return 0
+                return
             word = data[0]
-            target = word >> 16 & 0xFF
-            is_mapped = bool(word >> 24 & 1)
-            if is_mapped:
-                if target >= geo.num_inputs:
-                    return 1
-                others = self.ch_mapped & (self.ch_input == target)
-                others[index] = False
-                if others.sum() >= 4:
-                    return 1
             self.ch_ped[index] = word & 0xFF
             self.ch_thr[index] = word >> 8 & 0xFF
-            self.ch_input[index] = target
-            self.ch_mapped[index] = is_mapped
+            self.ch_input[index] = word >> 16 & 0xFF
+            self.ch_mapped[index] = bool(word >> 24 & 1)
             self.ch_enable[index] = bool(word >> 25 & 1)
             self.ch_written[index] = True
-            return 0
-        if table == 1:
+        elif table == 1:
             core, row = index >> 9, index & 0x1FF
-            if core >= geo.cores or row >= geo.rows(core):
-                return 1
             if command == 2:
                 lanes = self.weights[core, row].copy()
                 flipped = self.flips.flipped_data(core, row, cycle)
@@ -1410,29 +1441,23 @@ class Engine:
                 defined = (1 << 8 * geo.lanes) - 1 if self.weight_written[core, row] else 0
                 self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle,
                                [(defined >> (32 * k)) & 0xFFFFFFFF for k in range(4)])
-                return 0
+                return
             row_bits = sum(data[k] << (32 * k) for k in range(4))
             for lane in range(geo.lanes):
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
             self.flips.rewrite(core, row, cycle)
             self.weight_written[core, row] = True
-            return 0
-        if table == 2:
+        else:
             layer, neuron = index >> 8, index & 0xFF
-            sizes = (geo.n1, geo.n2, geo.classes)
-            if layer > 2 or neuron >= sizes[layer]:
-                return 1
             if command == 2:
                 word = self.nrn_thr[layer, neuron] | self.nrn_decay[layer, neuron] << 16
                 fields = NEURON_FIELDS if self.nrn_written[layer, neuron] else 0
                 self.load_data([int(word), 0, 0, 0], cycle, [fields, 0, 0, 0])
-                return 0
+                return
             self.nrn_thr[layer, neuron] = data[0] & 0x7FFF
             self.nrn_decay[layer, neuron] = data[0] >> 16 & 0xFF
             self.nrn_written[layer, neuron] = True
-            return 0
-        return 1
 
     def load_data(self, words, cycle, defined):
         """A table read into the staging words. Bits outside the row's fields are not defined."""
@@ -1463,7 +1488,9 @@ class Engine:
             elif kind == "EOS":
                 self.end_of_sequence(cycle)
             elif kind == "APB" and text[2] == "W":
-                self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]))
+                strobe = int(text[6], 16) if len(text) > 6 else None
+                self.logged_write(cycle, int(text[3], 16), int(text[4], 16), int(text[5]),
+                                  strobe)
         self.advance(self.stim.end)
         for port in self.ports:
             for gsn in sorted(port.pending):
@@ -1475,16 +1502,22 @@ class Engine:
                 self.count("STEP_OVERRUN", decision_cycle)
                 self.irq_set(IRQ_OVERRUN, decision_cycle + 1 + IRQ_AFTER_END)
 
-    def logged_write(self, cycle, addr, data, logged_error):
-        # A logged PSLVERR may come from a partial PSTRB, which the log does not carry, so such a
-        # write only has no effect. A write the DUT took that the model refuses is an error.
-        if logged_error:
-            # No test writes COMMIT with a partial PSTRB, so the refusal itself is compared
+    def logged_write(self, cycle, addr, data, logged_error, strobe=None):
+        """Compares the logged PSLVERR of a write with the model's and applies an accepted one.
+        A log without PSTRB cannot show a partial strobe, so there a refusal that the model
+        would not make is compared only for COMMIT and warned about otherwise."""
+        if strobe is None and logged_error:
             if addr == ADDR_COMMIT and data & 1 and not self.commit_refused(cycle - 1):
                 self.apb_refused.append((cycle, addr, data))
             elif mapped(addr) and not read_only(addr) and self.apb_would_pass(addr, data):
                 self.warnings.append("APB write %04x at %d ended in PSLVERR" % (addr, cycle))
-        elif self.apb_write(cycle, addr, data):
+            return
+        if strobe is None:
+            strobe = FULL_STROBE
+        if logged_error:
+            if not self.write_refused(cycle, addr, data, strobe):
+                self.apb_refused.append((cycle, addr, data))
+        elif self.apb_write(cycle, addr, data, strobe):
             self.apb_mismatch.append((cycle, addr, data))
 
     def logged_read(self, cycle, addr, data, logged_error):
@@ -1659,8 +1692,7 @@ class Engine:
 
     def apb_would_pass(self, addr, data):
         if addr in SHADOWS:
-            mask, _, legal = SHADOWS[addr]
-            return legal is None or legal[0] <= (data & mask) <= legal[1]
+            return not shadow_refused(addr, data)
         return addr not in (ADDR_TBL_CMD, ADDR_COMMIT)
 
     # ======================================================================

@@ -5,12 +5,12 @@ import pytest
 
 import cb_arith as arith
 from cb_arith import LayerParams
-from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_MASK_CFG,
-                      ADDR_RELEASE_DELAY, ADDR_RO_CFG, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1,
-                      ADDR_SHED_SPIKES2, ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD,
-                      ADDR_STUCK_STATUS, ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY,
-                      ADDR_WIN_LENGTH, SHADOWS, Engine, Stimulus, effective_latency, main,
-                      min_release_delay, run_engine)
+from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_L1_CFG,
+                      ADDR_L1_THR, ADDR_L2_THR, ADDR_MASK_CFG, ADDR_RELEASE_DELAY, ADDR_RO_CFG,
+                      ADDR_RO_THR, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1, ADDR_SHED_SPIKES2,
+                      ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_STUCK_STATUS,
+                      ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, SHADOWS,
+                      Engine, Stimulus, effective_latency, main, min_release_delay, run_engine)
 from cb_stim import StimWriter, hit_word
 
 START = 130  # first cycle after the init window, with margin
@@ -835,6 +835,141 @@ def test_refused_commit_that_the_model_accepts_fails(tmp_path, capsys):
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 3
     assert ("APB write 000c data 00000001 at %d should not end in PSLVERR" % cycle
             in capsys.readouterr().err)
+
+
+# ==========================================================================
+# REGISTER WRITE ACCEPTANCE
+# ==========================================================================
+def strobe_write(stim, cycle, addr, data, slverr, strobe):
+    """A write line as the testbench logs it, with PSTRB."""
+    stim.add(cycle, "APB %d W %04x %08x %d %x" % (cycle, addr, data, slverr, strobe))
+    return cycle + 2
+
+
+@pytest.mark.parametrize("addr,data,refused", [
+    (ADDR_WIN_LENGTH, 256, False), (ADDR_WIN_LENGTH, 257, True), (ADDR_WIN_LENGTH, 0x201, True),
+    (ADDR_WIN_LENGTH, 0, True), (ADDR_STEP_PERIOD, 0x400 | 96, True),
+    (ADDR_STEP_PERIOD, 0x8000_0000 | 96, True), (ADDR_HIT_LATENCY, 0, False),
+    (ADDR_HIT_LATENCY, 1023, False), (ADDR_HIT_LATENCY, 1024, True),
+    (ADDR_HIT_LATENCY, 0xFFFF_FFFF, True), (ADDR_RELEASE_DELAY, 4095, False),
+    (ADDR_RELEASE_DELAY, 4096 | 384, True), (ADDR_L1_THR, 32767, False),
+    (ADDR_L1_THR, 32768, True), (ADDR_L1_THR, 0xFFFF_FC00, True),
+    (ADDR_L2_THR, 0x8000_0400, True), (ADDR_RO_THR, 1, False), (ADDR_RO_THR, 0x1_0400, True),
+    (ADDR_TRIG_LATENCY, 1023, False), (ADDR_TRIG_LATENCY, 0x400, True),
+])
+def test_numeric_shadow_checked_on_the_whole_word(addr, data, refused):
+    engine = Engine(arith.SMALL, Stimulus(text="END 0\n"))
+    reset = engine.shadows[addr]
+    assert engine.write_refused(200, addr, data) == refused
+    assert engine.apb_write(200, addr, data) == int(refused)
+    assert engine.shadows[addr] == (reset if refused else data)
+    assert engine.commit_pending == refused
+
+
+@pytest.mark.parametrize("addr,data,value", [
+    (ADDR_L1_CFG, 0xFFFF_F0C0, 0xC0), (ADDR_CLASS_THR, 0xFFFF_8000, 0x8000),
+    (ADDR_SHED_INPUTS, 0x200, 0), (ADDR_MASK_CFG, 0xFF00_0000 | 48, 48),
+])
+def test_other_registers_ignore_bits_outside_the_field(addr, data, value):
+    engine = Engine(arith.SMALL, Stimulus(text="END 0\n"))
+    assert not engine.write_refused(200, addr, data)
+    assert engine.apb_write(200, addr, data) == 0
+    seen = engine.shadows[addr] if addr in SHADOWS else engine.globals[addr]
+    assert seen == value
+
+
+def test_partial_strobe_refused():
+    engine = Engine(arith.SMALL, Stimulus(text="END 0\n"))
+    for strobe in range(15):
+        assert engine.write_refused(200, ADDR_COMMIT, 1, strobe)
+        assert engine.write_refused(200, ADDR_HIT_LATENCY, 10, strobe)
+        assert engine.write_refused(200, ADDR_MASK_CFG, 0, strobe)
+    assert not engine.write_refused(200, ADDR_COMMIT, 1, 0xF)
+    assert engine.apb_write(200, ADDR_HIT_LATENCY, 10, 0x7) == 1
+    assert engine.shadows[ADDR_HIT_LATENCY] == 96 and engine.commit_pending
+
+
+def test_refused_writes_keep_the_commit():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    cycle = t0 - 8
+    cycle = strobe_write(stim, cycle, ADDR_WIN_LENGTH, 0x201, 1, 0xF)
+    cycle = strobe_write(stim, cycle, ADDR_HIT_LATENCY, 1024, 1, 0xF)
+    cycle = strobe_write(stim, cycle, ADDR_L1_THR, 0xFFFF_FC00, 1, 0xF)
+    strobe_write(stim, cycle, ADDR_WIN_LENGTH, 3, 1, 0x3)
+    stim.window_start(t0, 0)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(t0 + 3000)))
+    engine.run()
+    assert not engine.apb_mismatch and not engine.apb_refused
+    assert len(engine.entries) == 1
+    window = engine.windows[0]
+    assert len(window.steps) == 2 and window.hit_latency == 10
+
+
+def test_partial_strobe_commits_refused_with_the_log():
+    # The COMMIT writes after the shadow write are all partial, so the start finds no set
+    stim = StimWriter()
+    cycle = stim.write(START, ADDR_WIN_LENGTH, 2)
+    for strobe in range(15):
+        cycle = strobe_write(stim, cycle, ADDR_COMMIT, 0xFFFF_FFFF, 1, strobe)
+    cycle = stim.write(cycle, ADDR_CTRL, 0)
+    stim.window_start(cycle + 10, 0)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(cycle + 3000)))
+    engine.run()
+    assert not engine.apb_mismatch and not engine.apb_refused
+    assert not engine.windows and not engine.entries
+
+
+def test_partial_strobe_taken_is_an_error():
+    stim = StimWriter()
+    cycle = strobe_write(stim, START, ADDR_TRIG_LATENCY, 5, 0, 0xE)
+    strobe_write(stim, cycle, ADDR_COMMIT, 1, 0, 0x1)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(START + 100)))
+    engine.run()
+    assert [(cycle, addr) for cycle, addr, _ in engine.apb_mismatch] == [
+        (START, ADDR_TRIG_LATENCY), (START + 2, ADDR_COMMIT)]
+    assert engine.shadows[ADDR_TRIG_LATENCY] == 0
+
+
+def test_refusal_that_the_model_would_not_make_fails(tmp_path, capsys):
+    stim = StimWriter()
+    cycle = strobe_write(stim, START, ADDR_HIT_LATENCY, 1023, 1, 0xF)
+    cycle = strobe_write(stim, cycle, ADDR_L1_CFG, 0xFFFF_F0C0, 1, 0xF)
+    strobe_write(stim, cycle, ADDR_RELEASE_DELAY, 4096, 1, 0xF)
+    stim.save(tmp_path / "stim.log", START + 100)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 3
+    err = capsys.readouterr().err
+    assert "APB write 0018 data 000003ff at %d should not end in PSLVERR" % START in err
+    assert "APB write 0020 data fffff0c0 at %d should not end in PSLVERR" % (START + 2) in err
+    assert "APB write 001c" not in err
+
+
+def test_table_command_refusals_with_the_log():
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 2 << 16 | 3), (ADDR_TBL_DATA, 0x55_1234)])
+    cycle = strobe_write(stim, cycle, ADDR_TBL_CMD, 1, 0, 0xF)
+    cycle = strobe_write(stim, cycle, ADDR_TBL_CMD, 3, 1, 0xF)
+    cycle = strobe_write(stim, cycle, ADDR_TBL_CMD, 2, 1, 0x7)
+    refused_valid = cycle
+    cycle = strobe_write(stim, cycle, ADDR_TBL_CMD, 2, 1, 0xF)
+    cycle = stim.write(cycle, ADDR_CTRL, 0)
+    strobe_write(stim, cycle + 4, ADDR_TBL_CMD, 2, 1, 0xF)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(cycle + 100)))
+    engine.run()
+    assert not engine.apb_mismatch
+    assert engine.apb_refused == [(refused_valid, ADDR_TBL_CMD, 2)]
+    assert engine.nrn_thr[0, 3] == 0x1234 and engine.nrn_decay[0, 3] == 0x55
+
+
+def test_log_without_strobe_only_warns():
+    stim = StimWriter()
+    cycle = stim.write(START, ADDR_HIT_LATENCY, 20, slverr=1)
+    stim.write(cycle, ADDR_HIT_LATENCY, 1024, slverr=1)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(START + 100)))
+    engine.run()
+    assert not engine.apb_mismatch and not engine.apb_refused
+    assert engine.warnings == ["APB write 0018 at %d ended in PSLVERR" % START]
+    assert engine.shadows[ADDR_HIT_LATENCY] == 96
 
 
 def read_expectations(lines):
