@@ -98,16 +98,13 @@ module tb_cb_snn;
       pins.in_reset   <= 1'b0;
       reset_cycle <= 0;
 
-      // APB completion
+      // APB completion, PSTRB on writes only
       if (pins.psel && pins.penable && pins.pready) begin
-        stim($sformatf(
-             "APB %0d %s %04h %08h %0d",
-             cycle,
-             pins.pwrite ? "W" : "R",
-             pins.paddr,
-             pins.pwrite ? pins.pwdata : pins.prdata,
-             pins.pslverr
-             ));
+        if (pins.pwrite)
+          stim($sformatf("APB %0d W %04h %08h %0d %h", cycle, pins.paddr, pins.pwdata,
+                         pins.pslverr, pins.pstrb));
+        else
+          stim($sformatf("APB %0d R %04h %08h %0d", cycle, pins.paddr, pins.prdata, pins.pslverr));
       end
       pins.apb_done  <= pins.psel && pins.penable && pins.pready;
       pins.apb_rdata <= pins.prdata;
