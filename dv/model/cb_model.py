@@ -1296,11 +1296,12 @@ class Engine:
             return True
         if addr in SHADOWS:
             return shadow_refused(addr, data)
+        # A write completes one cycle after its setup cycle, which decides PSLVERR. An accepted
+        # TBL_CMD takes longer, but nothing can end the pause while it waits.
         if addr == ADDR_COMMIT:
-            # A write completes one cycle after its setup cycle, which decides PSLVERR
             return bool(data & 1) and self.commit_refused(cycle - 1)
         if addr == ADDR_TBL_CMD:
-            return self.table_refused(cycle, data)
+            return self.table_refused(cycle - 1, data)
         return False
 
     def apb_write(self, cycle, addr, data, strobe=FULL_STROBE):

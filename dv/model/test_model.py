@@ -961,6 +961,18 @@ def test_table_command_refusals_with_the_log():
     assert engine.nrn_thr[0, 3] == 0x1234 and engine.nrn_decay[0, 3] == 0x55
 
 
+def test_table_command_decided_in_its_setup_cycle():
+    # Set up in the last init cycle it is refused, set up in the first cycle after it accepted
+    stim = StimWriter()
+    strobe_write(stim, 128, ADDR_TBL_CMD, 2, 1, 0xF)
+    strobe_write(stim, 131, ADDR_TBL_CMD, 2, 0, 0xF)
+    engine = Engine(arith.SMALL, Stimulus(text=stim.text(200)))
+    engine.run()
+    assert not engine.apb_mismatch and not engine.apb_refused
+    assert engine.write_refused(128, ADDR_TBL_CMD, 2)
+    assert not engine.write_refused(129, ADDR_TBL_CMD, 2)
+
+
 def test_log_without_strobe_only_warns():
     stim = StimWriter()
     cycle = stim.write(START, ADDR_HIT_LATENCY, 20, slverr=1)
