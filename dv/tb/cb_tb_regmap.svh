@@ -14,7 +14,7 @@
       rm_access_e access;
       bit [31:0] fields;
       bit [31:0] reset;
-      int low;  // field range of a shadow, none when low > high
+      int low;  // range of a numeric shadow on the whole word, none when low > high
       int high;
     } rm_reg_t;
 
@@ -123,8 +123,8 @@
       rm_add(RmCommit, "COMMIT", RmWriteOnly, 32'h1, 32'h0);
       rm_add(16'h010, "WIN_LENGTH", RmShadow, 32'h1FF, 256, 1, 256);
       rm_add(16'h014, "STEP_PERIOD", RmShadow, 32'h3FF, 96, 72, 1023);
-      rm_add(16'h018, "HIT_LATENCY", RmShadow, 32'h3FF, 96);
-      rm_add(16'h01C, "RELEASE_DELAY", RmShadow, 32'hFFF, 384);
+      rm_add(16'h018, "HIT_LATENCY", RmShadow, 32'h3FF, 96, 0, 1023);
+      rm_add(16'h01C, "RELEASE_DELAY", RmShadow, 32'hFFF, 384, 0, 4095);
       rm_add(16'h020, "L1_CFG", RmShadow, 32'hFFF, 32'hC0);
       rm_add(16'h024, "L1_THR", RmShadow, 32'h7FFF, 1024, 1, 32767);
       rm_add(16'h028, "L2_CFG", RmShadow, 32'h1FFF, 32'hC0);
@@ -134,7 +134,7 @@
       rm_add(16'h038, "CLASS_THR", RmShadow, 32'hFFFF, 32'h1000);
       rm_add(16'h03C, "TRIG_CLASS_MASK", RmShadow, 32'hFFFF, 32'hFFFF);
       rm_add(16'h040, "TRIG_LOGIT_THR", RmShadow, 32'hFFFF, 32'h0);
-      rm_add(16'h044, "TRIG_LATENCY", RmShadow, 32'h3FF, 0);
+      rm_add(16'h044, "TRIG_LATENCY", RmShadow, 32'h3FF, 0, 0, 1023);
       rm_add(16'h048, "SHED_INPUTS", RmShadow, 32'h1FF, 40);
       rm_add(16'h04C, "SHED_SPIKES1", RmShadow, 32'hFF, 16);
       rm_add(16'h050, "SHED_SPIKES2", RmShadow, 32'h7F, 8);
@@ -412,7 +412,7 @@
       string what = rm_what;
       rm_reg_t r = rm_map[index];
       bit [31:0] field = data & r.fields;
-      bit refused = r.low <= r.high && (int'(field) < r.low || int'(field) > r.high);
+      bit refused = r.low <= r.high && (longint'(data) < r.low || longint'(data) > r.high);
       string label = $sformatf("%s %s 0x%08h", rm_name[r.addr], what, data);
       if (r.access == RmShadow) begin
         rm_what = {"ahead of ", label};
@@ -453,6 +453,11 @@
         values.push_back(32'(r.low));
         values.push_back(32'(r.high));
         values.push_back(32'(r.high + 1));
+
+        // A numeric shadow refuses every bit above its field, also where the field is in range
+        for (int b = 0; b < 32; b++) if (!r.fields[b]) values.push_back(r.reset | 32'h1 << b);
+        values.push_back(-r.reset);
+        values.push_back(32'hFFFF_FFFF);
       end
       foreach (values[i]) begin
         rm_what = "walk";
@@ -548,7 +553,7 @@
         end
       end
       if (!refused) begin
-        if (command == 1 && table_sel == 0) waits = 3;
+        if (table_sel == 2 || (command == 1 && table_sel == 0)) waits = 3;
         else if (command == 2 && table_sel == 1) waits = 4;
         else waits = 2;
       end
@@ -973,6 +978,10 @@
       rm_commit(1);
       rm_what = "refused shadow write with commit pending";
       rm_write(RmWinLength, 0, 1);
+      rm_what = "shadow write above the field with commit pending";
+      rm_write(RmWinLength, 32'h200 | 16, 1);
+      rm_what = "negative threshold with commit pending";
+      rm_write(16'h024, 32'hFFFF_FC00, 1);
       rm_what = "partial shadow write with commit pending";
       rm_write(RmWinLength, 16, 1, 4'h7);
       rm_what = "live register with commit pending";
@@ -1321,8 +1330,6 @@
       release_delay = RmDelay;
     endtask
 
-    // The stimulus log carries no PSTRB, so the model takes these writes for COMMITs that it
-    // would accept, and they run in a test of their own
     task test_regmap_commit_strobe();
       rm_build_map();
       rm_reset_state();
