@@ -134,10 +134,13 @@ module cb_tb_cover
   // ==========================================================================
   // WINDOW TRACKER
   // ==========================================================================
-  // Starts refused for a live tag or a full parameter queue are taken as accepted here, so the
-  // tracker can lose step with the engine after such a start until the next one is accepted.
+  // The live tag and the full queue are judged from the newest window and the last STATUS read,
+  // so the tracker can lose step with the engine after such a start until the next one is
+  // accepted.
   logic start_refused;
   logic start_accepted;
+  logic start_pending;
+  logic queue_empty;
   logic open;
   logic [TagW-1:0] tag;
   int   t0;
@@ -155,7 +158,8 @@ module cb_tb_cover
 
   assign start_refused = window_start && (open || pause || now < InitCycles ||
                                           (window_tag == tag && now < tseal_last) ||
-                                          (commit_pending && pq_used_seen == PqDepth));
+                                          (start_pending && pq_used_seen == PqDepth) ||
+                                          (!start_pending && queue_empty));
   assign start_accepted = window_start && !start_refused;
 
   always_ff @(posedge clk) begin
@@ -217,6 +221,20 @@ module cb_tb_cover
     if (!rst_n) commit_pending <= 1'b1;
     else if (apb_write && paddr == 16'h00C && pwdata[0]) commit_pending <= 1'b1;
     else if (start_accepted) commit_pending <= 1'b0;
+  end
+
+  // Pending for the refusal reasons, also withdrawn by an accepted shadow write. The queue is
+  // empty until the first start with a commit, because the newest entry is never freed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending <= 1'b1;
+      queue_empty   <= 1'b1;
+    end else begin
+      if (apb_write && paddr == 16'h00C && pwdata[0]) start_pending <= 1'b1;
+      else if (apb_write && paddr >= 16'h010 && paddr <= 16'h050) start_pending <= 1'b0;
+      else if (start_accepted) start_pending <= 1'b0;
+      if (start_accepted && start_pending) queue_empty <= 1'b0;
+    end
   end
 
   // ==========================================================================
@@ -444,8 +462,10 @@ module cb_tb_cover
   c_refused_init: cover property (window_start && now < InitCycles);
   c_refused_live_tag: cover property (window_start && !open && !pause && now >= InitCycles &&
                                       window_tag == tag && now < tseal_last);
-  c_refused_queue_full: cover property (window_start && commit_pending &&
+  c_refused_queue_full: cover property (window_start && start_pending &&
                                         pq_used_seen == PqDepth);
+  c_refused_no_set: cover property (window_start && !start_pending && queue_empty && !open &&
+                                    !pause && now >= InitCycles);
 
   // Errors of several cores or compares between two reads
   c_scrub_sec_and_ded: cover property (apb_read && paddr == 16'h080 && prdata[0] && prdata[11]);
