@@ -378,3 +378,239 @@
       check(first + cycles - step_end <= hold_tail(), $sformatf(
             "port 0 run ends %0d cycles after E(G - 37)", first + cycles - step_end));
     endfunction
+
+    // ========================================================================
+    // RELEASE CREDIT UNDER DENSE TRAFFIC
+    // ========================================================================
+    localparam int CreditHighLatency = 1023;
+    localparam int CreditHighSteps = 20;
+    localparam int CreditDenseSteps = 64;
+    localparam int CreditFullBatch = 3;
+    localparam int CreditLane = 1;
+    localparam int CreditTailPeriod = 96;
+    localparam int CreditTailSteps = 16;
+    localparam int CreditTailWindows = 2;
+    localparam int CreditSpare = 8;  // cycles of a step without a hit on a port
+
+    int credit_latency[$];  // HIT_LATENCY of each window
+    bit credit_batch[$];  // window whose steps share the timer seal of the window before
+    int credit_offset;  // RELEASE_DELAY less its HL_eff minimum
+    bit credit_fan_in;
+    int credit_dense_windows;
+    int credit_dense_gsns;
+
+    // HL_eff of the next window from every window queued so far
+    function int credit_effective(int latency);
+      int next_gsn = 0;
+      int effective = latency;
+      foreach (win_last[w]) next_gsn += win_last[w] + 1;
+      foreach (win_last[w]) begin
+        int last_gsn = -1;
+        for (int v = 0; v <= w; v++) last_gsn += win_last[v] + 1;
+        if (credit_latency[w] - 3 * (next_gsn - last_gsn) > effective) begin
+          effective = credit_latency[w] - 3 * (next_gsn - last_gsn);
+        end
+      end
+      return effective;
+    endfunction
+
+    // Steps of a timer seal after the last step of a high-latency window. At full size the model
+    // counts every step of such a seal in the pool from the seal on, and with more than three of
+    // them and the backlog of an 82-cycle step it passes 1024 events and checks the run in part.
+    function int credit_batch_steps(int step_period);
+      int longest = CreditHighLatency / step_period;
+      if (ch_per_port == ChPerPortFull && longest > CreditFullBatch) return CreditFullBatch;
+      return longest;
+    endfunction
+
+    // Amplitudes change with every step and round, so no hit repeats the one before it on its
+    // channel
+    function int credit_amp(int port, int ch, int gsn, int round);
+      return 15 + (7 * ch + 5 * port + 3 * gsn + 11 * round) % 41;
+    endfunction
+
+    // Hits of one port and step, one per cycle from start, every channel once and then
+    // pile-up rounds until count
+    function void credit_port_hits(int port, int tag, int step, int gsn, int start, int count);
+      for (int i = 0; i < count; i++) begin
+        int ch = i % ch_per_port;
+        dig[port].push(start + i, hit_word(tag, port * ch_per_port + ch, step,
+                                           credit_amp(port, ch, gsn, i / ch_per_port)));
+      end
+    endfunction
+
+    // Ports 1 and up hit from the first cycle a step takes hits, one hit per cycle, so they seal
+    // each step as the next one begins. Port 0 hits every channel of a high-latency step in the
+    // cycles up to its timer seal, the last hit one cycle before it, and stays silent in a
+    // batched step, whose hits could only arrive after the shared seal. Every port leaves
+    // CreditSpare cycles of a step without a hit, so that these tests depend on the release
+    // schedule and not on the intake rate.
+    function void credit_window_hits(int tag, int t0, int first_gsn, bit batched);
+      int count = period - CreditSpare;
+      for (int s = 0; s < length; s++) begin
+        int seal = t0 + (s + 1) * period + hit_latency;
+        for (int p = 1; p < num_ports; p++) begin
+          credit_port_hits(p, tag, s, first_gsn + s, t0 + s * period + (s == 0), count);
+        end
+        if (!batched) credit_port_hits(0, tag, s, first_gsn + s, seal - count, count);
+      end
+    endfunction
+
+    task credit_open(bit batched);
+      int t0;
+      int tag;
+      int expected_t0 = next_window;
+      tag = queue_window(release_delay, t0);
+      check(t0 == expected_t0, $sformatf("window %0d opens in cycle %0d, %0d after the one before",
+                                         win_t0.size() - 1, t0, t0 - expected_t0));
+      credit_latency.push_back(hit_latency);
+      credit_batch.push_back(batched);
+      credit_window_hits(tag, t0, credit_dense_gsns, batched);
+      credit_dense_gsns += length;
+      credit_dense_windows++;
+    endtask
+
+    task credit_next(int len, int step_period, int latency);
+      wait_window_started();
+      set_front_end(len, step_period, latency,
+                    release_minimum(credit_effective(latency)) + credit_offset);
+      commit();
+    endtask
+
+    // High-latency windows at P alternate with windows whose steps the timer seals together with
+    // the last high-latency step, every window at its HL_eff minimum plus the offset. The fan-in
+    // map sends channel i of every port to input i of one lane, so that lane flushes a full step
+    // from every partial table while the sequencer sees one lane of events. Without it every port
+    // fills its own lane.
+    task test_credit(int step_period, bit fan_in, int offset);
+      bit [31:0] steps;
+      bit [31:0] late_hits;
+      int batch = credit_batch_steps(step_period);
+      int low_latency = CreditHighLatency - batch * step_period;
+      int cycles = (CreditDenseSteps + CreditHighSteps + batch - 1) / (CreditHighSteps + batch);
+      credit_fan_in = fan_in;
+      credit_offset = offset;
+      if (fan_in) begin
+        for (int p = 0; p < num_ports; p++) begin
+          for (int ch = 0; ch < ch_per_port; ch++) begin
+            chan_input[p*ch_per_port+ch] = CreditLane * ch_per_port + ch;
+          end
+        end
+      end
+      short_period_bring_up(CreditHighSteps, step_period, CreditHighLatency,
+                            release_minimum(CreditHighLatency) + offset, .quiet_layer1(1),
+                            .mask_off(1));
+      $display("CREDIT P %0d, %0d cycles of %0d + %0d steps, HIT_LATENCY %0d then %0d, offset %0d",
+               step_period, cycles, CreditHighSteps, batch, CreditHighLatency, low_latency,
+               offset);
+
+      for (int c = 0; c < cycles; c++) begin
+        if (c > 0) credit_next(CreditHighSteps, step_period, CreditHighLatency);
+        credit_open(0);
+        credit_next(batch, step_period, low_latency);
+        credit_open(1);
+      end
+
+      // A drained STEPS read lets the model check the tail windows in full after a run below
+      // the minimum
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == credit_dense_gsns, $sformatf("STEPS %0d after the dense run, expected %0d",
+                                                   steps, credit_dense_gsns));
+      apb.get(counter_addr("REJ_TIMESTAMP"), late_hits);
+      check(late_hits == 0, $sformatf("%0d hits of the dense run rejected by timestamp",
+                                      late_hits));
+      pattern = PatShower;
+      shower.kind = ShowerNarrow;
+      shower.peak = 220;
+      shower.noise_permille = 20;
+      for (int w = 0; w < CreditTailWindows; w++) begin
+        wait_window_started();
+        set_front_end(CreditTailSteps, CreditTailPeriod, QueueLowLatency,
+                      release_minimum(credit_effective(QueueLowLatency)));
+        commit();
+        queue_delay.push_back(release_delay);
+        credit_latency.push_back(hit_latency);
+        credit_batch.push_back(0);
+        void'(window());
+      end
+
+      expect_nonzero = '{"BINNED"};
+      if (offset < 0) begin
+        measure_ready = 1;
+        ready_limit = hold_bound(release_minimum(CreditHighLatency), step_period,
+                                 short_caps_sum(), 1);
+      end else begin
+        check_ready_bound = 1;
+      end
+    endtask
+
+    // Input events that a dense step of the window puts on the bus, before shedding
+    function int credit_step_events(bit batched);
+      if (credit_fan_in) return ch_per_port;
+      return (batched ? num_ports - 1 : num_ports) * ch_per_port;
+    endfunction
+
+    // Lines of the model's expectation that mark a region it checks only in part
+    function int credit_partial_lines();
+      int fd;
+      int found = 0;
+      string line;
+      fd = $fopen(expect_path, "r");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot read %s", expect_path));
+        return -1;
+      end
+      while ($fgets(line, fd) > 0) begin
+        if (line.substr(0, 4) == "SKIP " || line.substr(0, 8) == "CNTRANGE ") found++;
+      end
+      $fclose(fd);
+      return found;
+    endfunction
+
+    function void credit_end_checks();
+      int late = late_starts();
+      int dense_unshed = 0;
+      int dense_full = 0;
+      int shed = 0;
+      void'(hold_run_summary());
+      foreach (hooks.step_gsn[i]) begin
+        int first = 0;
+        int w = 0;
+        if (hooks.step_gsn[i] >= credit_dense_gsns) continue;
+        while (w < credit_dense_windows && hooks.step_gsn[i] > first + win_last[w]) begin
+          first += win_last[w] + 1;
+          w++;
+        end
+        if (hooks.step_shed[i]) begin
+          shed++;
+          continue;
+        end
+        dense_unshed++;
+        if (hooks.step_counts[i][0] == credit_step_events(credit_batch[w])) dense_full++;
+      end
+      $display("CREDIT %0d dense steps, %0d shed, %0d of %0d unshed with every input event",
+               credit_dense_gsns, shed, dense_full, dense_unshed);
+      $display("CREDIT %0d steps started after their release cycle, RELEASE_MISS %0d", late,
+               obs_cnt["RELEASE_MISS"]);
+      check(credit_dense_gsns >= CreditDenseSteps, $sformatf(
+            "%0d dense steps, below %0d", credit_dense_gsns, CreditDenseSteps));
+      check(dense_full == dense_unshed && dense_unshed > 0, $sformatf(
+            "%0d of %0d unshed dense steps carry every input event", dense_full, dense_unshed));
+      check(obs_cnt["WIN_REFUSED"] == 0, $sformatf("WIN_REFUSED %0d", obs_cnt["WIN_REFUSED"]));
+      check(obs_cnt["RELEASE_MISS"] >= late, $sformatf(
+            "RELEASE_MISS %0d, but %0d steps started after their release cycle",
+            obs_cnt["RELEASE_MISS"], late));
+      if (credit_offset < 0) return;
+
+      // At the minimum every release is on time and no pool stalls, and the model must have
+      // checked the whole run
+      check(obs_cnt["RELEASE_MISS"] == 0 && obs_cnt["POOL_STALL"] == 0, $sformatf(
+            "RELEASE_MISS %0d POOL_STALL %0d at the HL_eff minimum", obs_cnt["RELEASE_MISS"],
+            obs_cnt["POOL_STALL"]));
+      if (pass == 2) begin
+        int partial = credit_partial_lines();
+        check(partial == 0, $sformatf("the model checks the run in part (%0d region lines)",
+                                      partial));
+      end
+    endfunction

@@ -731,6 +731,12 @@ package cb_tb_tests_pkg;
         "hold_one_set_backlog": test_hold_one_set_backlog();
         "hold_small_drop": test_hold_small_drop();
         "hold_drop_late_end": test_hold_drop_late_end();
+        "credit_dense_72": test_credit(72, 1, 0);
+        "credit_dense_72_below": test_credit(72, 1, -1);
+        "credit_dense_73": test_credit(73, 1, 0);
+        "credit_dense_73_below": test_credit(73, 1, -1);
+        "credit_lanes_288": test_credit(288, 0, 0);
+        "credit_lanes_288_below": test_credit(288, 0, -1);
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
@@ -3280,6 +3286,9 @@ package cb_tb_tests_pkg;
         "hold_small_drop": small_drop_end_checks();
         "skew_latency_rise_miss": rise_miss_end_checks();
         "hold_drop_late_end": late_end_checks();
+        "credit_dense_72", "credit_dense_72_below", "credit_dense_73", "credit_dense_73_below",
+            "credit_lanes_288", "credit_lanes_288_below":
+        credit_end_checks();
         default: ;
       endcase
     endtask
