@@ -128,6 +128,7 @@ TESTS = [
     ("credit_dense_73_below", 185, 300000),
     ("credit_lanes_288", 186, 300000),
     ("credit_lanes_288_below", 187, 300000),
+    ("seal_rate_early_port", 188, 200000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
@@ -164,7 +165,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
                "membrane_two_flips_one_step", "commit_caps_mixed_periods",
                "credit_dense_72", "credit_dense_72_below", "credit_dense_73",
-               "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below"]
+               "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
+               "seal_rate_early_port"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

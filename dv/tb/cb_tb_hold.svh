@@ -444,7 +444,7 @@
     // cycles up to its timer seal, the last hit one cycle before it, and stays silent in a
     // batched step, whose hits could only arrive after the shared seal. Every port leaves
     // CreditSpare cycles of a step without a hit, so that these tests depend on the release
-    // schedule and not on the intake rate.
+    // schedule and not on the intake rate, which seal_rate_early_port checks.
     function void credit_window_hits(int tag, int t0, int first_gsn, bit batched);
       int count = period - CreditSpare;
       for (int s = 0; s < length; s++) begin
@@ -613,4 +613,36 @@
         check(partial == 0, $sformatf("the model checks the run in part (%0d region lines)",
                                       partial));
       end
+    endfunction
+
+    // ========================================================================
+    // INTAKE RATE OF AN EARLY PORT
+    // ========================================================================
+    localparam int RateSteps = 64;
+    localparam int RateSpare = 4;
+
+    // Port 0 hits every channel and then piles up, one hit per cycle from the first cycle of each
+    // step, and leaves RateSpare cycles of the step free. A seal holds the conditioner for three
+    // cycles, so the FIFO never holds more than the seal's hits and the ones in the checks, and
+    // hit_ready must stay high on every port.
+    task test_seal_rate();
+      int t0;
+      int tag;
+      short_period_bring_up(RateSteps, QueuePeriod, QueueLowLatency,
+                            release_minimum(QueueLowLatency), .quiet_layer1(1), .mask_off(1));
+      tag = open_window(t0);
+      for (int s = 0; s < length; s++) begin
+        credit_port_hits(0, tag, s, s, t0 + s * period + (s == 0), period - RateSpare);
+      end
+      measure_ready = 1;
+      ready_limit = 0;
+    endtask
+
+    function void seal_rate_end_checks();
+      int runs = 0;
+      foreach (ready_run_port[r]) if (ready_run_port[r] == 0) runs++;
+      $display("RATE port 0: %0d hits per step of %0d cycles, %0d hit_ready low runs, longest %0d",
+               QueuePeriod - RateSpare, QueuePeriod, runs, ready_low_max[0]);
+      check(obs_cnt["REJ_TIMESTAMP"] == 0, $sformatf("%0d hits rejected by timestamp",
+                                                     obs_cnt["REJ_TIMESTAMP"]));
     endfunction

@@ -737,6 +737,7 @@ package cb_tb_tests_pkg;
         "credit_dense_73_below": test_credit(73, 1, -1);
         "credit_lanes_288": test_credit(288, 0, 0);
         "credit_lanes_288_below": test_credit(288, 0, -1);
+        "seal_rate_early_port": test_seal_rate();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
@@ -3289,6 +3290,7 @@ package cb_tb_tests_pkg;
         "credit_dense_72", "credit_dense_72_below", "credit_dense_73", "credit_dense_73_below",
             "credit_lanes_288", "credit_lanes_288_below":
         credit_end_checks();
+        "seal_rate_early_port": seal_rate_end_checks();
         default: ;
       endcase
     endtask
