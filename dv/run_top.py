@@ -129,6 +129,7 @@ TESTS = [
     ("credit_lanes_288", 186, 300000),
     ("credit_lanes_288_below", 187, 300000),
     ("seal_rate_early_port", 188, 200000),
+    ("credit_long_batch_72", 189, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),

@@ -396,6 +396,7 @@
     bit credit_batch[$];  // window whose steps share the timer seal of the window before
     int credit_offset;  // RELEASE_DELAY less its HL_eff minimum
     bit credit_fan_in;
+    bit credit_long;  // batches as long as the high latency allows, at full size too
     int credit_dense_windows;
     int credit_dense_gsns;
 
@@ -419,6 +420,7 @@
     // them and the backlog of an 82-cycle step it passes 1024 events and checks the run in part.
     function int credit_batch_steps(int step_period);
       int longest = CreditHighLatency / step_period;
+      if (credit_long) return longest;
       if (ch_per_port == ChPerPortFull && longest > CreditFullBatch) return CreditFullBatch;
       return longest;
     endfunction
@@ -482,14 +484,18 @@
     // map sends channel i of every port to input i of one lane, so that lane flushes a full step
     // from every partial table while the sequencer sees one lane of events. Without it every port
     // fills its own lane.
-    task test_credit(int step_period, bit fan_in, int offset);
+    task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0);
       bit [31:0] steps;
       bit [31:0] late_hits;
-      int batch = credit_batch_steps(step_period);
-      int low_latency = CreditHighLatency - batch * step_period;
-      int cycles = (CreditDenseSteps + CreditHighSteps + batch - 1) / (CreditHighSteps + batch);
+      int batch;
+      int low_latency;
+      int cycles;
       credit_fan_in = fan_in;
       credit_offset = offset;
+      credit_long = long_batch;
+      batch = credit_batch_steps(step_period);
+      low_latency = CreditHighLatency - batch * step_period;
+      cycles = (CreditDenseSteps + CreditHighSteps + batch - 1) / (CreditHighSteps + batch);
       if (fan_in) begin
         for (int p = 0; p < num_ports; p++) begin
           for (int ch = 0; ch < ch_per_port; ch++) begin
@@ -551,6 +557,32 @@
       return (batched ? num_ports - 1 : num_ports) * ch_per_port;
     endfunction
 
+    // Most steps that can wait in the descriptor queue at once, each counted from its T_end to
+    // its start
+    function int credit_queue_bound();
+      int changes[int];
+      int first = 0;
+      int held = 0;
+      int most = 0;
+      foreach (win_last[w]) begin
+        for (int s = 0; s <= win_last[w]; s++) begin
+          int index = step_index(first + s);
+          int t_end = win_t0[w] + (s + 1) * win_period[w];
+          if (index < 0) continue;
+          if (!changes.exists(t_end)) changes[t_end] = 0;
+          if (!changes.exists(hooks.step_start[index])) changes[hooks.step_start[index]] = 0;
+          changes[t_end]++;
+          changes[hooks.step_start[index]]--;
+        end
+        first += win_last[w] + 1;
+      end
+      foreach (changes[cycle]) begin
+        held += changes[cycle];
+        if (held > most) most = held;
+      end
+      return most;
+    endfunction
+
     // Lines of the model's expectation that mark a region it checks only in part
     function int credit_partial_lines();
       int fd;
@@ -602,6 +634,21 @@
             "RELEASE_MISS %0d, but %0d steps started after their release cycle",
             obs_cnt["RELEASE_MISS"], late));
       if (credit_offset < 0) return;
+
+      // A long batch passes the model's pool count, so the model checks the run in part. At the
+      // minimum and with a descriptor queue that cannot fill, only a pool stall past a release
+      // cycle can then delay a release.
+      if (credit_long) begin
+        int queue = credit_queue_bound();
+        $display("CREDIT at most %0d steps between T_end and start, descriptor queue %0d", queue,
+                 DescDepth);
+        check(queue < DescDepth, $sformatf(
+              "%0d steps can wait for their start, the descriptor queue can fill", queue));
+        check(obs_cnt["POOL_STALL"] > 0 || obs_cnt["RELEASE_MISS"] == 0 && late == 0, $sformatf(
+              "RELEASE_MISS %0d and %0d late starts at the HL_eff minimum without a pool stall",
+              obs_cnt["RELEASE_MISS"], late));
+        return;
+      end
 
       // At the minimum every release is on time and no pool stalls, and the model must have
       // checked the whole run
