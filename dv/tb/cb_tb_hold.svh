@@ -386,6 +386,7 @@
     localparam int CreditHighSteps = 20;
     localparam int CreditDenseSteps = 64;
     localparam int CreditFullBatch = 3;
+    localparam int CreditChainWindows = 2;  // one-step windows, each with an entry of its own
     localparam int CreditLane = 1;
     localparam int CreditTailPeriod = 96;
     localparam int CreditTailSteps = 16;
@@ -484,7 +485,8 @@
     // map sends channel i of every port to input i of one lane, so that lane flushes a full step
     // from every partial table while the sequencer sees one lane of events. Without it every port
     // fills its own lane.
-    task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0);
+    task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0,
+                     bit chain = 0);
       bit [31:0] steps;
       bit [31:0] late_hits;
       int batch;
@@ -493,7 +495,7 @@
       credit_fan_in = fan_in;
       credit_offset = offset;
       credit_long = long_batch;
-      batch = credit_batch_steps(step_period);
+      batch = chain ? CreditChainWindows : credit_batch_steps(step_period);
       low_latency = CreditHighLatency - batch * step_period;
       cycles = (CreditDenseSteps + CreditHighSteps + batch - 1) / (CreditHighSteps + batch);
       if (fan_in) begin
@@ -513,8 +515,18 @@
       for (int c = 0; c < cycles; c++) begin
         if (c > 0) credit_next(CreditHighSteps, step_period, CreditHighLatency);
         credit_open(0);
-        credit_next(batch, step_period, low_latency);
-        credit_open(1);
+        if (!chain) begin
+          credit_next(batch, step_period, low_latency);
+          credit_open(1);
+        end
+
+        // Each one-step window has HL_eff three cycles below the window before, so every step of
+        // the seal is released 69 cycles after the one before. A third such window would need a
+        // fifth parameter entry before the next high-latency window can start.
+        for (int k = 0; chain && k < batch; k++) begin
+          credit_next(1, step_period, low_latency);
+          credit_open(1);
+        end
       end
 
       // A drained STEPS read lets the model check the tail windows in full after a run below
