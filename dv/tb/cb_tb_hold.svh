@@ -387,6 +387,7 @@
     localparam int CreditDenseSteps = 64;
     localparam int CreditFullBatch = 3;
     localparam int CreditChainWindows = 2;  // one-step windows, each with an entry of its own
+    localparam int CreditChainHighSteps = 40;
     localparam int CreditLane = 1;
     localparam int CreditTailPeriod = 96;
     localparam int CreditTailSteps = 16;
@@ -491,13 +492,16 @@
       bit [31:0] late_hits;
       int batch;
       int low_latency;
+      int high_steps = chain ? CreditChainHighSteps : CreditHighSteps;
       int cycles;
+      // +credit_offset moves every RELEASE_DELAY further below the minimum, to measure the margin
+      void'($value$plusargs("credit_offset=%d", offset));
       credit_fan_in = fan_in;
       credit_offset = offset;
       credit_long = long_batch;
       batch = chain ? CreditChainWindows : credit_batch_steps(step_period);
       low_latency = CreditHighLatency - batch * step_period;
-      cycles = (CreditDenseSteps + CreditHighSteps + batch - 1) / (CreditHighSteps + batch);
+      cycles = (CreditDenseSteps + high_steps + batch - 1) / (high_steps + batch);
       if (fan_in) begin
         for (int p = 0; p < num_ports; p++) begin
           for (int ch = 0; ch < ch_per_port; ch++) begin
@@ -505,15 +509,15 @@
           end
         end
       end
-      short_period_bring_up(CreditHighSteps, step_period, CreditHighLatency,
+      short_period_bring_up(high_steps, step_period, CreditHighLatency,
                             release_minimum(CreditHighLatency) + offset, .quiet_layer1(1),
                             .mask_off(1));
       $display("CREDIT P %0d, %0d cycles of %0d + %0d steps, HIT_LATENCY %0d then %0d, offset %0d",
-               step_period, cycles, CreditHighSteps, batch, CreditHighLatency, low_latency,
+               step_period, cycles, high_steps, batch, CreditHighLatency, low_latency,
                offset);
 
       for (int c = 0; c < cycles; c++) begin
-        if (c > 0) credit_next(CreditHighSteps, step_period, CreditHighLatency);
+        if (c > 0) credit_next(high_steps, step_period, CreditHighLatency);
         credit_open(0);
         if (!chain) begin
           credit_next(batch, step_period, low_latency);
@@ -522,7 +526,9 @@
 
         // Each one-step window has HL_eff three cycles below the window before, so every step of
         // the seal is released 69 cycles after the one before. A third such window would need a
-        // fifth parameter entry before the next high-latency window can start.
+        // fifth parameter entry before the next high-latency window can start. The high-latency
+        // windows are longer here, so that the records of the one-step windows, which come out
+        // behind the backlog of the 82-cycle steps, are done before the next two need entries.
         for (int k = 0; chain && k < batch; k++) begin
           credit_next(1, step_period, low_latency);
           credit_open(1);
