@@ -132,6 +132,8 @@ TESTS = [
     ("credit_long_batch_72", 189, 300000),
     ("credit_chain_72", 191, 300000),
     ("credit_chain_72_below", 192, 300000),
+    ("credit_chain_72_margin", 193, 300000),
+    ("credit_lanes_288_margin", 194, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
@@ -169,7 +171,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "membrane_two_flips_one_step", "commit_caps_mixed_periods",
                "credit_dense_72", "credit_dense_72_below", "credit_dense_73",
                "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
-               "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below"]
+               "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",
+               "credit_chain_72_margin", "credit_lanes_288_margin"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -393,6 +393,8 @@
     localparam int CreditTailSteps = 16;
     localparam int CreditTailWindows = 2;
     localparam int CreditSpare = 8;  // cycles of a step without a hit on a port
+    localparam int CreditQueueSlack = 12;  // from the queue bound after a seal to the minimum
+    localparam int CreditMarginOffset = 1 - CreditQueueSlack;
 
     int credit_latency[$];  // HIT_LATENCY of each window
     bit credit_batch[$];  // window whose steps share the timer seal of the window before
@@ -651,6 +653,15 @@
       check(obs_cnt["RELEASE_MISS"] >= late, $sformatf(
             "RELEASE_MISS %0d, but %0d steps started after their release cycle",
             obs_cnt["RELEASE_MISS"], late));
+
+      // A step of a timer seal is queued within 4 * ChPerPort + 20 + j * (ChPerPort + 5) cycles
+      // of the seal and released no earlier than CreditQueueSlack cycles after that at the
+      // minimum, so a delay fewer cycles below it still finds every step complete
+      if (credit_offset < 0 && credit_offset > -CreditQueueSlack) begin
+        check(obs_cnt["RELEASE_MISS"] == 0, $sformatf(
+              "RELEASE_MISS %0d with RELEASE_DELAY %0d below the minimum, within the queue bound",
+              obs_cnt["RELEASE_MISS"], -credit_offset));
+      end
       if (credit_offset < 0) return;
 
       // A long batch passes the model's pool count, so the model checks the run in part. At the

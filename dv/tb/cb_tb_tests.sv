@@ -740,6 +740,8 @@ package cb_tb_tests_pkg;
         "credit_long_batch_72": test_credit(72, 1, 0, 1);
         "credit_chain_72": test_credit(72, 1, 0, 0, 1);
         "credit_chain_72_below": test_credit(72, 1, -1, 0, 1);
+        "credit_chain_72_margin": test_credit(72, 1, CreditMarginOffset, 0, 1);
+        "credit_lanes_288_margin": test_credit(288, 0, CreditMarginOffset);
         "seal_rate_early_port": test_seal_rate();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
@@ -3292,7 +3294,8 @@ package cb_tb_tests_pkg;
         "hold_drop_late_end": late_end_checks();
         "credit_dense_72", "credit_dense_72_below", "credit_dense_73", "credit_dense_73_below",
             "credit_lanes_288", "credit_lanes_288_below", "credit_long_batch_72",
-            "credit_chain_72", "credit_chain_72_below":
+            "credit_chain_72", "credit_chain_72_below", "credit_chain_72_margin",
+            "credit_lanes_288_margin":
         credit_end_checks();
         "seal_rate_early_port": seal_rate_end_checks();
         default: ;
