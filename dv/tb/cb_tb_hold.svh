@@ -484,10 +484,11 @@
     endtask
 
     // High-latency windows at P alternate with windows whose steps the timer seals together with
-    // the last high-latency step, every window at its HL_eff minimum plus the offset. The fan-in
-    // map sends channel i of every port to input i of one lane, so that lane flushes a full step
-    // from every partial table while the sequencer sees one lane of events. Without it every port
-    // fills its own lane.
+    // the last high-latency step, every window at its HL_eff minimum plus the offset. The batch is
+    // one window of several steps, or with chain two one-step windows of their own parameter
+    // sets. The fan-in map sends channel i of every port to input i of one lane, so that lane
+    // flushes a full step from every partial table while the sequencer sees one lane of events.
+    // Without it every port fills its own lane.
     task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0,
                      bit chain = 0);
       bit [31:0] steps;
@@ -496,7 +497,8 @@
       int low_latency;
       int high_steps = chain ? CreditChainHighSteps : CreditHighSteps;
       int cycles;
-      // +credit_offset moves every RELEASE_DELAY further below the minimum, to measure the margin
+
+      // +credit_offset replaces the offset, so the margin can be measured below the minimum
       void'($value$plusargs("credit_offset=%d", offset));
       credit_fan_in = fan_in;
       credit_offset = offset;
