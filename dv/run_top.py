@@ -122,6 +122,18 @@ TESTS = [
     ("hold_one_set_backlog", 158, 300000),
     ("hold_small_drop", 159, 300000),
     ("hold_drop_late_end", 160, 300000),
+    ("credit_dense_72", 182, 300000),
+    ("credit_dense_72_below", 183, 300000),
+    ("credit_dense_73", 184, 300000),
+    ("credit_dense_73_below", 185, 300000),
+    ("credit_lanes_288", 186, 300000),
+    ("credit_lanes_288_below", 187, 300000),
+    ("seal_rate_early_port", 188, 200000),
+    ("credit_long_batch_72", 189, 300000),
+    ("credit_chain_72", 191, 300000),
+    ("credit_chain_72_below", 192, 300000),
+    ("credit_chain_72_margin", 193, 300000),
+    ("credit_lanes_288_margin", 194, 300000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
@@ -149,6 +161,15 @@ TESTS = [
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
+    ("credit_chain_72_margin", "full"): "a step sealed alone is queued one cycle later than the "
+                                        "specification's lane bound, so the release minimum "
+                                        "leaves 10 cycles, not 12",
+    ("credit_chain_72_margin", "small"): "as at full size",
+    ("credit_lanes_288_margin", "full"): "as credit_chain_72_margin",
+    ("credit_lanes_288_margin", "small"): "as credit_chain_72_margin",
+    ("seal_rate_early_port", "full"): "a seal costs the port five cycles of intake, while the test "
+                                      "reads the specification as three",
+    ("seal_rate_early_port", "small"): "as at full size",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
@@ -170,7 +191,11 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "scrub_walk_bound", "scrub_multi_core_events", "membrane_flip_between_compares",
                "membrane_two_flips_one_step", "commit_caps_mixed_periods", "random_config",
                "mask_change_at_hit_seal", "start_refused_without_set",
-               "regmap_walk", "regmap_commit_strobe"]
+               "regmap_walk", "regmap_commit_strobe",
+               "credit_dense_72", "credit_dense_72_below", "credit_dense_73",
+               "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
+               "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",
+               "credit_chain_72_margin", "credit_lanes_288_margin"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical
