@@ -23,22 +23,40 @@ package hit_port_model_pkg;
     int amp;
   } cond_work_t;
 
+  typedef struct {
+    int mask_on;
+    int mask_off;
+    int release_steps;
+    int stuck_steps;
+  } mask_settings_t;
+
   // Stuck clears waiting for the seal update of one step
   class clear_rec;
     int step;
     bit channels[];
   endclass
 
+  // Masking settings taken by the seal update of one step and the later ones
+  class settings_rec;
+    int step;
+    mask_settings_t value;
+  endclass
+
+  function automatic bit same_settings(mask_settings_t a, mask_settings_t b);
+    return a.mask_on == b.mask_on && a.mask_off == b.mask_off &&
+        a.release_steps == b.release_steps && a.stuck_steps == b.stuck_steps;
+  endfunction
+
   class hit_model;
     int port;
     int ch_per_port;
 
     // SETTINGS
-    int mask_on = 48;
-    int mask_off = 8;
-    int release_steps = 128;
-    int stuck_steps = 32;
     int clear_depth = 4;  // seal updates that can hold clears
+    int settings_depth = 4;  // seal updates that can hold changed settings
+    mask_settings_t seen;  // register value of the last cycle
+    mask_settings_t settled;  // settings ahead of the oldest held change
+    settings_rec changes[$];
 
     // CHANNEL TABLE
     int pedestal[];
@@ -65,6 +83,14 @@ package hit_port_model_pkg;
     bit had_hit[];
     int first_amp[];
     int masked_in_step;
+
+    // CONDITIONER PROGRESS
+    int last_token;  // newest step whose seal token left in an earlier cycle
+    int update_wait;  // step whose record is out and whose update waits, or -1
+    int clear_merges;
+    int settings_merges;
+    int undetermined;
+    string undetermined_note;
 
     // CHANNEL STATE
     bit history[HistSteps][];
@@ -123,6 +149,13 @@ package hit_port_model_pkg;
       work.delete();
       cond_hold = 0;
       clears.delete();
+      changes.delete();
+      last_token = -1;
+      update_wait = -1;
+      clear_merges = 0;
+      settings_merges = 0;
+      undetermined = 0;
+      undetermined_note = "";
       dup_valid = 0;
       dup_window = 0;
       masked_in_step = 0;
@@ -170,15 +203,121 @@ package hit_port_model_pkg;
       return count;
     endfunction
 
-    // SEAL OF ONE STEP
-    function void seal_step(int gsn);
-      seal_rec rec = new();
-      bit clear_now[];
-      clear_now = new[ch_per_port];
-      if (clears.size() > 0 && clears[0].step == gsn) begin
-        clear_now = clears[0].channels;
-        void'(clears.pop_front());
+    // Settings of the register while the port is in reset
+    function void settings_reset(mask_settings_t value);
+      seen = value;
+      settled = value;
+    endfunction
+
+    function mask_settings_t settings_for(int gsn);
+      mask_settings_t value = settled;
+      foreach (changes[i]) if (changes[i].step <= gsn) value = changes[i].value;
+      return value;
+    endfunction
+
+    // Whether the port still holds an entry for the update of a step: 2 surely, 1 perhaps,
+    // 0 no. The update of a sealed step is applied after the seal token of the step before
+    // has left and before its own token leaves, and the bench cannot see the cycle between.
+    function int held_state(int step);
+      if (step <= last_token) return 0;
+      if (step >= open_step || step > last_token + 1) return 2;
+      return 1;
+    endfunction
+
+    // Whether a new entry finds every place taken. When that hangs on the one update whose
+    // application cannot be seen, the outcome is noted as undetermined.
+    function bit places_taken(int steps[$], int depth, string what);
+      int sure = 0;
+      int perhaps = 0;
+      foreach (steps[i]) begin
+        case (held_state(steps[i]))
+          2: sure++;
+          1: perhaps++;
+          default: ;
+        endcase
       end
+      if (sure < depth && sure + perhaps >= depth) begin
+        undetermined++;
+        if (undetermined_note == "") begin
+          undetermined_note = $sformatf(
+              "%s for step %0d with the update of step %0d perhaps applied", what, open_step,
+              last_token + 1);
+        end
+      end
+      return sure + perhaps >= depth;
+    endfunction
+
+    // Whether a change or clear made now, and seen in the next cycle, could meet four held
+    // updates with the outcome hanging on the update that cannot be seen. One more seal token
+    // can leave before then.
+    function bit entry_risky(int steps[$], int depth);
+      int later = 0;
+      int sure = 0;
+      foreach (steps[i]) begin
+        if (steps[i] > last_token) later++;
+        if (steps[i] > last_token + 2) sure++;
+      end
+      return later >= depth && sure < depth;
+    endfunction
+
+    function bit settings_risky();
+      int steps[$];
+      foreach (changes[i]) steps.push_back(changes[i].step);
+      return entry_risky(steps, settings_depth);
+    endfunction
+
+    function bit clear_risky();
+      int steps[$];
+      foreach (clears[i]) steps.push_back(clears[i].step);
+      return entry_risky(steps, clear_depth);
+    endfunction
+
+    // Register value of this cycle, seen ahead of the seals of the cycle. A change belongs to
+    // the first update sealed from this cycle on.
+    function void settings_seen(mask_settings_t value);
+      int steps[$];
+      settings_rec rec;
+      if (same_settings(value, seen)) return;
+      seen = value;
+      foreach (changes[i]) steps.push_back(changes[i].step);
+      if (changes.size() > 0 && changes[$].step == open_step) begin
+        changes[$].value = value;
+      end else if (places_taken(steps, settings_depth, "settings change")) begin
+        changes[$].step = open_step;
+        changes[$].value = value;
+        settings_merges++;
+      end else begin
+        rec = new();
+        rec.step = open_step;
+        rec.value = value;
+        changes.push_back(rec);
+      end
+    endfunction
+
+    // A software clear waits for the next seal update of the port. Once clear_depth updates
+    // hold clears, a clear for a later update joins the newest entry, which moves to it.
+    function void stuck_clear(int ch);
+      clear_rec rec;
+      int steps[$];
+      foreach (clears[i]) steps.push_back(clears[i].step);
+      if (clears.size() > 0 && clears[$].step == open_step) begin
+        clears[$].channels[ch] = 1;
+      end else if (places_taken(steps, clear_depth, "stuck clear")) begin
+        clears[$].step = open_step;
+        clears[$].channels[ch] = 1;
+        clear_merges++;
+      end else begin
+        rec = new();
+        rec.step = open_step;
+        rec.channels = new[ch_per_port];
+        rec.channels[ch] = 1;
+        clears.push_back(rec);
+      end
+    endfunction
+
+    // SEAL OF ONE STEP, samples and token
+    function void seal_record(int gsn);
+      seal_rec rec = new();
       rec.gsn = gsn;
       rec.masked = masked_in_step;
       for (int ch = 0; ch < ch_per_port; ch++) begin
@@ -189,6 +328,22 @@ package hit_port_model_pkg;
       end
       expected.push_back(rec);
       n_seals++;
+    endfunction
+
+    // SEAL UPDATE OF ONE STEP
+    function void seal_update(int gsn);
+      mask_settings_t active;
+      bit clear_now[];
+      clear_now = new[ch_per_port];
+      while (clears.size() > 0 && clears[0].step <= gsn) begin
+        foreach (clear_now[ch]) clear_now[ch] |= clears[0].channels[ch];
+        void'(clears.pop_front());
+      end
+      active = settings_for(gsn);
+      while (changes.size() > 0 && changes[0].step <= gsn) begin
+        settled = changes[0].value;
+        void'(changes.pop_front());
+      end
 
       for (int ch = 0; ch < ch_per_port; ch++) history[gsn%HistSteps][ch] = occupied[ch];
 
@@ -197,8 +352,8 @@ package hit_port_model_pkg;
         bit same;
         if (auto_mask[ch]) begin
           age[ch]++;
-          if (count <= mask_off && age[ch] >= release_steps) auto_mask[ch] = 0;
-        end else if (mask_on != 0 && count >= mask_on) begin
+          if (count <= active.mask_off && age[ch] >= active.release_steps) auto_mask[ch] = 0;
+        end else if (active.mask_on != 0 && count >= active.mask_on) begin
           auto_mask[ch] = 1;
           age[ch] = 0;
         end
@@ -210,7 +365,7 @@ package hit_port_model_pkg;
           stuck_mask[ch] = 0;
           run[ch] = 0;
         end
-        if (!stuck_mask[ch] && stuck_steps != 0 && run[ch] >= stuck_steps) begin
+        if (!stuck_mask[ch] && active.stuck_steps != 0 && run[ch] >= active.stuck_steps) begin
           stuck_mask[ch] = 1;
           n_stuck_events++;
         end
@@ -235,32 +390,32 @@ package hit_port_model_pkg;
       cond_run();
     endfunction
 
-    // The conditioner takes hits and seals in order unless it is held
+    // The conditioner takes hits and seals in order unless it is held. An update is applied
+    // once the seal token of its step has left, because a later clear or settings change can
+    // still move an entry away from a step whose update the port has not applied.
     function void cond_run();
-      while (!cond_hold && work.size() > 0) begin
+      while (!cond_hold) begin
         cond_work_t item;
+        if (update_wait >= 0) begin
+          if (update_wait > last_token) break;
+          seal_update(update_wait);
+          update_wait = -1;
+        end
+        if (work.size() == 0) break;
         item = work.pop_front();
-        if (item.seal) seal_step(item.gsn);
-        else condition(item.ch, item.amp);
+        if (item.seal) begin
+          seal_record(item.gsn);
+          update_wait = item.gsn;
+        end else begin
+          condition(item.ch, item.amp);
+        end
       end
     endfunction
 
-    // A software clear waits for the next seal update of the port. Once clear_depth updates
-    // hold clears, a clear for a later update joins the newest entry, which moves to it.
-    function void stuck_clear(int ch);
-      clear_rec rec;
-      if (clears.size() > 0 && clears[$].step == open_step) begin
-        clears[$].channels[ch] = 1;
-      end else if (clears.size() >= clear_depth) begin
-        clears[$].step = open_step;
-        clears[$].channels[ch] = 1;
-      end else begin
-        rec = new();
-        rec.step = open_step;
-        rec.channels = new[ch_per_port];
-        rec.channels[ch] = 1;
-        clears.push_back(rec);
-      end
+    // Seal token of a step handed over in this cycle
+    function void token_seen(int gsn);
+      last_token = gsn;
+      cond_run();
     endfunction
 
     // ACCEPTED HIT, judged against the timer of its acceptance cycle

@@ -228,6 +228,7 @@ module tb_hit_port;
       if (hit.ready) fail("hit_ready high in reset");
       timer_reset();
       model.reset();
+      model.settings_reset(settings_of(cfg.glob));
       hit_queue.delete();
       dut_samples.delete();
       d_accepted = 0;
@@ -250,6 +251,7 @@ module tb_hit_port;
       for (int ch = 0; ch < ChPerPort; ch++) begin
         if (cfg.stuck_clear[Port*ChPerPort+ch]) model.stuck_clear(ch);
       end
+      model.settings_seen(settings_of(cfg.glob));
       model.advance_to(int'(timer.seal_ptr));
 
       if (cfg.init_busy && hit.ready) fail("hit_ready high during init");
@@ -353,6 +355,12 @@ module tb_hit_port;
       end
     end
     dut_samples.delete();
+    model.token_seen(rec.gsn);
+  endfunction
+
+  function automatic mask_settings_t settings_of(glob_cfg_t value);
+    return '{int'(value.mask_on), int'(value.mask_off), int'(value.release_steps),
+             int'(value.stuck_steps)};
   endfunction
 
   // ==========================================================================
@@ -467,10 +475,6 @@ module tb_hit_port;
     glob.mask_off = 7'(mask_off);
     glob.release_steps = 16'(release_steps);
     glob.stuck_steps = 8'(stuck_steps);
-    model.mask_on = mask_on;
-    model.mask_off = mask_off;
-    model.release_steps = release_steps;
-    model.stuck_steps = stuck_steps;
   endtask
 
   task automatic do_reset();
@@ -536,12 +540,19 @@ module tb_hit_port;
     end
     check_channel_state();
 
+    // The expected values after such a change cannot be told, so the scenario cannot pass
+    if (model.undetermined != 0) begin
+      fail($sformatf("%0d changes met four held updates undetermined, first a %s",
+                     model.undetermined, model.undetermined_note));
+    end
+
     if (errors == 0) begin
       passed++;
       $display("PASS %s (%0d hits, %0d seals, ready low up to %0d cycles, token delay up to %0d,%s",
                scenario, model.n_accepted, model.n_seals, low_run_max, token_delay_max,
-               $sformatf(" %0d clears merged at a full queue)",
-                         dut.u_conditioner.u_hit_conditioner_chk.limit_merges));
+               $sformatf(" %0d clears merged at a full queue, %0d settings changes merged)",
+                         dut.u_conditioner.u_hit_conditioner_chk.limit_merges,
+                         model.settings_merges));
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", scenario, errors);
