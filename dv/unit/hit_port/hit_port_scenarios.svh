@@ -612,7 +612,280 @@ task automatic sc_clear_limit();
   finish();
 endtask
 
+// ============================================================================
+// MASKING SETTINGS AROUND A SEAL
+// ============================================================================
+typedef enum int {
+  PlanHit,
+  PlanBurst,
+  PlanSettings,
+  PlanHold,
+  PlanClear,
+  PlanCheck
+} plan_action_e;
+
+typedef struct {
+  int cycle;
+  plan_action_e action;
+  int step;
+  int count;
+  mask_settings_t value;
+} plan_event_t;
+
+task automatic apply_settings(mask_settings_t value);
+  set_masking(value.mask_on, value.mask_off, value.release_steps, value.stuck_steps);
+endtask
+
+function automatic plan_event_t plan_at(int cycle, plan_action_e action, int step = 0,
+                                         int count = 0);
+  plan_event_t item;
+  item.cycle = cycle;
+  item.action = action;
+  item.step = step;
+  item.count = count;
+  item.value = '{0, 0, 0, 0};
+  return item;
+endfunction
+
+// Settings between the pulses of one case and during them. Only the one field of the kind
+// differs, and the pulse value changes the probe's mask in the update that uses it.
+function automatic void pulse_settings(int kind, int index, output mask_settings_t idle,
+                                       output mask_settings_t pulse);
+  case (kind)
+    0: idle = '{(index % 2 == 1) ? 100 : 0, 127, 2, 0};
+    1: idle = '{1, 0, 1, 0};
+    2: idle = '{1, 127, 1000, 0};
+    default: idle = '{0, 127, 1, (index % 2 == 1) ? 255 : 0};
+  endcase
+  pulse = idle;
+  case (kind)
+    0: pulse.mask_on = 1;
+    1: pulse.mask_off = 127;
+    2: pulse.release_steps = 1;
+    default: pulse.stuck_steps = 1;
+  endcase
+endfunction
+
+// One probe channel is hit once in every step. Each case changes one setting to its pulse
+// value with a write one cycle before, in or after the cycle that seals step g, and writes
+// the idle value back before the seal of g + 1 (short pulse) or of g + 2 (long pulse).
+// A timer seal or the probe hit of step g + 1 seals g. Mode 0 keeps the conditioner up with
+// its ingest. In mode 1 the sample stream is held from just before the seal of g - lag until
+// 40 cycles after that of g. In mode 2 the window's latency is 1000, and the probe hits of
+// steps g - lag + 1 to g + 1 come in consecutive cycles, each sealing the step before.
+// The stuck kind clears the probe after each pulse.
+task automatic settings_cases(string name, int kind, int mode);
+  localparam int Period = 64;
+  localparam int Probe = 1;
+  localparam int Cases = 12;
+  int latency;
+  int length;
+  int t0;
+  int base;
+  int seal_cycles[$];
+  int hit_offset[$];
+  bit in_burst[$];
+  plan_event_t plan[$];
+  mask_settings_t idle;
+  mask_settings_t pulse;
+
+  start(name);
+  latency = (mode == 2) ? 1000 : 40;
+  pulse_settings(kind, 0, idle, pulse);
+  apply_settings(idle);
+
+  // Plan with cycles counted from the window start
+  base = 2;
+  for (int i = 0; i < Cases; i++) begin
+    int timing;
+    bit hit_seal;
+    bit long_pulse;
+    int lag;
+    int g;
+    int seal_at;
+    int revert_at;
+    plan_event_t item;
+    timing = i % 3 - 1;
+    hit_seal = (mode == 2) || ((i / 3) % 2 == 1);
+    long_pulse = (i / 6) % 2 == 1;
+    lag = (mode == 0) ? 0 : i % 6 + 1;
+    g = base + lag;
+    while (hit_offset.size() < g + 4) begin
+      hit_offset.push_back(hit_seal ? 2 : 44);
+      in_burst.push_back(0);
+    end
+    seal_at = hit_seal ? (g + 1) * Period + 3 : (g + 1) * Period + latency;
+    if (hit_seal) seal_cycles.push_back(seal_at);
+
+    pulse_settings(kind, i, idle, pulse);
+    item = plan_at(base * Period + 10, PlanSettings);
+    item.value = idle;
+    plan.push_back(item);
+    item = plan_at(seal_at + timing, PlanSettings);
+    item.value = pulse;
+    plan.push_back(item);
+    revert_at = seal_at + 30 + (long_pulse ? Period : 0);
+    item = plan_at(revert_at, PlanSettings);
+    item.value = idle;
+    plan.push_back(item);
+    if (kind == 3) plan.push_back(plan_at(revert_at + 5, PlanClear));
+
+    if (mode == 1) begin
+      plan.push_back(plan_at(seal_at - lag * Period - 2, PlanHold, 0, 100));
+      plan.push_back(plan_at(seal_at + 40, PlanHold, 0, 0));
+    end
+    if (mode == 2) begin
+      for (int s = g - lag + 1; s <= g + 1; s++) in_burst[s] = 1;
+      plan.push_back(plan_at(seal_at - lag - 1, PlanBurst, g - lag + 1, lag + 1));
+    end
+    plan.push_back(plan_at((g + 3) * Period + 30, PlanCheck));
+    base = g + 4;
+  end
+  hit_offset.push_back(2);
+  in_burst.push_back(0);
+  length = hit_offset.size();
+  for (int s = 0; s < length; s++) begin
+    if (!in_burst[s]) plan.push_back(plan_at(s * Period + hit_offset[s], PlanHit, s, 1));
+  end
+  plan.sort() with (item.cycle * 8 + int'(item.action));
+
+  open_window(20, length, Period, latency, t0);
+  foreach (plan[i]) begin
+    wait_until(t0 + plan[i].cycle);
+    case (plan[i].action)
+      PlanHit: send(20, Probe, plan[i].step, 100);
+      PlanBurst: for (int s = 0; s < plan[i].count; s++) send(20, Probe, plan[i].step + s, 100);
+      PlanSettings: apply_settings(plan[i].value);
+      PlanHold: backpressure = plan[i].count;
+      PlanClear: clear_request[Port*ChPerPort+Probe] = 1'b1;
+      default: check_channel_state();
+    endcase
+  end
+  while (hit_queue.size() > 0) wait_cycles(1);
+  foreach (seal_cycles[i]) begin
+    int found[$];
+    found = accept_cycles.find_first with (item == t0 + seal_cycles[i]);
+    if (found.size() == 0) fail($sformatf("no hit accepted in cycle %0d", t0 + seal_cycles[i]));
+  end
+  if (model.n_timestamp != 0) fail($sformatf("%0d probe hits came late", model.n_timestamp));
+  finish();
+endtask
+
+// ============================================================================
+// SETTINGS CHANGES BEYOND FOUR PENDING SEAL UPDATES
+// ============================================================================
+// Channels 1 and 2 are hit in every step and channel 3 from step 3 on, channel 2 always with
+// one amplitude. The sample stream is held before step 2 is sealed, so the conditioner applies
+// no update after that of step 2. In step 9 hits of steps 3 to 8 come four cycles apart, each
+// sealing the step before, and settings S1 to S6 follow the seals of steps 2 to 7. The stream
+// is released after that, because the ingest FIFO is then nearly full. S1 to S4
+// fill the entries of steps 3 to 6, S5 takes the entry of S4 to step 7, and S6 takes it on to
+// step 8, so the updates of steps 5 to 7 all use S3. With S4 at step 6 or S5 at step 7,
+// channel 1 would be released, channel 2 stuck-masked and channel 3 left unmasked.
+task automatic sc_settings_limit();
+  localparam int Period = 64;
+  localparam int Tag = 21;
+  localparam int Length = 12;
+  mask_settings_t chain[6];
+  int t0;
+  int burst;
+  start("settings_limit");
+  set_masking(0, 127, 1, 0);
+  chain[0] = '{4, 4, 1, 0};
+  chain[1] = '{4, 4, 2, 0};
+  chain[2] = '{4, 6, 3, 0};
+  chain[3] = '{0, 127, 3, 7};
+  chain[4] = '{0, 127, 1, 8};
+  chain[5] = '{1, 9, 5, 9};
+  open_window(Tag, Length, Period, 1000, t0);
+  for (int s = 0; s < 3; s++) begin
+    wait_until(step_at(t0, Period, s));
+    send(Tag, 1, s, 100 + s % 2);
+    send(Tag, 2, s, 90);
+  end
+  wait_until(step_at(t0, Period, 2, 20));
+  backpressure = 100;
+
+  burst = step_at(t0, Period, 9);
+  for (int s = 3; s <= 8; s++) begin
+    wait_until(burst + 4 * (s - 3));
+    send(Tag, 1, s, 100 + s % 2);
+    send(Tag, 2, s, 90);
+    send(Tag, 3, s, 70 + s % 2);
+    wait_cycles(2);
+    apply_settings(chain[s-3]);
+  end
+  wait_cycles(20);
+  for (int s = 3; s <= 8; s++) begin
+    int found[$];
+    found = accept_cycles.find_first with (item == burst + 4 * (s - 3) + 1);
+    if (found.size() == 0) fail($sformatf("hit of step %0d not accepted in its cycle", s));
+  end
+  if (model.settings_merges != 2) begin
+    fail($sformatf("%0d settings changes met four held updates, expected 2",
+                   model.settings_merges));
+  end
+  backpressure = 0;
+
+  for (int s = 9; s < Length; s++) begin
+    wait_until(step_at(t0, Period, s));
+    send(Tag, 1, s, 100 + s % 2);
+    send(Tag, 2, s, 90);
+    send(Tag, 3, s, 70 + s % 2);
+  end
+  finish();
+endtask
+
+// ============================================================================
+// RANDOM SETTINGS CHANGES UNDER STALLS
+// ============================================================================
+// A change or clear whose place in the four entries hangs on the one update that may or may
+// not have been applied is skipped, because its outcome cannot be predicted.
+task automatic sc_settings_random();
+  bit traffic_done;
+  int skipped;
+  int changes;
+  start("settings_random");
+  backpressure = 50;
+  set_masking(3, 1, 2, 2);
+  traffic_done = 0;
+  skipped = 0;
+  changes = 0;
+  fork
+    begin
+      random_traffic(20, 9, 50);
+      traffic_done = 1;
+    end
+    while (!traffic_done) begin
+      wait_cycles($urandom_range(12, 1));
+      if (model.settings_risky()) begin
+        skipped++;
+      end else begin
+        changes++;
+        set_masking($urandom_range(3) == 0 ? 0 : $urandom_range(5, 1),
+                    $urandom_range(3) == 0 ? 127 : $urandom_range(3),
+                    $urandom_range(3) == 0 ? 0 : $urandom_range(6, 1),
+                    $urandom_range(3) == 0 ? 0 : $urandom_range(4, 1));
+      end
+      if ($urandom_range(7) == 0 && !model.clear_risky()) begin
+        clear_request[Port*ChPerPort+($urandom_range(1) == 0 ? 3 : $urandom_range(ChPerPort-1))]
+            = 1'b1;
+      end
+    end
+    while (!traffic_done) begin
+      backpressure = 100;
+      wait_cycles($urandom_range(400, 60));
+      backpressure = $urandom_range(60);
+      wait_cycles($urandom_range(300, 30));
+    end
+  join
+  $display("settings_random: %0d changes, %0d skipped", changes, skipped);
+  finish();
+endtask
+
 task automatic run_scenarios();
+  string kind_names[4] = '{"mask_on", "mask_off", "release_steps", "stuck_steps"};
+  string mode_names[3] = '{"keep_up", "stalled", "late_hits"};
   sc_reset_init();
   sc_rejections();
   sc_pileup();
@@ -631,4 +904,11 @@ task automatic run_scenarios();
   sc_random("random", 0);
   sc_random("random_backpressure", 40);
   sc_reset_traffic();
+  sc_settings_limit();
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      settings_cases({"settings_", kind_names[kind], "_", mode_names[mode]}, kind, mode);
+    end
+  end
+  sc_settings_random();
 endtask
