@@ -621,6 +621,7 @@ typedef enum int {
   PlanSettings,
   PlanHold,
   PlanClear,
+  PlanLag,
   PlanCheck
 } plan_action_e;
 
@@ -688,8 +689,12 @@ task automatic settings_cases(string name, int kind, int mode);
   plan_event_t plan[$];
   mask_settings_t idle;
   mask_settings_t pulse;
+  int fewest;
+  int most;
 
   start(name);
+  fewest = 1000;
+  most = 0;
   latency = (mode == 2) ? 1000 : 40;
   pulse_settings(kind, 0, idle, pulse);
   apply_settings(idle);
@@ -738,6 +743,7 @@ task automatic settings_cases(string name, int kind, int mode);
       for (int s = g - lag + 1; s <= g + 1; s++) in_burst[s] = 1;
       plan.push_back(plan_at(seal_at - lag - 1, PlanBurst, g - lag + 1, lag + 1));
     end
+    plan.push_back(plan_at(seal_at + 1, PlanLag, g, lag));
     plan.push_back(plan_at((g + 3) * Period + 30, PlanCheck));
     base = g + 4;
   end
@@ -758,9 +764,22 @@ task automatic settings_cases(string name, int kind, int mode);
       PlanSettings: apply_settings(plan[i].value);
       PlanHold: backpressure = plan[i].count;
       PlanClear: clear_request[Port*ChPerPort+Probe] = 1'b1;
+      PlanLag: begin
+        int pending;
+        // Updates sealed but surely not applied, because the token before them has not left
+        pending = plan[i].step - model.last_token - 1;
+        if (pending < fewest) fewest = pending;
+        if (pending > most) most = pending;
+        if (mode == 1 && !(smp.valid && !smp.ready &&
+                           int'(smp.data.gsn) == plan[i].step - plan[i].count)) begin
+          fail($sformatf("sample stream not held in the flush of step %0d",
+                         plan[i].step - plan[i].count));
+        end
+      end
       default: check_channel_state();
     endcase
   end
+  $display("%s: %0d to %0d updates pending after the seal of step g", name, fewest, most);
   while (hit_queue.size() > 0) wait_cycles(1);
   foreach (seal_cycles[i]) begin
     int found[$];
