@@ -122,7 +122,7 @@ step time, the trigger latency or any other cycle at the ports, except where not
   port sums, the saturation compare and the index add lie ahead of that register. The sort
   digit, the histogram select, increment and write, the hit and event count adders and the
   event list write lie behind it. The flush of a step takes one cycle more, ``n + 5`` cycles,
-  and the lane pipeline ``3 * ChPerPort + 14`` cycles from the last seal token to the queued
+  and the lane pipeline ``3 * ChPerPort + 13`` cycles from the last seal token to the queued
   descriptor. The RELEASE_DELAY minimum keeps its form (see Parameter changes below) and the
   tails of ``T_hold`` grow by one cycle. The two halves of the path have not been timed yet,
   because the lane has not been synthesized or laid out with the register.
@@ -529,11 +529,13 @@ tables of step ``s``. The head sample of the next step in those tables is taken 
   ``T_end(s) + HIT_LATENCY`` of its own window or ``Tseal(s - 1)``, which is bounded the same way
   and ends earlier. This holds across window boundaries, for stragglers of the previous window
   and when HIT_LATENCY or STEP_PERIOD change between windows.
-- The last seal token of ``s`` reaches the binner within ``ChPerPort + 6`` cycles of the timer
+- The last seal token of ``s`` reaches the binner within ``ChPerPort + 8`` cycles of the timer
   seal, plus three cycles and the port's samples of every earlier step that the same timer seal
-  covers. The lane takes it one cycle later, starts the flush a cycle after that and frees the
-  tables within ``ChPerPort + 4`` cycles. For the first step of a timer seal an idle lane
-  therefore frees the tables by ``Tseal(s) + Δ`` with ``Δ = 2 * ChPerPort + 24``. Each further
+  covers, while the port's ingest FIFO holds no hit of ``s`` at the seal. The lane takes it one
+  cycle later, starts the flush a cycle after that and frees the tables within
+  ``ChPerPort + 4`` cycles, by ``Tseal(s) + 2 * ChPerPort + 14`` for the first step of a timer
+  seal. We keep ``Δ = 2 * ChPerPort + 24``, which leaves 10 cycles for hits that still wait in
+  the FIFO. Each further
   step of the same seal adds at most ``ChPerPort + 3`` cycles at the port and ends at least 72
   cycles later, so ``Δ`` holds per step when it is counted from ``T_end(s) + 1023``.
 - A busy lane spends at most ``ChPerPort + 5`` cycles (69) per step in its flush and fewer in
@@ -605,7 +607,7 @@ largest HIT_LATENCY of the window and of the earlier windows less three cycles f
 between. The credit was set at three rather than four cycles per step to keep a cycle of margin
 against the handoffs between the flush and the sort passes. With the registered flush sum a dense
 flush takes 69 cycles, so a lane gains exactly three cycles per 72-cycle step and the credit has no
-margin per step left. The margin is now the 12 cycles that the minimum leaves above the first step
+margin per step left. The margin is now the 11 cycles that the minimum leaves above the first step
 of a timer seal, which the specification carries over to every later step of the seal. The
 reference model checks the rule, and when it is broken every hit still ends exactly once and each
 late step is counted in RELEASE_MISS.
@@ -761,8 +763,13 @@ Open points:
 - The statement that the conditioners and lanes keep pace with the bounds on the step ends is
   argued from the stage lengths, not proved cycle by cycle.
 - The three-cycle credit per step in ``HL_eff`` is derived from the stage lengths. Its margin is
-  12 cycles in all and none per step, which is derived and not measured. The tests at the
-  ``HL_eff`` minimum run it only for their own traffic.
+  11 cycles in all and none per step. We measured the seal token, flush and descriptor cycles
+  in simulation at both sizes for the credit tests' traffic (a port's last hit one cycle before
+  its timer seal, up to three steps per seal), and they match ``4 * ChPerPort + 21 + j *
+  (ChPerPort + 5)`` exactly. The conditioner starts a seal only after its hit pipeline has
+  drained and the FIFO holds no hit of the step, which the earlier count of ``ChPerPort + 6``
+  left out. A port whose FIFO still holds more than 10 hits of the step at its timer seal would
+  queue the step after the minimum releases it. This follows from the RTL and has not been run.
 - The depth count of 975 entries is not reached outside a hold. The release of the partial
   tables bounds the peak at 933 entries (``doc/verification.rst``), and the binner unit test
   ``queue_late_ports_peak`` reaches 922 with ports that seal at their latest. The top-level

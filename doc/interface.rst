@@ -368,17 +368,27 @@ the minimum for the default HIT_LATENCY of 96. A window that directly follows on
 HIT_LATENCY 1023 needs at least 1308, and a window with HIT_LATENCY 96 can use 384 again from 309
 steps after the last step with HIT_LATENCY 1023.
 
-The last seal token of a port for step ``g`` reaches the binner at most ``ChPerPort + 6`` cycles
-after ``Tseal(g)``, plus three cycles and the port's samples of each earlier step that the same
-timer seal covers. An idle lane then takes ``3 * ChPerPort + 14`` cycles from the last seal token
-to the queued descriptor, so a step that is sealed alone is queued within ``4 * ChPerPort + 20``
-cycles of ``Tseal(g)``, 12 cycles before the minimum releases it. A lower HIT_LATENCY lets one
-timer seal cover many steps, and a lane works through them at the stage lengths above while every
-step lasts at least 72 cycles. The ``3 * n(V)`` term is the part of that difference that the rule
-credits. The flush is the longest stage, so the step ``j`` steps after the first step of a timer
-seal is queued within ``4 * ChPerPort + 20 + j * (ChPerPort + 5)`` cycles of that seal, and the
-rule releases it no earlier than ``4 * ChPerPort + 32 + 69 * j`` cycles after it. The margin is
-therefore 12 cycles for every ``j`` at full size, and it grows with ``j`` at small size.
+The conditioner starts a timer seal once its two-stage hit pipeline has drained. A port whose
+last hit of ``g`` is accepted in ``Tseal(g) - 1`` and finds its ingest FIFO empty therefore
+starts the seal in ``Tseal(g) + 5``, and the last seal token of a port for step ``g`` reaches the
+binner at most ``ChPerPort + 8`` cycles after ``Tseal(g)``, plus three cycles and the port's
+samples of each earlier step that the same timer seal covers. Every hit of ``g`` that still
+waits in the FIFO at that point delays the seal and its token by one more cycle. An idle lane
+takes the token in the next cycle and starts the flush one cycle later. The flush, the low pass
+and the high pass follow each other with one cycle between them, and the descriptor is queued
+in the cycle after the high pass, so the lane adds ``3 * ChPerPort + 13`` cycles from the last
+seal token to the queued descriptor.
+
+A step that is sealed alone is therefore queued by ``Tseal(g) + 4 * ChPerPort + 21`` (277 at
+full size, 53 at small size), 11 cycles before the minimum releases it. A lower HIT_LATENCY
+lets one timer seal cover many steps, and a lane works through them at the stage lengths above
+while every step lasts at least 72 cycles. The ``3 * n(V)`` term is the part of that difference
+that the rule credits. The flush is the longest stage, so the step ``j`` steps after the first
+step of a timer seal is queued by ``4 * ChPerPort + 21 + j * (ChPerPort + 5)`` cycles after that
+seal, and the rule releases it no earlier than ``4 * ChPerPort + 32 + 69 * j`` cycles after it.
+The margin is therefore 11 cycles for every ``j`` at full size and ``11 + 56 * j`` cycles at
+small size. With the FIFO condition above, a RELEASE_DELAY up to 10 cycles below the minimum
+still finds every step complete at its release cycle. This margin is not part of the rule.
 
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
@@ -599,8 +609,16 @@ descriptor queue never fills and no hold occurs.
 Outside a queue hold the sample queue takes every sample, and a port drops ``hit_ready`` only
 when its 16-entry ingest FIFO, counting the hits still in the ingest
 checks, fills while the conditioner seals steps. The conditioner
-seals one step at a time. Each seal waits for the flush of the step before, at one sample per
-cycle, and the next hits are taken three cycles after the seal starts. The ingest checks, the
+seals one step at a time. A seal starts only when the conditioner's two-stage hit pipeline has
+drained and the flush of the step before, at one sample per cycle, has handed over its seal
+token. The next hit is taken three cycles after the seal starts. When the first hit of step
+``g + 1`` waits behind the last hit of ``g``, the conditioner takes the last hit of ``g`` in
+cycle ``t``, starts the seal in ``t + 3`` and takes the next hit in ``t + 6``, so such a seal
+costs the port exactly five cycles of intake. A seal that becomes due after the pipeline has
+drained costs three cycles from its due cycle. A port that sends its hits of each step at one per
+cycle from the first cycle of the step therefore keeps ``hit_ready`` high with at most ``P - 5``
+hits per step (67 at ``P = 72``). With more, the FIFO gains the excess in every step, and once
+it is full ``hit_ready`` falls for up to five cycles at each seal. The ingest checks, the
 duplicate compare and the stuck-clear queue never hold the FIFO. The longest wait follows a full
 FIFO whose last hits touch every channel of step ``g`` and are followed by a hit of step
 ``g + k``. A run of ``hit_ready`` low therefore lasts at most
