@@ -30,3 +30,8 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 
 export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+
+# The second run met hold at both corners but missed setup at the slow corner by 0.22 ns, from
+# eos through four hold delay cells (2.9 ns) to the window timer's t_last_q. As in the lane, the
+# hold repair keeps 0.6 ns of setup slack.
+export SETUP_SLACK_MARGIN = 0.6
