@@ -161,12 +161,6 @@ TESTS = [
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
-    ("credit_chain_72_margin", "full"): "a step sealed alone is queued one cycle later than the "
-                                        "specification's lane bound, so the release minimum "
-                                        "leaves 10 cycles, not 12",
-    ("credit_chain_72_margin", "small"): "as at full size",
-    ("credit_lanes_288_margin", "full"): "as credit_chain_72_margin",
-    ("credit_lanes_288_margin", "small"): "as credit_chain_72_margin",
     ("seal_rate_early_port", "full"): "a seal costs the port five cycles of intake, while the test "
                                       "reads the specification as three",
     ("seal_rate_early_port", "small"): "as at full size",

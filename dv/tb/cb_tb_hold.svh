@@ -393,8 +393,9 @@
     localparam int CreditTailSteps = 16;
     localparam int CreditTailWindows = 2;
     localparam int CreditSpare = 8;  // cycles of a step without a hit on a port
-    localparam int CreditQueueSlack = 12;  // from the queue bound after a seal to the minimum
-    localparam int CreditMarginOffset = 1 - CreditQueueSlack;
+    localparam int CreditMarginSafe = 10;  // largest offset below the minimum without a miss
+    localparam int CreditSettle = 64;  // cycles from a drained read to the next window
+    localparam int CreditPlaces = 32;  // steps that one timer seal can cover
 
     int credit_latency[$];  // HIT_LATENCY of each window
     bit credit_batch[$];  // window whose steps share the timer seal of the window before
@@ -403,6 +404,17 @@
     bit credit_long;  // batches as long as the high latency allows, at full size too
     int credit_dense_windows;
     int credit_dense_gsns;
+    int credit_phase_gsn;  // first GSN run at the second offset of a margin test
+    int credit_phase_offset[2];
+    int credit_phase_misses[2];  // RELEASE_MISS of each phase, from drained reads
+    bit credit_fresh;  // next window opens after a drain
+
+    // Per dense GSN: step end, RELEASE_DELAY, first timer seal cycle and place j in that seal
+    int credit_t_end[$];
+    int credit_delay[$];
+    int credit_seal[$];
+    int credit_j[$];
+    int credit_seal_last = -1;
 
     // HL_eff of the next window from every window queued so far
     function int credit_effective(int latency);
@@ -462,13 +474,36 @@
       end
     endfunction
 
+    // A timer seal covers every step whose seal cycle it has reached, so a step whose Tseal is
+    // not later than the last one joins that seal
+    function void credit_note_steps(int t0);
+      for (int s = 0; s < length; s++) begin
+        int t_end = t0 + (s + 1) * period;
+        int seal = t_end + hit_latency;
+        credit_t_end.push_back(t_end);
+        credit_delay.push_back(release_delay);
+        if (seal > credit_seal_last) begin
+          credit_seal.push_back(seal);
+          credit_j.push_back(0);
+          credit_seal_last = seal;
+        end else begin
+          credit_seal.push_back(credit_seal[credit_seal.size()-1]);
+          credit_j.push_back(credit_j[credit_j.size()-1] + 1);
+        end
+      end
+    endfunction
+
     task credit_open(bit batched);
       int t0;
       int tag;
-      int expected_t0 = next_window;
+      int expected_t0;
+      if (credit_fresh) next_window = vif.next_cycle + CreditSettle;
+      credit_fresh = 0;
+      expected_t0 = next_window;
       tag = queue_window(release_delay, t0);
       check(t0 == expected_t0, $sformatf("window %0d opens in cycle %0d, %0d after the one before",
                                          win_t0.size() - 1, t0, t0 - expected_t0));
+      credit_note_steps(t0);
       credit_latency.push_back(hit_latency);
       credit_batch.push_back(batched);
       credit_window_hits(tag, t0, credit_dense_gsns, batched);
@@ -489,20 +524,58 @@
     // sets. The fan-in map sends channel i of every port to input i of one lane, so that lane
     // flushes a full step from every partial table while the sequencer sees one lane of events.
     // Without it every port fills its own lane.
-    task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0,
-                     bit chain = 0);
+    task credit_run(int cycles, int high_steps, int batch, int step_period, int low_latency,
+                    bit chain, bit first);
+      for (int c = 0; c < cycles; c++) begin
+        if (c > 0 || !first) credit_next(high_steps, step_period, CreditHighLatency);
+        credit_open(0);
+        if (!chain) begin
+          credit_next(batch, step_period, low_latency);
+          credit_open(1);
+        end
+
+        // Each one-step window has HL_eff three cycles below the window before, so every step of
+        // the seal is released 69 cycles after the one before. A third such window would need a
+        // fifth parameter entry before the next high-latency window can start. The high-latency
+        // windows are longer here, so that the records of the one-step windows, which come out
+        // behind the backlog of the 82-cycle steps, are done before the next two need entries.
+        for (int k = 0; chain && k < batch; k++) begin
+          credit_next(1, step_period, low_latency);
+          credit_open(1);
+        end
+      end
+    endtask
+
+    // RELEASE_MISS after a drained STEPS read, so it counts every step run so far
+    task credit_drained_misses(output int misses);
       bit [31:0] steps;
+      bit [31:0] value;
+      drain();
+      apb.get(counter_addr("STEPS"), steps);
+      check(steps == credit_dense_gsns, $sformatf("STEPS %0d after the dense run, expected %0d",
+                                                   steps, credit_dense_gsns));
+      apb.get(counter_addr("RELEASE_MISS"), value);
+      misses = int'(value);
+    endtask
+
+    // With margin, the dense run goes once at the offset and once more, after a drain, one cycle
+    // further below the minimum
+    task test_credit(int step_period, bit fan_in, int offset, bit long_batch = 0,
+                     bit chain = 0, bit margin = 0);
       bit [31:0] late_hits;
       int batch;
       int low_latency;
       int high_steps = chain ? CreditChainHighSteps : CreditHighSteps;
       int cycles;
+      int misses;
 
       // +credit_offset replaces the offset, so the margin can be measured below the minimum
       void'($value$plusargs("credit_offset=%d", offset));
       credit_fan_in = fan_in;
       credit_offset = offset;
       credit_long = long_batch;
+      credit_phase_gsn = -1;
+      credit_phase_offset = '{offset, offset - 1};
       batch = chain ? CreditChainWindows : credit_batch_steps(step_period);
       low_latency = CreditHighLatency - batch * step_period;
       cycles = (CreditDenseSteps + high_steps + batch - 1) / (high_steps + batch);
@@ -520,31 +593,21 @@
                step_period, cycles, high_steps, batch, CreditHighLatency, low_latency,
                offset);
 
-      for (int c = 0; c < cycles; c++) begin
-        if (c > 0) credit_next(high_steps, step_period, CreditHighLatency);
-        credit_open(0);
-        if (!chain) begin
-          credit_next(batch, step_period, low_latency);
-          credit_open(1);
-        end
-
-        // Each one-step window has HL_eff three cycles below the window before, so every step of
-        // the seal is released 69 cycles after the one before. A third such window would need a
-        // fifth parameter entry before the next high-latency window can start. The high-latency
-        // windows are longer here, so that the records of the one-step windows, which come out
-        // behind the backlog of the 82-cycle steps, are done before the next two need entries.
-        for (int k = 0; chain && k < batch; k++) begin
-          credit_next(1, step_period, low_latency);
-          credit_open(1);
-        end
+      credit_run(cycles, high_steps, batch, step_period, low_latency, chain, 1);
+      credit_drained_misses(misses);
+      credit_phase_misses[0] = misses;
+      if (margin) begin
+        credit_offset = offset - 1;
+        credit_phase_gsn = credit_dense_gsns;
+        credit_fresh = 1;
+        $display("CREDIT second run at offset %0d from GSN %0d", credit_offset, credit_phase_gsn);
+        credit_run(cycles, high_steps, batch, step_period, low_latency, chain, 0);
+        credit_drained_misses(misses);
+        credit_phase_misses[1] = misses - credit_phase_misses[0];
       end
 
-      // A drained STEPS read lets the model check the tail windows in full after a run below
+      // The drained STEPS read lets the model check the tail windows in full after a run below
       // the minimum
-      drain();
-      apb.get(counter_addr("STEPS"), steps);
-      check(steps == credit_dense_gsns, $sformatf("STEPS %0d after the dense run, expected %0d",
-                                                   steps, credit_dense_gsns));
       apb.get(counter_addr("REJ_TIMESTAMP"), late_hits);
       check(late_hits == 0, $sformatf("%0d hits of the dense run rejected by timestamp",
                                       late_hits));
@@ -564,7 +627,7 @@
       end
 
       expect_nonzero = '{"BINNED"};
-      if (offset < 0) begin
+      if (credit_offset < 0) begin
         measure_ready = 1;
         ready_limit = hold_bound(release_minimum(CreditHighLatency), step_period,
                                  short_caps_sum(), 1);
@@ -622,6 +685,105 @@
       return found;
     endfunction
 
+    // Latest cycle in which a step of a timer seal is queued, 4 * ChPerPort + 21 + j * (ChPerPort
+    // + 5) after the seal. It is complete from the next cycle, so a release one cycle later or
+    // more finds it complete.
+    function int credit_queued(int gsn);
+      return credit_seal[gsn] + 4 * ch_per_port + 21 + credit_j[gsn] * (ch_per_port + 5);
+    endfunction
+
+    // Every dense step starts at max(R(g), E(g - 1)), or later only if it may miss, and then by
+    // the cycle after its queue bound. R(g) follows a late release of the step before, so the
+    // upper chain takes the latest release the step before may have had.
+    function void credit_release_checks();
+      int steps[2][CreditPlaces];
+      int allowed[2][CreditPlaces];
+      int late[2][CreditPlaces];
+      int release_low = 0;
+      int release_high = 0;
+      int previous_end = 0;
+      int margin_low[2];
+      margin_low = '{1 << 30, 1 << 30};
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int j = 0; j < CreditPlaces; j++) begin
+          steps[phase][j] = 0;
+          allowed[phase][j] = 0;
+          late[phase][j] = 0;
+        end
+      end
+      foreach (hooks.step_gsn[i]) begin
+        int gsn = hooks.step_gsn[i];
+        int phase;
+        int j;
+        int queued;
+        int nominal;
+        int low;
+        int high;
+        bit may_miss;
+        if (i > 0) previous_end = hooks.step_start[i-1] + hooks.step_cycles[i-1];
+        if (gsn >= credit_dense_gsns || gsn >= credit_t_end.size()) continue;
+        phase = credit_phase_gsn >= 0 && gsn >= credit_phase_gsn;
+        j = credit_j[gsn];
+        queued = credit_queued(gsn);
+        nominal = credit_t_end[gsn] + credit_delay[gsn];
+        if (gsn == 0 || phase && gsn == credit_phase_gsn) begin
+          release_low = 0;
+          release_high = 0;
+        end
+        release_low = nominal > release_low ? nominal : release_low;
+        may_miss = queued >= release_low;
+        if (release_low - queued < margin_low[phase]) margin_low[phase] = release_low - queued;
+        release_high = nominal > release_high ? nominal : release_high;
+        if (may_miss && queued + 1 > release_high) release_high = queued + 1;
+        low = release_low > previous_end ? release_low : previous_end;
+        high = release_high > previous_end ? release_high : previous_end;
+        if (j >= CreditPlaces) begin
+          tb_error($sformatf("step %0d is step %0d of its timer seal", gsn, j));
+          continue;
+        end
+        steps[phase][j]++;
+        allowed[phase][j] += may_miss;
+        if (hooks.step_start[i] > low) late[phase][j]++;
+        check(hooks.step_start[i] >= low, $sformatf(
+              "step %0d starts in cycle %0d, before its release %0d or the end %0d of the one before",
+              gsn, hooks.step_start[i], release_low, previous_end));
+        check(hooks.step_start[i] <= low || may_miss, $sformatf(
+              "step %0d (j %0d) starts in cycle %0d after its release %0d, queued by %0d",
+              gsn, j, hooks.step_start[i], release_low, queued));
+        check(hooks.step_start[i] <= high, $sformatf(
+              "step %0d (j %0d) starts in cycle %0d, after the cycle %0d following its queue bound",
+              gsn, j, hooks.step_start[i], queued + 1));
+      end
+
+      for (int phase = 0; phase < 2; phase++) begin
+        int phase_allowed = 0;
+        int phase_late = 0;
+        if (phase == 1 && credit_phase_gsn < 0) break;
+        for (int j = 0; j < CreditPlaces; j++) begin
+          if (steps[phase][j] == 0) continue;
+          $display("CREDIT offset %0d, j %0d: %0d steps, %0d may miss, %0d started late",
+                   credit_phase_offset[phase], j, steps[phase][j], allowed[phase][j],
+                   late[phase][j]);
+          phase_allowed += allowed[phase][j];
+          phase_late += late[phase][j];
+        end
+        $display({"CREDIT offset %0d: RELEASE_MISS %0d, %0d steps may miss, every release at ",
+                  "least %0d cycles after the queue bound"}, credit_phase_offset[phase],
+                 credit_phase_misses[phase], phase_allowed, margin_low[phase]);
+        check(credit_phase_misses[phase] >= phase_late &&
+              credit_phase_misses[phase] <= phase_allowed, $sformatf(
+              "RELEASE_MISS %0d at offset %0d, %0d steps started late and %0d may miss",
+              credit_phase_misses[phase], credit_phase_offset[phase], phase_late, phase_allowed));
+      end
+
+      // No dense step may miss from CreditMarginSafe cycles below the minimum up
+      if (credit_phase_offset[0] >= -CreditMarginSafe) begin
+        check(margin_low[0] > 0, $sformatf(
+              "a step may miss at offset %0d, the queue bounds leave %0d cycles",
+              credit_phase_offset[0], margin_low[0]));
+      end
+    endfunction
+
     function void credit_end_checks();
       int late = late_starts();
       int dense_unshed = 0;
@@ -656,15 +818,8 @@
             "RELEASE_MISS %0d, but %0d steps started after their release cycle",
             obs_cnt["RELEASE_MISS"], late));
 
-      // A step of a timer seal is queued within 4 * ChPerPort + 20 + j * (ChPerPort + 5) cycles
-      // of the seal and released no earlier than CreditQueueSlack cycles after that at the
-      // minimum, so a delay fewer cycles below it still finds every step complete
-      if (credit_offset < 0 && credit_offset > -CreditQueueSlack) begin
-        check(obs_cnt["RELEASE_MISS"] == 0, $sformatf(
-              "RELEASE_MISS %0d with RELEASE_DELAY %0d below the minimum, within the queue bound",
-              obs_cnt["RELEASE_MISS"], -credit_offset));
-      end
-      if (credit_offset < 0) return;
+      if (!credit_long) credit_release_checks();
+      if (credit_phase_gsn >= 0 || credit_offset < 0) return;
 
       // A long batch passes the model's pool count, so the model checks the run in part. At the
       // minimum and with a descriptor queue that cannot fill, only a pool stall past a release
