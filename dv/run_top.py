@@ -134,6 +134,7 @@ TESTS = [
     ("credit_chain_72_below", 192, 300000),
     ("credit_chain_72_margin", 193, 300000),
     ("credit_lanes_288_margin", 194, 300000),
+    ("dense_port_fifo_at_seal", 195, 200000),
     ("irq_set_cycles", 171, 300000),
     ("step_budget_decision_cycle", 172, 200000),
     ("membrane_flip_windows", 174, 200000),
@@ -161,9 +162,12 @@ TESTS = [
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
 KNOWN_ISSUES = {
-    ("seal_rate_early_port", "full"): "a seal costs the port five cycles of intake, while the test "
-                                      "reads the specification as three",
-    ("seal_rate_early_port", "small"): "as at full size",
+    ("dense_port_fifo_at_seal", "full"): "the model takes every step as complete at the "
+                                         "RELEASE_DELAY minimum, while the specification lets a "
+                                         "step miss when more than 10 of its hits wait in the "
+                                         "ingest FIFO at its seal, so the model's step starts "
+                                         "and RELEASE_MISS differ on those steps",
+    ("dense_port_fifo_at_seal", "small"): "as at full size",
 }
 
 # The small configuration runs the tests that do not depend on the full channel count. The
@@ -189,7 +193,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "credit_dense_72", "credit_dense_72_below", "credit_dense_73",
                "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
                "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",
-               "credit_chain_72_margin", "credit_lanes_288_margin"]
+               "credit_chain_72_margin", "credit_lanes_288_margin",
+               "dense_port_fifo_at_seal"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -852,30 +852,162 @@
     // INTAKE RATE OF AN EARLY PORT
     // ========================================================================
     localparam int RateSteps = 64;
-    localparam int RateSpare = 4;
+    localparam int RateSealCost = 5;  // cycles of intake that a seal behind a waiting hit costs
+
+    int rate_dense_first;  // first cycle of the window above the sustained rate
 
     // Port 0 hits every channel and then piles up, one hit per cycle from the first cycle of each
-    // step, and leaves RateSpare cycles of the step free. A seal holds the conditioner for three
-    // cycles, so the FIFO never holds more than the seal's hits and the ones in the checks, and
-    // hit_ready must stay high on every port.
+    // step. The first window sends P - 5 hits per step, exactly the intake left by the seals,
+    // and the second one hit more, so its FIFO gains a hit per step until it is full.
     task test_seal_rate();
       int t0;
       int tag;
       short_period_bring_up(RateSteps, QueuePeriod, QueueLowLatency,
                             release_minimum(QueueLowLatency), .quiet_layer1(1), .mask_off(1));
-      tag = open_window(t0);
+      tag = queue_window(release_delay, t0);
       for (int s = 0; s < length; s++) begin
-        credit_port_hits(0, tag, s, s, t0 + s * period + (s == 0), period - RateSpare);
+        credit_port_hits(0, tag, s, s, t0 + s * period + (s == 0), period - RateSealCost);
+      end
+
+      wait_window_started();
+      set_front_end(RateSteps, QueuePeriod, QueueLowLatency, release_minimum(QueueLowLatency));
+      commit();
+      tag = queue_window(release_delay, t0);
+      rate_dense_first = t0;
+      for (int s = 0; s < length; s++) begin
+        credit_port_hits(0, tag, s, RateSteps + s, t0 + s * period + (s == 0),
+                         period - RateSealCost + 1);
       end
       measure_ready = 1;
-      ready_limit = 0;
+      ready_limit = ch_per_port + 8;
+      check_ready_bound = 1;
     endtask
 
     function void seal_rate_end_checks();
-      int runs = 0;
-      foreach (ready_run_port[r]) if (ready_run_port[r] == 0) runs++;
-      $display("RATE port 0: %0d hits per step of %0d cycles, %0d hit_ready low runs, longest %0d",
-               QueuePeriod - RateSpare, QueuePeriod, runs, ready_low_max[0]);
+      int early = 0;
+      int dense = 0;
+      int first = -1;
+      int others = 0;
+      foreach (ready_run_port[r]) begin
+        if (ready_run_port[r] != 0) others++;
+        else if (ready_run_first[r] < rate_dense_first) early++;
+        else begin
+          dense++;
+          if (first < 0) first = ready_run_first[r];
+        end
+      end
+      $display("RATE port 0: %0d hits per step of %0d cycles, %0d hit_ready low runs", QueuePeriod
+               - RateSealCost, QueuePeriod, early);
+      $display("RATE port 0: %0d hits per step of %0d cycles, %0d hit_ready low runs, first in step %0d",
+               QueuePeriod - RateSealCost + 1, QueuePeriod, dense,
+               first < 0 ? -1 : (first - rate_dense_first) / QueuePeriod);
+      $display("RATE %0d hit_ready low runs on the other ports, longest on port 0 %0d cycles",
+               others, ready_low_max[0]);
+      check(early == 0, $sformatf("hit_ready[0] falls %0d times at P - 5 hits per step", early));
+      check(dense > 0, "hit_ready[0] never falls at P - 4 hits per step");
+      check(others == 0, $sformatf("hit_ready falls %0d times on a port without hits", others));
       check(obs_cnt["REJ_TIMESTAMP"] == 0, $sformatf("%0d hits rejected by timestamp",
                                                      obs_cnt["REJ_TIMESTAMP"]));
+    endfunction
+
+    // ========================================================================
+    // INGEST FIFO AT THE TIMER SEAL
+    // ========================================================================
+    localparam int FifoPeriod = 96;
+    localparam int FifoGroups = 8;
+    localparam int FifoGroupSteps = 4;
+    localparam int FifoSealCost = 5;
+    localparam int FifoWaitLimit = 16;  // hits a full ingest FIFO can hold
+
+    int fifo_first_gsn[2];
+    int fifo_t0[2];
+    int fifo_misses[2];
+
+    // Hits of port 0 in step k of a group, full steps and then a light one that lets the FIFO
+    // drain
+    function int fifo_hits(int k);
+      return k == FifoGroupSteps - 1 ? 40 : FifoPeriod;
+    endfunction
+
+    // Port 0 sends the same hits in both windows. In the first, each step's hits run one per
+    // cycle up to the cycle before its timer seal, so every full step leaves five more hits in
+    // the FIFO than the one before. In the second, each group is sent from the first cycle of
+    // its first step with a seal's five cycles between steps, so each step is sealed by the next
+    // one's first hit with its FIFO drained.
+    task test_dense_port_fifo();
+      bit [31:0] value;
+      short_period_bring_up(FifoGroups * FifoGroupSteps, FifoPeriod, QueueLowLatency,
+                            release_minimum(QueueLowLatency), .quiet_layer1(1), .mask_off(1));
+      for (int phase = 0; phase < 2; phase++) begin
+        int t0;
+        int tag;
+        if (phase == 1) begin
+          wait_window_started();
+          set_front_end(FifoGroups * FifoGroupSteps, FifoPeriod, QueueLowLatency,
+                        release_minimum(QueueLowLatency));
+          commit();
+        end
+        tag = queue_window(release_delay, t0);
+        fifo_t0[phase] = t0;
+        fifo_first_gsn[phase] = phase * FifoGroups * FifoGroupSteps;
+        for (int s = 0; s < length; s++) begin
+          int k = s % FifoGroupSteps;
+          int start;
+          if (phase == 0) start = t0 + (s + 1) * period + hit_latency - fifo_hits(k);
+          else begin
+            start = t0 + (s - k) * period;
+            for (int i = 0; i < k; i++) start += fifo_hits(i) + FifoSealCost;
+          end
+          credit_port_hits(0, tag, s, fifo_first_gsn[phase] + s, start, fifo_hits(k));
+        end
+        drain();
+        apb.get(counter_addr("RELEASE_MISS"), value);
+        fifo_misses[phase] = int'(value) - (phase == 1 ? fifo_misses[0] : 0);
+      end
+      measure_ready = 1;
+      ready_limit = ch_per_port + 8;
+      check_ready_bound = 1;
+    endtask
+
+    // A step released late is complete by its timer seal plus 4 * ChPerPort + 22 and one cycle
+    // for each hit waiting at the seal, at most a full FIFO
+    function void dense_port_fifo_end_checks();
+      int late[2];
+      int dense[2];
+      int previous_end = 0;
+      late = '{0, 0};
+      dense = '{0, 0};
+      foreach (hooks.step_gsn[i]) begin
+        int gsn = hooks.step_gsn[i];
+        int phase = gsn >= fifo_first_gsn[1];
+        int s = gsn - fifo_first_gsn[phase];
+        int t_end = fifo_t0[phase] + (s + 1) * FifoPeriod;
+        int nominal = t_end + release_minimum(QueueLowLatency);
+        int low;
+        int latest = t_end + QueueLowLatency + 4 * ch_per_port + 22 + FifoWaitLimit;
+        if (i > 0) previous_end = hooks.step_start[i-1] + hooks.step_cycles[i-1];
+        if (gsn >= 2 * FifoGroups * FifoGroupSteps) continue;
+        low = nominal > previous_end ? nominal : previous_end;
+        if (fifo_hits(s % FifoGroupSteps) > FifoPeriod - FifoSealCost) dense[phase]++;
+        if (hooks.step_start[i] > low) late[phase]++;
+        check(hooks.step_start[i] >= low, $sformatf(
+              "step %0d starts in cycle %0d, before its release %0d", gsn, hooks.step_start[i],
+              low));
+        check(hooks.step_start[i] <= (latest > low ? latest : low), $sformatf(
+              "step %0d starts in cycle %0d, after %0d with a full FIFO at its seal", gsn,
+              hooks.step_start[i], latest));
+      end
+      for (int phase = 0; phase < 2; phase++) begin
+        $display("FIFO %s: %0d steps above P - 5 hits, %0d started late, RELEASE_MISS %0d",
+                 phase == 0 ? "hits up to the seal" : "hits sent early", dense[phase],
+                 late[phase], fifo_misses[phase]);
+      end
+      check(fifo_misses[0] >= late[0] && fifo_misses[0] <= dense[0], $sformatf(
+            "RELEASE_MISS %0d with hits up to the seal, %0d late starts, %0d steps above P - 5",
+            fifo_misses[0], late[0], dense[0]));
+      check(fifo_misses[1] == 0 && late[1] == 0, $sformatf(
+            "RELEASE_MISS %0d and %0d late starts with at most 10 hits waiting at each seal",
+            fifo_misses[1], late[1]));
+      $display("FIFO %0d hits held past their seal and rejected by timestamp",
+               obs_cnt["REJ_TIMESTAMP"]);
     endfunction

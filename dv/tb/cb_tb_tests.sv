@@ -743,6 +743,7 @@ package cb_tb_tests_pkg;
         "credit_chain_72_margin": test_credit(72, 1, -CreditMarginSafe, 0, 1, 1);
         "credit_lanes_288_margin": test_credit(288, 0, -CreditMarginSafe, 0, 0, 1);
         "seal_rate_early_port": test_seal_rate();
+        "dense_port_fifo_at_seal": test_dense_port_fifo();
         "random_traffic": test_random_traffic(0);
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
@@ -3301,6 +3302,7 @@ package cb_tb_tests_pkg;
             "credit_lanes_288_margin":
         credit_end_checks();
         "seal_rate_early_port": seal_rate_end_checks();
+        "dense_port_fifo_at_seal": dense_port_fifo_end_checks();
         default: ;
       endcase
     endtask
