@@ -767,9 +767,9 @@
           phase_allowed += allowed[phase][j];
           phase_late += late[phase][j];
         end
-        $display({"CREDIT offset %0d: RELEASE_MISS %0d, %0d steps may miss, every release at ",
-                  "least %0d cycles after the queue bound"}, credit_phase_offset[phase],
-                 credit_phase_misses[phase], phase_allowed, margin_low[phase]);
+        $display("CREDIT offset %0d: RELEASE_MISS %0d, %0d may miss, least gap to the bound %0d",
+                 credit_phase_offset[phase], credit_phase_misses[phase], phase_allowed,
+                 margin_low[phase]);
         check(credit_phase_misses[phase] >= phase_late &&
               credit_phase_misses[phase] <= phase_allowed, $sformatf(
               "RELEASE_MISS %0d at offset %0d, %0d steps started late and %0d may miss",
