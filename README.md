@@ -330,14 +330,27 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   with a length that depends on how fast the lanes pass a release on, for which the
   specification gives only an upper limit.
 - The three-cycle credit per step in the `HL_eff` release minimum is derived from the stage
-  lengths, and the tests at the minimum run it only for their own traffic. With the registered
-  flush event a dense flush takes 69 cycles of a 72-cycle step at full size, so a lane gains
-  exactly the three cycles of the credit and the only margin left is the 12 cycles that the
-  minimum leaves above the first step. The tail of `T_hold` (`4 * ChPerPort + 18`) was counted
-  stage by stage from the RTL. The depth count of 975 queue entries cannot be reached outside a
-  hold, because the release of the partial tables bounds the peak at 933. The binner unit test
-  `queue_late_ports_peak` reaches 922 at full size and 117 of 117 at small size, and it requires
-  more than 910, a figure that a faster lane within the specification could miss.
+  lengths. With the registered flush event a dense flush takes 69 cycles of a 72-cycle step at
+  full size, so a lane gains exactly the three cycles of the credit, and the only margin left is
+  the 11 cycles that the minimum leaves above the first step. Until this revision the
+  specification gave the seal token path as `ChPerPort + 6` cycles and the lane as
+  `3 * ChPerPort + 14`, a margin of 12. The credit tests measured 11 (no miss 10 cycles below
+  the minimum, misses from 11 below), and the figures are now `ChPerPort + 8` and
+  `3 * ChPerPort + 13`, because the conditioner drains its two-stage hit pipeline before a seal.
+  The tail of `T_hold` (`4 * ChPerPort + 18`) was counted stage by stage from the RTL. The depth
+  count of 975 queue entries cannot be reached outside a hold, because the release of the
+  partial tables bounds the peak at 933. The binner unit test `queue_late_ports_peak` reaches 922
+  at full size and 117 of 117 at small size, and it requires more than 910, a figure that a
+  faster lane within the specification could miss.
+- The release minimum covers 10 hits of a step still waiting in a port's ingest FIFO at the
+  step's seal, not the 16 that a full FIFO holds, although the architecture asks the minimum to
+  cover the worst-case conditioner latency. Each waiting hit delays the seal by a cycle. A port
+  keeps its FIFO that short while it sends at most `P - 5` hits per step, and only a port held
+  above that rate up to its seal, with `hit_ready` falling, can leave more. The specification
+  states this as a condition of exact timing. Raising the minimum by six cycles instead would
+  put the default RELEASE_DELAY (384) below the minimum for the default HIT_LATENCY, which is a
+  reset value of the registers and was not changed in this revision. `dense_port_fifo_at_seal`
+  shows the case (seven steps two cycles late, each counted as a release miss).
 - `rtl/bin/cb_bin_pkg.sv` sizes the sample queues from the tables' free time before the flush
   register (`2 * ChPerPort + 23`), where the specification now gives `+ 24`. Both give 15 steps
   at full size and 13 at small size, and the package was left as it is while the binner front
@@ -369,12 +382,29 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   each.
 - The model does not predict the scrubber's events. `scrub_walk_bound`, `scrub_multi_core_events`
   and `irq_set_cycles` predict them from the specification's idle walk.
-- Until this revision the testbench's flip probes applied a flip to the last RAM or membrane store
-  of the same shape, not to the probed one, because the simulator builds one class per parameter
-  set. That was the cause of the earlier `scrub_walk_bound` and small-size
-  `membrane_flip_traffic` failures, and the earlier passes of `weight_flip_ded`,
-  `load_meets_scrub`, `irq_set_cycles` and the membrane tests had their flips in other cores.
-  Each probe now applies its own flips.
+- Until the previous revision the testbench's flip probes applied a flip to the last RAM or
+  membrane store of the same shape, not to the probed one, because the simulator builds one
+  class per parameter set. Both probes now queue their flips in one handle class and apply
+  their own queue at a clock edge, which makes a simulation about 5% slower.
+- Until this revision the noise conditioner read MASK_CFG and RELEASE_STEPS in the cycle in
+  which it applied a seal update, up to a few cycles after the seal, while the specification
+  gives the values of the seal cycle. `random_config` found it at both sizes (six of 40 extra
+  seeds at small size). The conditioner now queues changed settings with the open step they
+  meet, like the stuck clears, for up to four pending updates. The hit port bench checks every
+  setting around timer and hit seals with up to six pending updates and the fifth-entry rule.
+  The top-level model takes the settings of each seal cycle but does not apply the four-entry
+  limit, so a test that changed them at more than four seals within the conditioner's lag would
+  fail. No top-level test does.
+- Two register details of the specification were amended to the design rather than the design
+  changed: the numeric shadows are range-checked on the whole written word (a bit above the
+  field is refused, so 1024 for HIT_LATENCY or a negative threshold cannot wrap into the field),
+  and a neuron table read or write takes three wait states, because the neuron target's write
+  is a read-modify-write of a lane group's row. `regmap_walk` found both.
+- `random_config` keeps the descriptor queue and the pools away from their depth, because the
+  model does not predict them full, so `RELEASE_DELAY = 22 * P` with dense traffic at full size is
+  not run. It does not compare the `irq` pin.
+- The binner bench's pool scoreboard reads the lane's reservation counter and the done queue
+  handshake inside `cb_time_binner`, so a rename of those signals breaks the bench.
 - `membrane_flip_windows` holds the first cycle of PARITY_ERRORS only to `(set - 3, set + 3]`,
   because two APB reads cannot be one cycle apart. In `commit_caps_mixed_periods` only the tail
   of one window and the first three steps of the next run shed at an accepted boundary.
