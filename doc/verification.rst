@@ -24,9 +24,12 @@ the logged TREADY history. The arithmetic, the decision rules and the trigger fo
 
 A few points of the model need care when reading its results:
 
-- The model decides PSLVERR for every logged write. A write logged with PSLVERR has no effect in
-  the model, because ``stim.log`` does not carry PSTRB. A write logged without PSLVERR that the
-  model would refuse is printed and makes the model exit with status 3, which fails the test.
+- The model decides PSLVERR for every logged write, from its address, its PSTRB (logged with
+  every write), the whole-word range of the numeric shadows, and for COMMIT and TBL_CMD the
+  state of the setup cycle. A refused write has no effect. A write that the design refuses and
+  the model accepts, or the reverse, is printed and makes the model exit with status 3, which
+  fails the test. A log without PSTRB is still read. There only a refused COMMIT is compared,
+  and any other refusal that the model would not make is printed as a warning.
 - A TREADY value is taken as 1 before the first TREADY line.
 - STEP, MEM, SPK and RO lines carry the GSN counted from reset without the 16-bit wrap. The
   testbench's hook collector counts the hooks' GSN on past each wrap in the same way.
@@ -77,6 +80,10 @@ A few points of the model need care when reading its results:
   LIMIT line. When the bounds leave the limit undecided, it exits with status 5, which fails the
   test. A merge changes an update that the model has already made, so the model then runs the
   log again with the merge in place.
+- The model takes MASK_CFG and RELEASE_STEPS for a seal update from the registers at the step's
+  seal, but it has no limit of four held settings. A settings change made while a port holds
+  four unapplied updates is therefore predicted as if the limit did not exist. The hit port
+  testbench checks that rule (see Unit testbenches).
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
   its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
   transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
@@ -107,33 +114,49 @@ so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``, and every 
 follows the same rule. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
 are exact. The model decides COMMIT against the shadows and the allocated parameter entries of
 its setup cycle, withdraws a pending commit on a shadow write and refuses a start with nothing
-pending and an empty queue. A COMMIT that the design refuses and the model accepts fails the
-run. Inside a pool stall or a late release the model's record cycles, and so its entry free
-cycles, are not exact, and no test commits near a free cycle there. PSLVERR is expected exactly on unmapped and unaligned addresses, whose read data is not
-compared.
+pending and an empty queue. It decides TBL_CMD against the pause and the tables of its setup
+cycle. A COMMIT or TBL_CMD whose PSLVERR differs from the model's fails the run. Inside a pool
+stall or a late release the model's record cycles, and so its entry free cycles, are not exact,
+and no test commits near a free cycle there. PSLVERR is expected exactly on unmapped and
+unaligned addresses, whose read data is not compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
 is compared against a range. The upper end counts the events that the model places by
-``c - 3``. The lower end counts those that the specification guarantees to be counted by
-``c - 3``, from the cycles below:
+``c - 3``, and the lower end those that the specification guarantees to be counted by ``c - 3``.
+The cycles are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 36 28 36
 
    * - Counter
+     - Placed by the model in
      - Counted by
    * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
        TRIGGERS, TRIG_DROPPED, PARITY_ERRORS
-     - the event's own cycle, exactly (the compare ``f`` for PARITY_ERRORS)
+     - the event's own cycle (the compare ``f`` for PARITY_ERRORS)
+     - the same cycle, exactly
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
+     - the hit's acceptance
      - the release of the step in progress when the hit was accepted
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
+     - the hit's acceptance, the seal for STUCK_EVENTS
      - the release of the hit's step (its seal token and seal update come before it)
-   * - STEPS, BINNED, SHED, SHED_STEPS, SPIKES_DROPPED, SEC_CORRECTED, DED
+   * - STEPS, BINNED, SHED, SHED_STEPS, SPIKES_DROPPED
+     - the start ``S`` of the step
      - ``E + 3`` of the step
-   * - RELEASE_MISS, TRIG_LATE
-     - the actual release, the issue cycle
+   * - SEC_CORRECTED, DED
+     - the datapath read
+     - ``E + 3`` of the step
+   * - RELEASE_MISS
+     - the scheduled release
+     - the actual release
+   * - TRIG_LATE
+     - the trigger's arrival
+     - the issue cycle
+
+The specification places the step counters no closer than the step's run, so a read from
+``S + 3`` on may already show a step that has not reached its decision cycle.
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is expected
 high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any step.
@@ -336,8 +359,9 @@ pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
 skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
 step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
 scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
-commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, the random tests,
-gsn_wrap and hold_small_drop. The last two run at the small size only.
+commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, regmap_walk,
+regmap_commit_strobe, random_traffic, random_traffic_reset, random_config, gsn_wrap and
+hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -348,6 +372,37 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
      - Checks
    * - reg_reset_values, reg_access, reg_pslverr
      - reset values, access types, every PSLVERR case, an access in the first cycle after reset
+   * - regmap_walk
+     - a walk of the whole register map through the APB pins, driven by a table of every register's
+       address, access type, fields, reset value and, for the numeric shadows, range. Every access
+       must take the wait states of the specification (a TBL_CMD 2 to 4 by table and command,
+       including 3 for a neuron read or write), and PPROT is random. The walk checks ID in cycle 0,
+       STATUS during init and in its last cycle, accesses set up in the last reset cycle, a TBL_CMD
+       set up in the last init cycle (refused) and in the first cycle after it, the reset value of
+       every register, PSLVERR on every unmapped word below 0x400, on each mapped address with one
+       of bits 10 to 15 set and on unaligned reads. Every shadow and read-write register is walked
+       with walking ones and zeros and bits outside its field. A numeric shadow also takes its
+       range edges, every bit above its field, its negated reset value and all ones, and must
+       refuse every value outside its range on the whole word. Each accepted shadow write must
+       withdraw a pending COMMIT. Writes with each partial PSTRB, unaligned writes and writes to
+       read-only registers must be refused with no effect, reads with any PSTRB and PPROT must not,
+       and accesses run back to back and with gaps of up to three cycles. COMMIT is checked with
+       the set's own cost and each cap at and one below the period, and against an allocated entry
+       in both directions, and refused shadow writes must keep a commit pending. The table commands
+       are checked at the index edges of every table, with walking bits over the channel, weight
+       and neuron rows, the limit of four channels on one input, an input past the last (small size
+       only, because the full size has 256 inputs) and while running or with a window open.
+       One-step windows then set auto masks, stuck masks, REC_DROP and RELEASE_MISS (nine windows
+       at RELEASE_DELAY 0 with TREADY low), and the test checks MASK_STATUS, refused writes to
+       read-only words with content, IRQ_STATUS cleared only by a one, ``irq`` for each IRQ_ENABLE
+       bit, and STUCK_STATUS clears that take effect only at the next seal update. The wait states
+       of a channel write to a missing input are not checked, because the specification gives none.
+       Every failure is printed. Full and small size
+   * - regmap_commit_strobe
+     - COMMIT with each partial PSTRB. After init a shadow write withdraws the commit that reset
+       leaves pending, and a COMMIT of all ones with each of the 15 partial strobes must end in
+       PSLVERR and leave STATUS unchanged. A COMMIT with every strobe must then be accepted.
+       Full and small size
    * - commit_caps_mixed_periods
      - COMMIT against the parameter sets in flight: a window on a long set (``P = 600``, cost
        368), then COMMITs exactly at the other set's boundary (refused with PSLVERR, no effect,
@@ -793,6 +848,9 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
+   * - random_config
+     - a parameter set drawn per window, with COMMIT refusals and the traffic to match, drawn
+       from the seed (see Random configuration). Full and small size
 
 Flip probes
 ~~~~~~~~~~~
@@ -812,8 +870,8 @@ Before that fix the flips of a parameter set all landed in the same instance, so
 changed another core than the test named. The failures of scrub_walk_bound at both sizes and of
 membrane_flip_traffic at the small size came from this. The passes of weight_flip_ded,
 load_meets_scrub, irq_set_cycles, membrane_parity_poison, membrane_flip_windows and
-membrane_flip_traffic before the fix had their flips in other cores than planned. The
-``KNOWN_ISSUES`` list of ``dv/run_top.py`` is now empty.
+membrane_flip_traffic before the fix had their flips in other cores than planned. None of these
+tests is listed in ``KNOWN_ISSUES`` of ``dv/run_top.py`` any more.
 
 Scrubber checks
 ~~~~~~~~~~~~~~~
@@ -1190,9 +1248,9 @@ reads, the counter reads included) and the traffic after it in full.
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.
 
-On the shared build machine the nine random tests took 71 s of simulation at full size (both
-passes, out of 334 s for all 72 tests), so they add about 36 s to the top-level run with
-``-j 2``. At small size they took 5 s.
+On the shared build machine the nine runs of random_traffic and random_traffic_reset took 71 s
+of simulation at full size (both passes, out of 334 s for all 72 tests), so they add about 36 s
+to the top-level run with ``-j 2``. At small size they took 5 s.
 
 .. list-table::
    :header-rows: 1
@@ -1213,6 +1271,60 @@ than 50 cycles in a row on a port. They were picked for that from a full-size ru
 to 330, in which every seed matched the model and showed no testbench error other than the
 reset-cycle TVALID fault above.
 
+Random configuration
+~~~~~~~~~~~~~~~~~~~~
+
+``random_config`` (``dv/tb/cb_tb_config_random.svh``) draws a new parameter set for most windows
+and checks that COMMIT refuses the sets it must. It is compared with the model through the same
+two passes as the other random tests. After init it loads the channel table and the weights,
+writes every neuron row with a random threshold and decay, and commits a first set, which must
+be accepted. It then runs 24 to 32 windows at full size and 32 to 40 at small size:
+
+- Sets: LENGTH 1 to 48 or 256, STEP_PERIOD 72 to 1023 (mostly up to 110), HIT_LATENCY 0 to 1023,
+  layer configurations and thresholds with their end values, readout rule and mode, CLASS_THR,
+  TRIG_CLASS_MASK, TRIG_LOGIT_THR, TRIG_LATENCY 0 to 1023 and the shed caps, whose cost is split
+  at random over the three fields. RELEASE_DELAY lies between its ``HL_eff`` minimum and 14 or 22
+  step periods (at most 4095), and the test checks that it is never drawn below the minimum.
+- COMMIT: before about four windows in five a set is drawn. It is drawn to be accepted against
+  every entry that may still be allocated, to be refused by its own cost, to be refused by a clash
+  with the newest entry, or against the newest entry alone. The test requires PSLVERR where its own
+  cost or a clash with an entry that is surely allocated makes the refusal certain, and no PSLVERR
+  where no entry that may be allocated clashes. It leaves the other outcomes to the model, which
+  decides every COMMIT from its setup cycle. While four entries may be allocated it waits or skips
+  the set. After about one accepted COMMIT in eight it writes a shadow out of range, which must end
+  in PSLVERR and keep the commit pending, and after about as many a COMMIT of 0. A window without a
+  new set runs on the newest entry.
+- Globals: MASK_CFG (with MASK_ON 0 or STUCK_STEPS 0 at times), RELEASE_STEPS, STEP_BUDGET and
+  IRQ_ENABLE are drawn at bring-up and again before about one window in six.
+- Windows: a window longer than 15000 cycles, and about a quarter of the others, is closed by
+  ``eos`` at the start, end or inside a step. The traffic is a narrow, double or no shower with
+  noise, and in heavy windows also a wide or late one with pile-up bursts and up to four dense
+  steps. Each port adds a malformed hit to a step with a probability of up to 12% and keeps one
+  arrival pattern per window (within the step, over the allowance, a burst at the step start or
+  late before the timer seal). About one window in five has a straggler after the seal of step
+  0, and an ``eos`` between windows must be ignored.
+- Background: TREADY duty and short holds change every 100 to 400 cycles, and every 100 to 500
+  cycles the test reads STATUS, IRQ_STATUS, STEPS or another counter, or clears IRQ_STATUS bits.
+
+The model does not predict a full pool or descriptor queue, so the stimulus keeps both below
+their depths. A window starts only when no more than 14 steps (heavy traffic at full size) or 22
+steps are past ``T_end`` and before their nominal release, and the distinct channels of each lane
+over 38 steps are held to 960 events by dropping the excess hits of a step. The record FIFO is not
+meant to fill. The test has no reset, no table access after bring-up and no flipped bits, and
+it never runs below the RELEASE_DELAY minimum, so the model checks every window in full. Each
+pass prints the counts of its draws on ``CONFIG`` lines. The watchdog is 1,000,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Test
+     - Seeds
+     - Sizes
+   * - random_config
+     - 401, 402, 403, 510, 517
+     - full and small
+
 Cover points
 ------------
 
@@ -1230,7 +1342,10 @@ Cover points
   the drop path outside the limits.
 - record FIFO full, drop with a pop in the same cycle
 - each row of the "requests that meet" table of the specification
-- window start refused for each of its five reasons
+- window start refused for each of its six reasons. The tracker takes the parameter queue as
+  empty only until the first start after reset that takes a commit, because the newest entry is
+  never freed, so a start with no commit pending and an empty queue is covered before that, as
+  in start_refused_without_set
 - STEP_BUDGET written during a step, MASK_ON = 0 and STUCK_STEPS = 0 under hot and stuck
   channels
 - scrubber SEC and DED shown by one IRQ_STATUS read, SCRUB_CORRECTED and SCRUB_DED each up by two
@@ -1284,14 +1399,17 @@ ones.
      - Checks
    * - hit_port
      - every rejection reason at its boundary cycles, pile-up, stragglers, multi-step seals,
-       masking, release, stuck detection and clear, random traffic with backpressure, reset
+       masking, release, stuck detection and clear, random traffic with backpressure, reset,
+       changes of the masking settings around seals and at the limit of four held updates (see
+       below)
    * - binner
      - refusals, timer outputs every cycle, cross-group and one-lane maps, dense and equal-value
        sorts, release cycles, backlog, release misses, pool stall, reset in mid-traffic, a sample
        queue running ahead of quiet ports and at its highest level outside a hold behind dense
        ports that seal at their latest, back-to-back windows with stragglers at and below the
        ``HL_eff`` release minimum, a full queue behind held lanes and its two-cycle restart, a
-       one-cycle reset with a queue read in flight
+       one-cycle reset with a queue read in flight, every lane's pool count and stall in every
+       cycle, and pools filled by one lane (see below)
    * - seq
      - merge order, event bus timing, step length for nominal and dense steps, shed caps, idle gaps,
        first events after a pop, back-to-back steps with one-event and empty lanes, pool reads
@@ -1299,7 +1417,8 @@ ones.
        end, reset with pool reads in flight
    * - core
      - products and rounding, saturation, both resets, IF mode, recurrence, last-step zeroing,
-       every single-bit flip position, double-bit zeroing, scrubbing and cancelled write-back,
+       every single flip of the 144 stored bits of a row and every pair of flips in one half
+       row (see below), double-bit zeroing, scrubbing and cancelled write-back,
        compares on the sequencer's timeline, membrane flips overwritten, read by the next window
        and read by the compares of one step (the stored words against the model and the cycle of
        every parity error), the walk over the rows above W1, rows reloaded in ``t + 1`` to
@@ -1310,6 +1429,58 @@ ones.
        1, 50 and 1023, a full trigger queue, random TREADY, a full record FIFO
    * - regs
      - reset values and access types, PSLVERR cases, counters, W1C, commit and queue allocation
+
+The hit port testbench takes the MASK_CFG and RELEASE_STEPS of each seal update from the
+update's seal cycle and holds changed settings for at most four updates that the conditioner
+has not applied, as the Noise conditioner section of the specification asks. A change that
+would need a fifth entry replaces the settings of the newest entry and moves that entry to its
+own update. The scenarios are:
+
+- ``settings_<field>_<mode>``, twelve scenarios for the four fields (``mask_on``, ``mask_off``,
+  ``release_steps``, ``stuck_steps``) in three modes. A probe channel is hit once in every step.
+  In each of twelve cases one field takes a pulse value that changes the probe's mask, written
+  one cycle before, in or after the seal cycle of a step ``g``, and the old value is written back
+  before the seal of ``g + 1`` or ``g + 2``. ``g`` is sealed by the timer or by the probe hit of
+  ``g + 1``. In ``keep_up`` the conditioner keeps up with its ingest. In ``stalled`` the sample
+  stream is held from just before the seal of ``g - lag`` (``lag`` 1 to 6) until 40 cycles after
+  that of ``g``, and the test checks that the stream is held in the flush of ``g - lag``. In
+  ``late_hits`` HIT_LATENCY is 1000 and the probe hits of ``g - lag + 1`` to ``g + 1`` come in
+  consecutive cycles, each sealing the step before. The channel state is compared with the
+  model after each case, every sealing hit must be accepted in its planned cycle and no probe
+  hit may come late. The stuck scenarios clear the probe after each pulse. Each scenario prints
+  how many updates were pending after the seal of ``g``.
+- ``settings_limit`` holds the sample stream after the update of step 2 and then seals steps 3 to
+  8 with hits four cycles apart, each accepted in its planned cycle and followed by a new
+  setting. The fifth and sixth settings meet four held updates, so the model must count exactly
+  two merges, and the updates of steps 5 to 7 all use the third setting. Had the fourth setting
+  stayed with step 6 or the fifth with step 7, channel 1 would be released, channel 2
+  stuck-masked and channel 3 left unmasked.
+- ``settings_random`` changes the settings and clears stuck channels at random under random
+  stalls of the sample stream.
+
+The testbench cannot see the cycle in which an update is applied between the departure of the
+seal token before it and its own, so a change or clear whose entry depends on that update is
+undetermined. ``settings_random`` skips such changes, and any scenario in which one occurs fails.
+
+The binner testbench keeps a pool scoreboard per lane. A lane's pool holds whole steps, from the
+high pass that reserves them until the sequencer frees them, so in every cycle the lane's count
+must equal the events of the steps from the last freed step up to the last one taken from the
+done queues, plus up to four later steps. A lane may stall only while its next step finds no
+room, and it must stall once that has lasted ``4 * ChPerPort + 40`` cycles with the step sealed
+that long. POOL_STALL must equal the OR of the lane stalls, the done queues must be taken
+together and each done entry must carry its step's count. ``pool_stall`` requires every lane to
+stall at full size and none at the small size, where the descriptor queue holds the lanes first.
+``pool_uneven`` maps every channel into the last lane and then into lane 0. A window of 12 dense
+steps more than a pool holds must run without a stall behind a fast sequencer. Behind a stopped
+sequencer at full size the dense lane must fill its pool with whole steps to exactly 1024 events
+and stall, and the empty lanes must never stall. At the small size no lane may stall.
+
+The core testbench's ``test_secded_positions`` stores bit ``b`` of half ``h`` of a row as bit
+``72 * h + b``. It flips each of the 144 bits alone and every pair inside one half (2 times
+2556 pairs). Each pattern goes into a W1 row of its own, spread over the cores, and one step reads
+every W1 row once. Each core must count one SEC per single flip and one DED per pair, with no
+scrubber event, and the step results are compared with the model, which zeroes the half with a
+double error. The rows are restored after each step. It runs at both sizes.
 
 The sample queue depth of 975 entries at full size counts 15 whole steps of ``ChPerPort + 1``
 entries, and no traffic within the specification fills the fifteenth outside a queue hold. While
@@ -1800,8 +1971,8 @@ as they stand. The run of ``.ci/run`` on that revision passed 100 top-level test
 at the small size and 10,503 unit checks, and hit all 54 cover points. The four failing runs of
 the known issues of the time (``scrub_walk_bound`` at both sizes, ``membrane_flip_traffic`` at
 small size with two seeds) ran with coverage as well, and their data is merged. Neither the
-coverage nor the CI totals have been measured on the current revision, which adds three
-top-level tests at both sizes, four cover points (58 in all) and new unit cases.
+coverage nor the CI totals have been measured on the current revision, which adds top-level
+tests, unit cases and five cover points (59 in all).
 
 .. list-table::
    :header-rows: 1
@@ -1852,31 +2023,35 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 40 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 53 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results. The last run of the whole table, on the RTL after the rework of the neuron core, the
-sequencer merge, the binner with its sample queues, and the readout and output, covered the 32
-rows up to m39 and took 264 s with two jobs.
+the results. The last run of the whole table covered all 53 rows with two jobs and took 189 s,
+baselines included. Six shared models held 48 rows, and m04, m08, m53, m54 and m56 were built on
+their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
+reported, and none on a build error or a time-out. The whole table has not been run with
+``--separate`` since the rework of the neuron core, the sequencer merge, the binner with its
+sample queues, and the readout and output.
 
 No row was retired in that rework, because every line kept its text. Six lines moved and their
 line hints were updated. Two control rows were drawn with ``--add`` to restore the half and half
 balance, which the retirement of two crossbar rows had broken. One of them is in the output unit,
-which had the fewest live rows, and one in the pooling lane. Both are killed. The whole table was
-not run with ``--separate`` after the rework, only the two new rows.
+which had the fewest live rows, and one in the pooling lane.
 
 The sample queue, descriptor queue, crossbar, decay unit, argmax and trigger queue held no row
-after the rework. A draw held to these files (``--files`` with ``--min-per-file 1``) then gave one
-row in each, three in control logic and three in the data path. Row m45 held an enum register at
-``'0``, which does not build, so it was retired and m46 was drawn in its place. The six live rows
-were run on their own, in shared models and again with ``--separate``, and the 32 older rows were
-not run again with them. The stick operator now casts its constant to the type of the target, so
-m45 builds and is back in the table with the layer register held at ``layer_e'('0)``. It was run
-with m46, m17 and m42, and all four are killed.
+after the rework. A draw held to these files (``--files`` with ``--min-per-file 1``) gave rows m40
+to m46, one in each file (m45 and m46 both in the decay unit, because m45 first did not build and
+came back once the stick operator cast its constant to the enum type). The scrubber held no row
+when its DED cancel changed, and a draw held to ``cb_scrubber.sv`` gave the control row m47. With
+it the drawn table held 20 control and 20 data rows.
 
-The scrubber held no row when its DED cancel changed. A draw held to ``cb_scrubber.sv`` gave m47,
-a control row that brings the table back to 20 control and 20 data rows. It was run on its own in
-the core unit testbench and is killed. With the registered flush event the line of m39 moved
-without a change of its text, and m39 run on its own on the current RTL is still killed.
+Rows m48 to m60 were chosen by hand, not drawn. Ten files with statements had no row (the spike
+router, the parameter queue, the SECDED decoder and encoder, the hit port, the core slice, the
+time binner and the three RAM wrappers), and each got one row with a fault that a designer could
+make there. Three rows cover the latest RTL changes of the time: the registered flush event, the
+COMMIT compare against every allocated entry and the membrane parity check. They use two
+operators of their own, ``drop_condition`` and ``wrong_select``, and are 9 control and 4 data
+rows, so the table holds 29 control and 24 data rows. All 13 were also run with ``--separate``
+and gave the same verdicts.
 
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
@@ -1884,7 +2059,12 @@ Rows            Count  Killed Equivalent Survived Waived Control and data rows
 m01 to m39      32     31     1          0        0      16 and 16
 m40 to m46      7      7      0          0        0      3 and 4
 m47             1      1      0          0        0      1 and 0
+m48 to m60      13     13     0          0        0      9 and 4
+total           53     52     1          0        0      29 and 24
 =============== ====== ====== ========== ======== ====== =====================
+
+The equivalent row is m08, whose changed saturation compare gives the same value at the boundary.
+eqy proves the readout unchanged with it.
 
 Gate-level simulation
 ---------------------
