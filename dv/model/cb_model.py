@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import bisect
+import collections
 import sys
 
 import numpy as np
@@ -23,6 +24,10 @@ SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPor
 
 POOL_DEPTH = 1024
 DESC_DEPTH = 32
+FIFO_DEPTH = 16  # ingest FIFO, hits in the ingest checks included
+FIFO_COVERED = 10  # hits waiting at a seal that the RELEASE_DELAY minimum covers
+INTAKE_LAG = 3  # from acceptance to the conditioner's take with an empty FIFO
+SEAL_CYCLES = 3  # a seal holds the conditioner's intake
 UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
 MEMBRANE_WRITE_BACK = 7  # a layer's membrane row is written back in f + 7 of its compare
@@ -394,6 +399,7 @@ class Port:
         self.stream_free = 0  # earliest cycle the sample stream can start the next flush
         self.update_first = {}  # earliest cycle at which the update of a GSN can be applied
         self.updates = []  # seal cycle, bound, auto masks, stuck masks
+        self.intake = []  # FIFO order: (cycle, None, 0) for a hit, (cycle, GSN, samples) a seal
 
 
 def pack(bits):
@@ -461,6 +467,7 @@ class Engine:
         self.region = None
         self.inexact_from = None  # first GSN of a window below its RELEASE_DELAY minimum
         self.late_steps = range(0)  # steps whose release the model does not know
+        self.fifo_risks = []  # (GSN, port, hits, covered) of seals with too long a backlog
         self.trig_last = -1
         self.trig_pending = []
         self.state = None
@@ -671,6 +678,7 @@ class Engine:
                 self.seal_port(port, sealed, cycle)
             port.open_step = gsn
         port.pending.setdefault(gsn, []).append((cycle, local, amp))
+        port.intake.append((cycle, None, 0))
 
     def previous_with_tag(self, tag, cycle):
         for window in reversed(self.windows):
@@ -746,6 +754,7 @@ class Engine:
         flush = max(cycle, port.stream_free)
         port.update_first[gsn] = flush
         port.stream_free = flush + len(touched) + 1
+        port.intake.append((cycle, gsn, len(touched)))
 
         # Rate counters
         row = gsn % HIST_STEPS
@@ -777,6 +786,57 @@ class Engine:
         if release.any() or engage.any() or cleared.any() or stuck_steps and newly.any():
             port.updates.append((cycle, self.release_bound(gsn), pack(port.auto_mask),
                                  pack(port.stuck)))
+
+    # ======================================================================
+    # INGEST FIFO BACKLOG
+    # ======================================================================
+    def fifo_backlog(self, port):
+        """Upper bound on the hits waiting in the port's ingest FIFO at each of its seals, as
+        {GSN: hits}."""
+        # The conditioner is taken to be as slow as the intake figures allow: one hit per cycle,
+        # INTAKE_LAG cycles after acceptance at the earliest, a seal starting once the last hit
+        # has left the two-stage pipeline, the sealing entry has come through the ingest checks
+        # and the flush of the step before has handed over its seal token, and the next hit three
+        # cycles after the seal starts. Later takes only raise the count, so it is never low.
+        waiting = collections.deque()
+        free = last_take = stream_free = -UNBOUNDED
+        backlog = {}
+        for cycle, gsn, samples in port.intake:
+            if gsn is None:
+                take = max(cycle + INTAKE_LAG, free)
+                last_take = take
+                free = take + 1
+                waiting.append(take)
+                continue
+            # Count every hit not yet taken in the seal cycle, those still in the ingest checks
+            # included. That is up to INTAKE_LAG more than the hits that delay the seal.
+            while waiting and waiting[0] <= cycle:
+                waiting.popleft()
+            if cycle <= self.stim.end:
+                backlog[gsn] = min(len(waiting), FIFO_DEPTH)
+            start = max(last_take, cycle) + INTAKE_LAG
+            start = max(start, stream_free)
+            stream_free = start + SEAL_CYCLES + samples
+            free = max(free, start + SEAL_CYCLES)
+        return backlog
+
+    def fifo_risk(self):
+        """Steps of windows at or above their RELEASE_DELAY minimum whose release the model
+        cannot know, because a port can have more hits waiting at their seal than the window's
+        margin covers, as (GSN, port, hits, covered) in GSN order."""
+        # Every cycle above the minimum covers one more waiting hit
+        risky = []
+        for port in self.ports:
+            for gsn, hits in self.fifo_backlog(port).items():
+                if gsn >= len(self.steps):
+                    continue
+                window = self.steps[gsn].window
+                if window.inexact:
+                    continue
+                covered = FIFO_COVERED + window.release_delay - window.minimum
+                if hits > covered:
+                    risky.append((gsn, port.index, hits, covered))
+        return sorted(risky)
 
     # ======================================================================
     # POOLING AND RELEASE
@@ -951,8 +1011,19 @@ class Engine:
     # ======================================================================
     def release_region(self):
         """Steps and windows whose release the model cannot know, because a window runs below
-        its RELEASE_DELAY minimum, or an error text. None when every window meets its minimum."""
+        its RELEASE_DELAY minimum or a port's FIFO backlog at a seal can exceed what the minimum
+        covers, or an error text. None when neither occurs."""
         below = self.inexact_from
+        risky = self.fifo_risk()
+        stall = self.stall_region()
+        if isinstance(stall, dict):
+            # A queue hold can stop the conditioner, so the backlog bound does not hold in the
+            # stall region, and there the steps are not predicted anyway
+            risky = [risk for risk in risky
+                     if not stall["first"] <= risk[0] < stall["last"]]
+        self.fifo_risks = risky
+        if risky and (below is None or risky[0][0] < below):
+            below = risky[0][0]
         if below is None:
             return None
 
@@ -968,7 +1039,8 @@ class Engine:
 
         # The first window after a drained STEPS read and after the last window below its
         # minimum starts on an idle engine, as after a pool stall
-        last_inexact = max(window.seq for window in self.windows if window.inexact)
+        last_inexact = max([window.seq for window in self.windows if window.inexact]
+                           + [self.steps[gsn].window.seq for gsn, _, _, _ in risky])
         resync = None
         for window in self.windows:
             if window.seq <= last_inexact or window.t0 <= onset:
@@ -1020,7 +1092,8 @@ class Engine:
                 break
         return {"onset": onset, "first": first, "last": last, "windows": windows,
                 "drained": drained, "trig_until": trig_until, "release": True,
-                "misses": (certain, last - below)}
+                "misses": (certain, last - below), "below": below,
+                "fifo": bool(risky) and below == risky[0][0]}
 
     # ======================================================================
     # SEQUENCER
@@ -1893,9 +1966,10 @@ def segment_lines(geometry, text, final):
         if late is not None:
             region = late
             engine.late_steps = range(late["first"], late["last"])
-            messages.append("release below the minimum from cycle %d, GSN %d to %d and %d "
-                            "windows checked in part, RELEASE_MISS %d to %d" % (
-                                late["onset"], late["first"], late["last"] - 1,
+            cause = "ingest FIFO backlog" if late["fifo"] else "release below the minimum"
+            messages.append("%s from cycle %d, GSN %d to %d and %d windows checked in part, "
+                            "RELEASE_MISS %d to %d" % (
+                                cause, late["onset"], late["first"], late["last"] - 1,
                                 len(late["windows"]), late["misses"][0], late["misses"][1]))
         elif isinstance(region, str):
             lines = engine.expect_lines()
@@ -1916,6 +1990,10 @@ def segment_lines(geometry, text, final):
                                 cause, region["onset"], region["first"], region["last"] - 1,
                                 len(region["windows"]), region["drained"]))
         lines = engine.expect_lines()
+    for gsn, port, hits, covered in engine.fifo_risks:
+        messages.append("port %d can have %d hits waiting in its ingest FIFO at the seal of GSN "
+                        "%d, %d covered, so its release is not predicted" % (
+                            port, hits, gsn, covered))
     messages += ["warning: " + text for text in engine.warnings]
     for cycle, addr, data in engine.apb_mismatch:
         messages.append("error: APB write %04x data %08x at %d should end in PSLVERR" % (
