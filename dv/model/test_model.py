@@ -1516,3 +1516,108 @@ def test_descriptor_queue_full_needs_drained_read(tmp_path, capsys):
     stim.save(tmp_path / "stim.log", end)
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 4
     assert "descriptor queue can hold 32 steps" in capsys.readouterr().err
+
+
+# ==========================================================================
+# INGEST FIFO BACKLOG
+# ==========================================================================
+def fifo_stimulus(hits, steps=8, delay=None, until_seal=False, resync=False):
+    """Port 0 sends the given number of hits in every step at one per cycle, from the first
+    cycle of the step or up to the cycle before its timer seal, at the small size with
+    HIT_LATENCY 10 and the RELEASE_DELAY minimum unless delay is given."""
+    latency = 10
+    minimum = min_release_delay(arith.SMALL, latency)
+    stim = StimWriter()
+    t0 = configure(stim, frame=(steps, PERIOD, latency, minimum if delay is None else delay))
+    stim.window_start(t0, 0)
+    for step in range(steps):
+        if until_seal:
+            first = t0 + (step + 1) * PERIOD + latency - hits
+        else:
+            first = max(t0 + step * PERIOD, t0 + 1)
+        for k in range(hits):
+            stim.hit(first + k, 0, hit_word(0, k % 8, step, 60 + k // 8))
+    end = t0 + steps * PERIOD + 3000
+    if resync:
+        stim.read(end, 0x130, steps)
+        stim.window_start(end + 100, 1)
+        for step in range(2):
+            stim.hit(end + 100 + step * PERIOD + 2, 0, hit_word(1, 3, step, 90))
+        end += 100 + steps * PERIOD + 3000
+    return stim, end, minimum
+
+
+def model_lines(tmp_path, stim, end):
+    stim.save(tmp_path / "stim.log", end)
+    assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 0
+    return (tmp_path / "expect.log").read_text().splitlines()
+
+
+# P - 5 hits per step from the first cycle keep the FIFO empty at every seal
+def test_fifo_backlog_within_rate(tmp_path):
+    stim, end, _ = fifo_stimulus(PERIOD - 5)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    assert set(engine.fifo_backlog(engine.ports[0]).values()) == {0}
+    assert engine.fifo_risk() == []
+    lines = model_lines(tmp_path, stim, end)
+    assert not any(line.startswith("SKIP") for line in lines)
+    assert "CNT RELEASE_MISS 0" in lines
+    assert len([line for line in lines if line.startswith("STEP ")]) == 8
+
+
+# One hit more leaves one more waiting at every hit seal, and the last step is sealed by the
+# timer with the hits still in the ingest checks
+def test_fifo_backlog_one_above_rate():
+    stim, end, _ = fifo_stimulus(PERIOD - 4, steps=14)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    backlog = engine.fifo_backlog(engine.ports[0])
+    assert [backlog[gsn] for gsn in range(14)] == list(range(13)) + [3]
+    assert engine.fifo_risk() == [(11, 0, 11, 10), (12, 0, 12, 10)]
+
+
+# Hits up to the cycle before the timer seal leave five more waiting at every seal, up to the
+# FIFO's 16, on top of the two still in the ingest checks
+def test_fifo_backlog_up_to_seal(tmp_path, capsys):
+    stim, end, _ = fifo_stimulus(PERIOD, until_seal=True)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    backlog = engine.fifo_backlog(engine.ports[0])
+    assert [backlog[gsn] for gsn in range(8)] == [2, 7, 12, 16, 16, 16, 16, 16]
+    assert engine.fifo_risk()[0] == (2, 0, 12, 10)
+    lines = model_lines(tmp_path, stim, end)
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == [0, 1] and "SKIP 2 7" in lines
+    assert "CNTRANGE RELEASE_MISS 0 6" in lines
+    assert not any(line.startswith("CNT RELEASE_MISS") for line in lines)
+    err = capsys.readouterr().err
+    assert "ingest FIFO backlog from cycle" in err
+    assert "12 hits waiting in its ingest FIFO at the seal of GSN 2, 10 covered" in err
+
+
+# Each cycle above the minimum covers one more waiting hit, and six cover a full FIFO
+@pytest.mark.parametrize("above,first", [(1, 2), (2, 3), (5, 3), (6, None)])
+def test_fifo_backlog_margin_above_minimum(above, first):
+    _, _, minimum = fifo_stimulus(PERIOD, until_seal=True)
+    stim, end, _ = fifo_stimulus(PERIOD, until_seal=True, delay=minimum + above)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    risky = engine.fifo_risk()
+    assert (risky[0][0] if risky else None) == first
+
+
+# A window whose hits run up to the seal, then a drained STEPS read: the next window is
+# checked in full again
+def test_fifo_backlog_resynchronised(tmp_path):
+    stim, end, _ = fifo_stimulus(PERIOD, until_seal=True, resync=True)
+    lines = model_lines(tmp_path, stim, end)
+    steps = [int(line.split()[1]) for line in lines if line.startswith("STEP ")]
+    assert steps == [0, 1] + list(range(8, 16)) and "SKIP 2 7" in lines
+    records = [line.split() for line in lines if line.startswith("REC ")]
+    assert [len(record) for record in records] == [4, 3]
+
+
+# A window below its minimum is already checked in part, and the backlog adds nothing to it
+def test_fifo_backlog_below_minimum_not_listed():
+    _, _, minimum = fifo_stimulus(PERIOD, until_seal=True)
+    stim, end, _ = fifo_stimulus(PERIOD, until_seal=True, delay=minimum - 1)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    assert engine.fifo_risk() == []
+    assert engine.release_region()["first"] == 0
