@@ -399,7 +399,7 @@ class Port:
         self.stream_free = 0  # earliest cycle the sample stream can start the next flush
         self.update_first = {}  # earliest cycle at which the update of a GSN can be applied
         self.updates = []  # seal cycle, bound, auto masks, stuck masks
-        self.intake = []  # FIFO order: (cycle, None, 0) for a hit, (cycle, GSN, samples) a seal
+        self.intake = []  # FIFO order: (cycle, GSN, None) for a hit, (cycle, GSN, samples) a seal
 
 
 def pack(bits):
@@ -678,7 +678,7 @@ class Engine:
                 self.seal_port(port, sealed, cycle)
             port.open_step = gsn
         port.pending.setdefault(gsn, []).append((cycle, local, amp))
-        port.intake.append((cycle, None, 0))
+        port.intake.append((cycle, gsn, None))
 
     def previous_with_tag(self, tag, cycle):
         for window in reversed(self.windows):
@@ -791,8 +791,8 @@ class Engine:
     # INGEST FIFO BACKLOG
     # ======================================================================
     def fifo_backlog(self, port):
-        """Upper bound on the hits waiting in the port's ingest FIFO at each of its seals, as
-        {GSN: hits}."""
+        """Upper bound on the hits of each step waiting in the port's ingest FIFO at the step's
+        seal, as {GSN: hits}."""
         # The conditioner is taken to be as slow as the intake figures allow: one hit per cycle,
         # INTAKE_LAG cycles after acceptance at the earliest, a seal starting once the last hit
         # has left the two-stage pipeline, the sealing entry has come through the ingest checks
@@ -802,18 +802,22 @@ class Engine:
         free = last_take = stream_free = -UNBOUNDED
         backlog = {}
         for cycle, gsn, samples in port.intake:
-            if gsn is None:
+            if samples is None:
                 take = max(cycle + INTAKE_LAG, free)
                 last_take = take
                 free = take + 1
-                waiting.append(take)
+                waiting.append((take, gsn))
                 continue
-            # Count every hit not yet taken in the seal cycle, those still in the ingest checks
-            # included. That is up to INTAKE_LAG more than the hits that delay the seal.
-            while waiting and waiting[0] <= cycle:
+            # Count every hit of the step not yet taken in the seal cycle, those still in the
+            # ingest checks included. That is up to INTAKE_LAG more than the hits that delay the
+            # seal. A hit seal before the timer seal counts only the hits still waiting at the
+            # timer seal, because the release minimum is measured from there.
+            while waiting and (waiting[0][0] <= cycle or waiting[0][1] < gsn):
                 waiting.popleft()
+            reference = max(cycle, self.steps[gsn].tseal) if gsn < len(self.steps) else cycle
             if cycle <= self.stim.end:
-                backlog[gsn] = min(len(waiting), FIFO_DEPTH)
+                backlog[gsn] = min(sum(1 for take, hit_gsn in waiting
+                                       if hit_gsn == gsn and take > reference), FIFO_DEPTH)
             start = max(last_take, cycle) + INTAKE_LAG
             start = max(start, stream_free)
             stream_free = start + SEAL_CYCLES + samples

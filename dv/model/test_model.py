@@ -1565,14 +1565,14 @@ def test_fifo_backlog_within_rate(tmp_path):
     assert len([line for line in lines if line.startswith("STEP ")]) == 8
 
 
-# One hit more leaves one more waiting at every hit seal, and the last step is sealed by the
-# timer with the hits still in the ingest checks
+# One hit more delays the intake by one more cycle per step, and a hit seal counts the hits
+# still waiting at the timer seal, HIT_LATENCY later
 def test_fifo_backlog_one_above_rate():
-    stim, end, _ = fifo_stimulus(PERIOD - 4, steps=14)
+    stim, end, _ = fifo_stimulus(PERIOD - 4, steps=24)
     engine = run_engine(arith.SMALL, stim.text(end))
     backlog = engine.fifo_backlog(engine.ports[0])
-    assert [backlog[gsn] for gsn in range(14)] == list(range(13)) + [3]
-    assert engine.fifo_risk() == [(11, 0, 11, 10), (12, 0, 12, 10)]
+    assert [backlog[gsn] for gsn in range(24)] == [0] * 11 + list(range(1, 14))
+    assert engine.fifo_risk() == [(21, 0, 11, 10), (22, 0, 12, 10), (23, 0, 13, 10)]
 
 
 # Hits up to the cycle before the timer seal leave five more waiting at every seal, up to the
