@@ -64,13 +64,16 @@ A few points of the model need care when reading its results:
   acceptance and one cycle after the hit before. A seal starts three cycles after the later of
   its own cycle and the last hit taken, but not before the start of the previous seal plus three
   cycles and that step's samples, and the next hit is taken three cycles after the seal starts.
-  Every hit not yet taken in the seal cycle is counted, those still in the ingest checks
-  included, up to the FIFO's 16, which is up to three more than the hits that delay the seal. A
-  step whose bound exceeds what its window covers is checked like a step of a window below its
-  minimum, from its nominal release on, and the model prints the port, count and GSN of each such
-  seal. A port that sends at most ``P - 5`` hits per step at one per cycle from the first cycle
-  of the step has no hit waiting at its seals. A queue hold can stop the conditioner, so the
-  bound is not applied to steps in a pool stall or full-queue region.
+  The model counts the step's own hits not yet taken in the later of the seal cycle and the timer
+  seal ``Tseal``, those still in the ingest checks included, up to the FIFO's 16. This is up to
+  three more than the hits that delay the seal. A hit seal before ``Tseal`` is thus judged by the
+  hits still waiting at ``Tseal``, because the release rule is measured from there, which is
+  looser than the specification's wording for such a seal. A step whose bound exceeds what its
+  window covers is checked like a step of a window below its minimum, from its nominal release
+  on, and the model prints the port, count and GSN of each such seal. A port that sends at most
+  ``P - 5`` hits per step at one per cycle from the first cycle of the step has no hit waiting at
+  its seals. A queue hold can stop the conditioner, so the bound is not applied to steps in a
+  pool stall or full-queue region.
 - The model does not predict a pool stall. It holds a step's n events in its lane's pool from 2n
   cycles after the step's last port seal (the earliest write the lane's flush and first sort pass
   allow) until the step ends at the sequencer, and a step in the descriptor queue from its last
