@@ -161,14 +161,7 @@ TESTS = [
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
 # and print their result, but they do not fail the run; the README lists the same issues.
-KNOWN_ISSUES = {
-    ("dense_port_fifo_at_seal", "full"): "the model takes every step as complete at the "
-                                         "RELEASE_DELAY minimum, while the specification lets a "
-                                         "step miss when more than 10 of its hits wait in the "
-                                         "ingest FIFO at its seal, so the model's step starts "
-                                         "and RELEASE_MISS differ on those steps",
-    ("dense_port_fifo_at_seal", "small"): "as at full size",
-}
+KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
 # GSN wrap takes 66,038 steps, so it runs at the small size only, and so does the hold behind a
