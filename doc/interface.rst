@@ -393,8 +393,9 @@ still finds every step complete at its release cycle. This margin is not part of
 A step that is not complete at ``R(g)`` is released when it completes and counted as
 ``RELEASE_MISS``, and the later releases are measured from that actual release. Exact timing is
 only guaranteed while every window's RELEASE_DELAY is at or above its minimum, the descriptor
-queue does not fill and no port has more than 10 hits of a step waiting in its ingest FIFO when
-the step is sealed. The minimum covers those 10 hits and not the 16 that a full FIFO can hold.
+queue does not fill and no port still has more than 10 hits of a step waiting in its ingest FIFO
+in cycle ``Tseal(g)``. The minimum covers those 10 hits and not the 16 that a full FIFO can hold.
+A step sealed earlier by a hit counts only its hits that still wait in ``Tseal(g)``.
 A port keeps its FIFO that short while it sends at most ``P - 5`` hits per step (see Overload),
 and only a port that is held at a higher rate up to its seal, with ``hit_ready`` falling, can
 leave more. Otherwise every hit still ends exactly once, no port holds

@@ -342,15 +342,17 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   partial tables bounds the peak at 933. The binner unit test `queue_late_ports_peak` reaches 922
   at full size and 117 of 117 at small size, and it requires more than 910, a figure that a
   faster lane within the specification could miss.
-- The release minimum covers 10 hits of a step still waiting in a port's ingest FIFO at the
-  step's seal, not the 16 that a full FIFO holds, although the architecture asks the minimum to
+- The release minimum covers 10 hits of a step still waiting in a port's ingest FIFO in cycle
+  `Tseal(g)`, not the 16 that a full FIFO holds, although the architecture asks the minimum to
   cover the worst-case conditioner latency. Each waiting hit delays the seal by a cycle. A port
   keeps its FIFO that short while it sends at most `P - 5` hits per step, and only a port held
   above that rate up to its seal, with `hit_ready` falling, can leave more. The specification
   states this as a condition of exact timing. Raising the minimum by six cycles instead would
   put the default RELEASE_DELAY (384) below the minimum for the default HIT_LATENCY, which is a
   reset value of the registers and was not changed in this revision. `dense_port_fifo_at_seal`
-  shows the case (seven steps two cycles late, each counted as a release miss).
+  shows the case (seven steps two cycles late, each counted as a release miss). The model bounds
+  each port's FIFO at `Tseal(g)` from the logged hits at the slowest intake the specification
+  allows and checks a step only in part where the bound exceeds the minimum's cover.
 - `rtl/bin/cb_bin_pkg.sv` sizes the sample queues from the tables' free time before the flush
   register (`2 * ChPerPort + 23`), where the specification now gives `+ 24`. Both give 15 steps
   at full size and 13 at small size, and the package was left as it is while the binner front
