@@ -2095,8 +2095,9 @@ package cb_tb_tests_pkg;
       void'(timing.window_start(next_window + 10));
       next_window += 20;
 
-      // B starts without a pending commit, so the COMMIT of its first cycle belongs to C
-      apb.set(RegL1Thr, 700);
+      // B starts without a pending commit, so the COMMIT of its first cycle belongs to C. The
+      // shadow write waits for A's start, because it would withdraw A's commit before it.
+      write_at(win_t0[win_t0.size()-1] + 2, RegL1Thr, 700);
       shower.centre = 120;
       void'(window(-1, 8));
       write_at(last_t0(), RegCommit, 1);
