@@ -5,11 +5,13 @@ export DESIGN_NICKNAME = cb_noise_conditioner
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_noise_conditioner_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# Sized for 47 % utilization at floorplan, which placement buffers take to about 57 %
-export DIE_AREA = 0 0 1460 1460
-export CORE_AREA = 20 20 1440 1440
+# Sized for about 40 % utilization at floorplan. On a 1460 um die the 0.45 ns hold repair
+# (17,960 delay cells) left global routing with 106 overflowed edges on Metal3 and Metal5 in the
+# upper left quarter, so the die is larger and placement spreads the cells further.
+export DIE_AREA = 0 0 1600 1600
+export CORE_AREA = 20 20 1580 1580
 export REMOVE_ABC_BUFFERS = 1
-export PLACE_DENSITY = 0.65
+export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_cond.tcl
 
