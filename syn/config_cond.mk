@@ -5,7 +5,7 @@ export DESIGN_NICKNAME = cb_noise_conditioner
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_noise_conditioner_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# Sized for about 40 % utilization at floorplan. On a 1460 um die the 0.45 ns hold repair
+# Sized for about 44 % utilization at floorplan. On a 1460 um die the 0.45 ns hold repair
 # (17,960 delay cells) left global routing with 106 overflowed edges on Metal3 and Metal5 in the
 # upper left quarter, so the die is larger and placement spreads the cells further.
 export DIE_AREA = 0 0 1600 1600
