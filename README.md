@@ -124,7 +124,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Planted faults killed | 30 rows, at most 2 waived | 39 killed, 1 proved equivalent, 0 waived (40 rows) | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
-| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel and the COMMIT compare. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
+| Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's settings queue. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
 | Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 with its registered flush event (setup +0.27 ns, hold +0.05 ns) and core slice 0 (setup +0.01 ns, hold +0.10 ns). Finished with no DRC violation or antenna net but short of hold: the binner front end (-0.085 ns) and noise conditioner 0 (-0.18 ns). The registers of this RTL stopped in global routing by congestion, and their earlier RTL missed hold by 0.11 ns | `make pnr` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
@@ -134,10 +134,10 @@ Per-unit coverage, the formal table and the mutation table are in `doc/verificat
 ### Synthesis
 
 The figures of this section come from the last `make synth`, `make sta` and `make area`, on the
-RTL before the pooling lane's flush register, the scrubber's DED cancel and the registers'
-COMMIT compare against the parameter queue. They were not run again on this revision, because
-synthesis may not share the machine with the layouts. The lane's layout of this revision gives
-its own timing below.
+RTL before the pooling lane's flush register, the scrubber's DED cancel, the registers' COMMIT
+compare against the parameter queue and the noise conditioner's settings queue. They were not
+run again on this revision, because synthesis may not share the machine with the layouts. The
+layouts of this revision give their own timing below.
 
 `make synth` runs the stock OpenROAD flow synthesis (slang front end, `-noabc`, hierarchy kept)
 on the full design with the IHP SG13G2 SRAM macros. `make area` reads its statistic per layout
@@ -304,7 +304,8 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   and the whole path is timed as one only in the full-design `make sta`.
 - `make synth`, `make sta`, `make area` and `make gls` were not run on this revision, because
   synthesis may not share the machine with the layouts. Their figures are from the RTL before the
-  lane's flush register, the scrubber's DED cancel and the COMMIT compare.
+  lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's
+  settings queue, so no gate-level run covers those four changes.
 - Netlist runs compare records, triggers, register reads and counters, not the internal step
   lines, because the bound monitors need the RTL hierarchy. At the full size only
   `reset_mid_traffic` is run, because a pass is limited to 900 s and the build takes about 25
@@ -402,6 +403,11 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   field is refused, so 1024 for HIT_LATENCY or a negative threshold cannot wrap into the field),
   and a neuron table read or write takes three wait states, because the neuron target's write
   is a read-modify-write of a lane group's row. `regmap_walk` found both.
+- Since the previous revision, in which a shadow write began to withdraw a pending commit,
+  `start_meets_apb_and_eos` wrote B's threshold before A's start, so A was refused for having
+  no parameter set and the start with A's tag never met a live window. The test passed, because
+  the model follows the same rule. The cover point of that refusal found it once its tracker
+  learnt the rule, and the write now waits for A's start.
 - `random_config` keeps the descriptor queue and the pools away from their depth, because the
   model does not predict them full, so `RELEASE_DELAY = 22 * P` with dense traffic at full size is
   not run. It does not compare the `irq` pin.
