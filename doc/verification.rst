@@ -1981,15 +1981,10 @@ arm of an ``if``, ``case`` or conditional operator. Every exclusion in ``dv/cove
 carries its reason, and an exclusion that matches no point is reported. The run fails below 90%
 of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed.
 
-The figures below come from ``make coverage`` on the data of one ``make test`` of the RTL before
-the scrubber event timing, the membrane rows and the registered flush event were merged, with
-every checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions
-as they stand. The run of ``.ci/run`` on that revision passed 100 top-level tests at full size, 37
-at the small size and 10,503 unit checks, and hit all 54 cover points. The four failing runs of
-the known issues of the time (``scrub_walk_bound`` at both sizes, ``membrane_flip_traffic`` at
-small size with two seeds) ran with coverage as well, and their data is merged. Neither the
-coverage nor the CI totals have been measured on the current revision, which adds top-level
-tests, unit cases and five cover points (59 in all).
+The figures below come from ``make coverage`` in the run of ``.ci/run`` on d89bc49, with every
+checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as
+they stand. That run passed 130 top-level tests at full size, 65 at the small size and 15,132
+unit checks, with no known issue, and hit all 59 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1999,14 +1994,14 @@ tests, unit cases and five cover points (59 in all).
      - Lines
      - Branches
    * - bin
-     - 149 of 149 (100.0%)
+     - 150 of 150 (100.0%)
      - 175 of 175 (100.0%)
    * - core
      - 211 of 211 (100.0%)
      - 166 of 166 (100.0%)
    * - hit
-     - 111 of 111 (100.0%)
-     - 142 of 143 (99.3%)
+     - 119 of 119 (100.0%)
+     - 156 of 157 (99.4%)
    * - mem
      - 5 of 5 (100.0%)
      - 10 of 10 (100.0%)
@@ -2014,14 +2009,14 @@ tests, unit cases and five cover points (59 in all).
      - 113 of 113 (100.0%)
      - 100 of 100 (100.0%)
    * - regs
-     - 317 of 317 (100.0%)
-     - 199 of 201 (99.0%)
+     - 328 of 328 (100.0%)
+     - 213 of 215 (99.1%)
    * - seq
      - 94 of 94 (100.0%)
      - 96 of 96 (100.0%)
    * - total
-     - 1000 of 1000 (100.0%)
-     - 888 of 891 (99.7%)
+     - 1020 of 1020 (100.0%)
+     - 916 of 919 (99.7%)
 
 Verilator 5.052 counts no case arm that leaves a function by ``return``, whoever calls the
 function. We checked this on a small module, where such arms read zero from an ``always_ff``
@@ -2040,11 +2035,11 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 53 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 54 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results. The last run of the whole table covered all 53 rows with two jobs and took 189 s,
-baselines included. Six shared models held 48 rows, and m04, m08, m53, m54 and m56 were built on
-their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
+the results. The last run of the whole table, in ``.ci/run`` on d89bc49, covered all 54 rows with
+four jobs beside two layouts and took 206 s, baselines included. Six shared models held 49 rows,
+and m04, m08, m53, m54 and m56 were built on their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
 reported, and none on a build error or a time-out. The whole table has not been run with
 ``--separate`` since the rework of the neuron core, the sequencer merge, the binner with its
 sample queues, and the readout and output.
@@ -2068,7 +2063,8 @@ make there. Three rows cover the latest RTL changes of the time: the registered 
 COMMIT compare against every allocated entry and the membrane parity check. They use two
 operators of their own, ``drop_condition`` and ``wrong_select``, and are 9 control and 4 data
 rows, so the table holds 29 control and 24 data rows. All 13 were also run with ``--separate``
-and gave the same verdicts.
+and gave the same verdicts. Row m61 was added with the conditioner's settings queue (a data row,
+the settings taken one cycle early) and is killed by the hit port bench.
 
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
@@ -2077,7 +2073,8 @@ m01 to m39      32     31     1          0        0      16 and 16
 m40 to m46      7      7      0          0        0      3 and 4
 m47             1      1      0          0        0      1 and 0
 m48 to m60      13     13     0          0        0      9 and 4
-total           53     52     1          0        0      29 and 24
+m61             1      1      0          0        0      0 and 1
+total           54     53     1          0        0      29 and 25
 =============== ====== ====== ========== ======== ====== =====================
 
 The equivalent row is m08, whose changed saturation compare gives the same value at the boundary.

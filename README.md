@@ -93,13 +93,11 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times the ports on a path that crosses partitions from the finished layouts given, pair by pair. It fails while a partition with such a port has no finished layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` took 21 minutes on a clean checkout of 82bffa9 with an empty HOME on an 8-core machine
-with `JOBS=4`, beside two layouts. It ran 118 model tests, 105 full-size and 44 small-size
-top-level tests, 11,315 unit checks, 7 proofs and two cover runs, with no known failing test, and
-then failed in `make mutants`, because the line hint of row m29 no longer matched. With the hints
-of m29 and m39 updated, `make mutants` alone passed on 0fda00a (40 rows). The other commits after
-82bffa9 change documents, the register header's comments, `make quant` and flow settings, none
-of which `.ci/run` reads.
+`.ci/run` took 31 minutes on a clean checkout of d89bc49 with an empty HOME on an 8-core machine
+with `JOBS=4`, beside two layouts, and passed. It ran 160 model tests, 130 full-size and 65
+small-size top-level tests, 15,132 unit checks, 7 proofs and two cover runs, and 54 planted
+faults, with no known failing test. The commits after d89bc49 change documents and flow
+settings only, which `.ci/run` does not read.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -118,10 +116,10 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 100.0% (1012 of 1012, unit and top-level tests) | `make test`, `make coverage` |
-| RTL branch coverage | 90% | 99.7% (902 of 905) | `make test`, `make coverage` |
-| Test-plan cover points | all | 58 of 58 | `make test`, `make coverage` |
-| Planted faults killed | 30 rows, at most 2 waived | 39 killed, 1 proved equivalent, 0 waived (40 rows) | `make mutants` |
+| RTL line coverage | 90% | 100.0% (1020 of 1020, unit and top-level tests) | `make test`, `make coverage` |
+| RTL branch coverage | 90% | 99.7% (916 of 919) | `make test`, `make coverage` |
+| Test-plan cover points | all | 59 of 59 | `make test`, `make coverage` |
+| Planted faults killed | 30 rows, at most 2 waived | 53 killed, 1 proved equivalent, 0 waived (54 rows) | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's settings queue. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
