@@ -123,7 +123,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's settings queue. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 with its registered flush event (setup +0.27 ns, hold +0.05 ns) and core slice 0 (setup +0.01 ns, hold +0.10 ns). Finished with no DRC violation or antenna net but short of hold: the binner front end (-0.085 ns) and noise conditioner 0 (-0.18 ns). The registers of this RTL stopped in global routing by congestion, and their earlier RTL missed hold by 0.11 ns | `make pnr` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 (setup +0.27 ns, hold +0.05 ns), core slice 0 (setup +0.01 ns, hold +0.10 ns) and the binner front end (setup +0.29 ns, hold +0.09 ns). The registers finished with no DRC violation and miss setup by 0.12 ns and hold by 0.05 ns. Noise conditioner 0 of this RTL stopped in global routing. `make crossing` fails on `cfg_ws_accept` from the binner front end to the registers by 1.47 ns | `make pnr`, `make crossing` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -207,75 +207,74 @@ the table says otherwise. The peak memory of a run was at most 3.9 GB.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 0cdee78 (and 55ffc02, same figures), finished, met |
-| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 0cdee78 (and f2ba157, same figures), finished, met |
+| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 0cdee78 and again on 43ca1d9 on this machine, same figures, finished, met |
+| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 0cdee78 and again on 43ca1d9 on this machine, same figures, finished, met |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 71cfa0f, finished, met |
 | pooling lane 0, registered flush event | 29,538 | 1.77 mm² | 72.4% | +0.27 / +0.91 ns | +0.41 / +0.05 ns | 0 | 0 | `make pnr-lane` on c75c5d1, finished, met |
-| binner front end | 45,052 | 3.25 mm² | 69.9% | +0.20 / +1.72 ns | -0.07 / -0.09 ns | 0 | 0 | `make pnr-binner` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
-| noise conditioner 0 | 75,280 | 2.01 mm² | 57.8% | +0.24 / +1.27 ns | -0.18 / -0.09 ns | 0 | 0 | `make pnr-cond` on 1e92550, finished, not met (hold at both corners). Its flow settings have changed since for the second run |
-| registers, earlier RTL | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, finished, not met (hold at the fast corner). The COMMIT compare and the flow settings have changed since |
 | core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 82bffa9, finished, met |
-| registers, this RTL | 54,368 nets at global routing | 1.59 mm² | - | - | - | not routed | not routed | `make pnr-regs` on 4ce5edc (1140 um die) and 33cebe2 (1300 um die), stopped in global routing by congestion (see below) |
+| binner front end, third run | 51,685 | 3.25 mm² | 73.2% | +0.29 / +1.73 ns | +0.50 / +0.09 ns | 0 | 0 | `make pnr-binner` on bb8de6b, finished, met |
+| binner front end, second run | 51,761 | 3.25 mm² | 73.3% | -0.22 / +1.71 ns | +0.43 / +0.07 ns | 0 | 0 | `make pnr-binner` on 9d31840, finished, not met (setup at the slow corner). Its flow settings changed since |
+| binner front end, first run | 45,052 | 3.25 mm² | 69.9% | +0.20 / +1.72 ns | -0.07 / -0.09 ns | 0 | 0 | `make pnr-binner` on 1e92550, finished, not met (hold at both corners). Its flow settings changed since |
+| registers | 52,319 | 1.85 mm² | 46.3% | -0.12 / +1.37 ns | +0.61 / -0.05 ns | 0 | 0 | `make pnr-regs` on 67b593e (1400 um die), finished, not met (setup at the slow corner, hold at the fast corner) |
+| registers, two runs before | 54,368 nets at global routing | 1.59 mm² | - | - | - | not routed | not routed | `make pnr-regs` on 4ce5edc (1140 um die) and 33cebe2 (1300 um die), stopped in global routing by congestion. The die and placement density changed since |
+| registers, earlier RTL | 45,037 | 1.21 mm² | 61.5% | +0.63 / +1.39 ns | +0.54 / -0.11 ns | 0 | 0 | `make pnr-regs` on 71cfa0f, finished, not met (hold at the fast corner). The COMMIT compare and the flow settings changed since |
+| noise conditioner 0 | 93,240 nets at global routing | 2.01 mm² | - | - | - | not routed | not routed | `make pnr-cond` on 055cded, with the settings queue, stopped in global routing by congestion (106 edges). Its die and placement density changed since for the next run |
+| noise conditioner 0, earlier RTL | 75,280 | 2.01 mm² | 57.8% | +0.24 / +1.27 ns | -0.18 / -0.09 ns | 0 | 0 | `make pnr-cond` on 1e92550, finished, not met (hold at both corners). The settings queue and the flow settings changed since |
 | pooling lane 0, earlier RTL, second run | 29,710 | 1.77 mm² | 72.4% | -0.30 / +0.95 ns | +0.58 / +0.08 ns | 0 | 0 | `make pnr-lane` on 65255dc, finished, not met (setup at the slow corner) |
 | pooling lane 0, earlier RTL, first run | 26,415 | 1.77 mm² | 69.3% | +0.24 / +0.89 ns | +0.12 / -0.07 ns | 0 | 0 | `make pnr-lane` on 02789ce, finished, not met (hold at the fast corner) |
 
 `make pnr-report` reports only the finished runs and fails on the others.
 
-Pooling lane 0 now registers the summed, saturated flush event ahead of its histograms, so the
-four-port sums and the histogram update no longer share a cycle. Its layout of this revision
-meets timing at both corners. A run with the new RTL and the 0.45 ns hold margin of the second
-run was stopped at global routing, because the hold repair of its clock tree stage had stopped at
-a setup slack of +0.02 ns and global routing took the path from `remaining_q` to `flush_gsn_q`,
-which then carried seven delay cells, to -0.52 ns, and the lane has no repair after global
-routing (the incremental router stopped with an internal error there in an earlier run). The
-finished run keeps 0.6 ns of setup slack in that repair (`SETUP_SLACK_MARGIN` in
-`syn/config_lane.mk`).
+Every partition now repairs hold to 0.45 ns with a buffer limit of 40% of the instances,
+because the routed tree and wires took up to 0.38 ns of hold slack from the 0.2 ns margin of the
+earlier runs. The repair puts delay cells on short paths that share logic with long ones, and
+the pooling lane and the binner front end keep 0.6 ns of setup slack in it
+(`SETUP_SLACK_MARGIN`). The binner's second run, without that margin, met hold and missed setup
+by 0.22 ns from `eos` through four delay cells (2.9 ns) to the window timer, and its third run
+with the margin meets both corners.
 
-The binner front end and noise conditioner 0 finished their first runs with their crossing times
-and no DRC violation, and both miss hold. The binner misses at 295 endpoints, at the data pins
-of its descriptor queue macros (-0.085 ns at the fast corner) and at outputs such as `lane_data`
-(-0.04 ns). The conditioner misses at seven data pins of its history macro, whose hold time is
-0.78 ns at the slow corner (-0.18 ns there). Both came out of global routing with their hold at
-the 0.2 ns margin, and the routed tree and wires took 0.28 to 0.38 ns from it, the pattern of the
-registers and of the lane's first run. Their second runs, like the registers and core slice 0,
-repair hold to 0.45 ns with the raised buffer limit of the lane. At that margin the clock tree
-stage of both stopped at the flow's default limit of 20% (13,518 hold buffers in the
-conditioner), because the margin also puts delay cells on short flop to flop paths. A clock
-latency per corner in the SDC is not used: the minimum input delays of every receiving
-partition assume the 0.9 ns tree of the slow corner, so lowering the drivers' output minimum to
-the shorter tree of the fast corner would leave the receivers' inputs unchecked, and the
-finished layouts would need new runs.
+The registers route on a 1400 um die at a placement density of 0.55, after global routing
+overflowed on the 1140 um and 1300 um dice, all within 80 um of the right edge where the 3,479
+ports leave the core. The finished run misses setup by 0.12 ns from `tbl_ack` through two delay
+cells into the table access fan-in check, and hold by 0.05 ns at the fast corner at parameter
+queue outputs such as `cfg_pq[245]`, which the repair after global routing had left at the
+0.45 ns margin. These are the registers' second finished run, so the miss is listed and not
+chased further here.
 
-Core slice 0 finished for the first time, on the RTL with the scrubber's DED cancel and with the
-0.45 ns hold repair and raised buffer limit (9,158 hold buffers at the clock tree stage). It meets
-both corners, with only +0.01 ns of setup slack at the slow corner.
+Noise conditioner 0 was laid out again with the settings queue and stopped in global routing
+with 106 overflowed edges on Metal3 and Metal5 in its upper left quarter, after the hold repair
+added 17,960 delay cells. Its next run has a 1600 um die and a placement density of 0.55 and
+was not started in this revision. The conditioner therefore has no finished layout of this RTL.
 
-The registers of this RTL have no routed run. With the 0.45 ns repair (12,171 hold buffers) on
-the 1140 um die of their first run, global routing overflowed at 1,334 edges on Metal2 to
-Metal5. On a 1300 um die (6,585 hold buffers) it overflowed at 13 edges at 27% total usage.
-Letting global routing finish with that overflow did not help, because the incremental routing
-after the repair and after the flow's power recovery stops on the same congestion, and that
-setting was taken back. The overflow sits near the pins, so the pin placement or a larger die is
-the next step.
-
-`make crossing` on the binner front end, pooling lane 0 and noise conditioner 0 of these runs
-times the four pairs between the binner and the lane, which all fit (setup +2.20 ns or more,
-hold +0.22 ns or more), and fails because 14 pairs lack the other side (sequencer, hit ingest
-and registers, whose layouts were made on another machine).
+The sequencer and hit ingest 0 were laid out again on this machine on 43ca1d9, with the same
+figures as their first runs, so that every crossing pair could be timed here. `make crossing`
+on the sequencer, hit ingest 0, the binner's third run, pooling lane 0, core slice 0, the
+registers and the conditioner's earlier layout (the only one there is, on the RTL before the
+settings queue) times 18 pairs. Sixteen fit, with setup +0.38 ns or more and hold +0.38 ns or
+more. `cfg_ws_accept` from the binner to the registers fails setup by 1.47 ns: the binner brings
+it out 8.23 ns after the edge, from `window_tag` through the window start decision, and the
+registers need 3.64 ns behind their port to reach the parameter queue entries. The pair
+`cfg_ws_refuse` has no timing path on the registers' side. Readout and output has no crossing
+port.
 
 ## Known issues
 
 Each line is a missed target or a weakness found while building the block. No test is listed
 as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
 
-- Not every partition meets timing after layout, so release 1.0 is not declared. The sequencer,
-  hit ingest 0, readout and output and pooling lane 0 finished with no violation and no negative
-  slack at either corner. The binner front end (hold -0.085 ns at the fast corner) and noise
-  conditioner 0 (hold -0.18 ns at the slow corner) finished their first runs with no DRC
-  violation and miss hold at macro data pins and outputs. Core slice 0 finished and met, with
-  only +0.01 ns of setup slack at the slow corner. The registers of this RTL have no routed run:
-  with the 0.45 ns hold repair their global routing overflowed on the first run's die and again,
-  at 13 edges, on a 1300 um die. Their earlier RTL missed hold at the fast corner by 0.11 ns.
+- Release 1.0 is not declared, because not every partition meets timing after layout and one
+  crossing path fails. The sequencer, hit ingest 0, readout and output, pooling lane 0, core
+  slice 0 and the binner front end finished with no violation and no negative slack at either
+  corner (core slice 0 with only +0.01 ns of setup slack). The registers' second finished run
+  misses setup by 0.12 ns at the slow corner and hold by 0.05 ns at the fast corner. Noise
+  conditioner 0 has no finished layout of the RTL with the settings queue: its run stopped in
+  global routing by congestion, and its earlier RTL missed hold by 0.18 ns.
+- `cfg_ws_accept` crosses the binner front end and the registers in one cycle, from
+  `window_tag` through the window start decision to the parameter queue entries, and `make
+  crossing` finds it 1.47 ns too long at the slow corner. The window start decision needs a
+  register stage between the two partitions, or the registers must take the accepted start one
+  cycle later, which changes the cycle in which a start takes its parameter entry. That RTL change
+  was not made in this revision.
 - Hold after routing falls by about 0.28 ns below the margin that the clock tree stage and the
   repair after global routing leave, at flip-flop to output paths and at SRAM data pins, in
   every partition that missed hold. The partitions laid out from now on repair hold to 0.45 ns
@@ -289,13 +288,11 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   input delays changed with it (see Layout).
 - Ports on a path that crosses a partition in one cycle have crossing times of their own in
   `syn/constraint.sdc` (noise conditioner, binner front end, pooling lane). `make crossing` has
-  timed the four pairs between the binner front end and the lane after layout, which fit. The
-  other 14 pairs lack the sequencer, hit ingest or registers side on this machine. In the
-  binner's layout `cfg_ws_accept` leaves 8.29 ns after the edge at its clock port, and the
-  registers' side of that path needed 2.73 ns in synthesis. Two crossing times rest on the RTL
-  of a finished layout, not on its constraints: the ingest's `ing_gsn`, which its layout brought
-  out 1.94 ns after the edge against the conditioner's 0.19 crossing (1.98 ns), and the status
-  bits that the registers take at their port (0.84 ns).
+  timed the 18 pairs between the finished layouts on this machine. The conditioner's side comes
+  from its layout of the RTL before the settings queue, whose ports did not change. Two crossing
+  times rest on the RTL of a finished layout, not on its constraints: the ingest's `ing_gsn`,
+  which its layout brought out 1.94 ns after the edge against the conditioner's 0.19 crossing
+  (1.98 ns), and the status bits that the registers take at their port (0.84 ns).
 - The pop path from the descriptor queue's head through the sequencer to the pool read of the
   lanes crosses three partitions in one cycle. The crossing times give the binner 40% of the
   period to bring the head out, the sequencer its own 20% and the lane 40% to its macro pins,
