@@ -123,7 +123,7 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's settings queue. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 (setup +0.27 ns, hold +0.05 ns), core slice 0 (setup +0.01 ns, hold +0.10 ns) and the binner front end (setup +0.29 ns, hold +0.09 ns). The registers finished with no DRC violation and miss setup by 0.12 ns and hold by 0.05 ns. Noise conditioner 0 of this RTL stopped in global routing. `make crossing` fails on `cfg_ws_accept` from the binner front end to the registers by 1.47 ns | `make pnr`, `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 (setup +0.27 ns, hold +0.05 ns), core slice 0 (setup +0.01 ns, hold +0.10 ns) and the binner front end (setup +0.29 ns, hold +0.09 ns). The registers finished with no DRC violation and miss setup by 0.12 ns and hold by 0.05 ns. Noise conditioner 0 of this RTL stopped in global routing. `make crossing` fails on `cfg_ws_accept` from the binner front end to the registers by 1.23 ns | `make pnr`, `make crossing` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -250,9 +250,9 @@ The sequencer and hit ingest 0 were laid out again on this machine on 43ca1d9, w
 figures as their first runs, so that every crossing pair could be timed here. `make crossing`
 on the sequencer, hit ingest 0, the binner's third run, pooling lane 0, core slice 0, the
 registers and the conditioner's earlier layout (the only one there is, on the RTL before the
-settings queue) times 18 pairs. Sixteen fit, with setup +0.38 ns or more and hold +0.38 ns or
-more. `cfg_ws_accept` from the binner to the registers fails setup by 1.47 ns: the binner brings
-it out 8.23 ns after the edge, from `window_tag` through the window start decision, and the
+settings queue) times 18 pairs. Sixteen fit, with setup +0.83 ns or more and hold +0.36 ns or
+more. `cfg_ws_accept` from the binner to the registers fails setup by 1.23 ns: the binner brings
+it out 7.99 ns after the edge, from `window_tag` through the window start decision, and the
 registers need 3.64 ns behind their port to reach the parameter queue entries. The pair
 `cfg_ws_refuse` has no timing path on the registers' side. Readout and output has no crossing
 port.
@@ -271,7 +271,7 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   global routing by congestion, and its earlier RTL missed hold by 0.18 ns.
 - `cfg_ws_accept` crosses the binner front end and the registers in one cycle, from
   `window_tag` through the window start decision to the parameter queue entries, and `make
-  crossing` finds it 1.47 ns too long at the slow corner. The window start decision needs a
+  crossing` finds it 1.23 ns too long at the slow corner. The window start decision needs a
   register stage between the two partitions, or the registers must take the accepted start one
   cycle later, which changes the cycle in which a start takes its parameter entry. That RTL change
   was not made in this revision.
