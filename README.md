@@ -195,8 +195,8 @@ settings of `syn/common.mk` and the one SDC (`syn/constraint.sdc`). Every port h
 minimum and maximum delays, 40% of the period is left outside the partition, and the port delays
 carry the 0.9 ns clock tree latency of the surrounding block. Ports on a path that crosses a
 partition in one cycle (noise conditioner, binner front end, pooling lane) are given the time at
-which the signal crosses them instead, as described in `doc/design_notes.rst`. Dies are sized for about 47%
-utilization at floorplan, because placement adds port and fanout buffers (the readout and output
+which the signal crosses them instead, as described in `doc/design_notes.rst`. Dies are sized for
+31% to 47% utilization at floorplan, because placement adds port and fanout buffers (the readout and output
 partition went from 63% to 77% at the earlier size). Detailed routing starts with tens of
 thousands of violations on IHP SG13G2, as the flow's own designs for this platform do, and
 removes most of them from its third to fifth iteration.
@@ -403,6 +403,9 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   no parameter set and the start with A's tag never met a live window. The test passed, because
   the model follows the same rule. The cover point of that refusal found it once its tracker
   learnt the rule, and the write now waits for A's start.
+- The conditioner's settings queue repeats the shape of its stuck-clear queue (a tagged queue of
+  four entries with the same merge rule). One parameterized queue could serve both, and they
+  were not merged in this revision.
 - `random_config` keeps the descriptor queue and the pools away from their depth, because the
   model does not predict them full, so `RELEASE_DELAY = 22 * P` with dense traffic at full size is
   not run. It does not compare the `irq` pin.
