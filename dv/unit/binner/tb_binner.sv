@@ -1088,6 +1088,17 @@ module tb_binner;
     return ok;
   endfunction
 
+  // A window of 24 dense steps behind a sequencer that takes delay cycles per step, then drained
+  task automatic slow_sequencer_window(input int delay);
+    seq_delay = delay;
+    commit(24, 96, 0, 0);
+    start_window_at(cyc + 5, next_tag());
+    while (wins[$].nsteps < 24) tick();
+    seq_delay = 2;
+    drain();
+    strict = 1'b1;
+  endtask
+
   // Every channel feeds the last lane, then lane 0, and the other lanes stay empty. A window of
   // more dense steps than a pool holds must run without a stall behind a fast sequencer. Behind
   // a stopped one the dense lane fills its pool with whole steps of ChPerPort events to exactly
@@ -1115,13 +1126,7 @@ module tb_binner;
 
       clear_pool_stats();
       strict = 1'b0;
-      seq_delay = 3000;
-      commit(24, 96, 0, 0);
-      start_window_at(cyc + 5, next_tag());
-      while (wins[$].nsteps < 24) tick();
-      seq_delay = 2;
-      drain();
-      strict = 1'b1;
+      slow_sequencer_window(3000);
       expected = '0;
       if (PoolDepth / ChPerPort <= DescDepth) expected[dense] = 1'b1;
       ok &= lanes_stalled($sformatf("pool_uneven lane %0d, stopped", dense), expected);
@@ -1543,13 +1548,7 @@ module tb_binner;
     begin_test("pool_stall");
     clear_pool_stats();
     density_pct = 100;
-    seq_delay   = 1500;
-    commit(24, 96, 0, 0);
-    start_window_at(cyc + 5, next_tag());
-    while (wins[$].nsteps < 24) tick();
-    seq_delay = 2;
-    drain();
-    strict = 1'b1;
+    slow_sequencer_window(1500);
     // Only the full-size pool holds fewer dense steps than the descriptor queue, so there every
     // lane must stall and at small size none
     ok = stall_count > 0 || PoolDepth / ChPerPort > DescDepth;
