@@ -96,8 +96,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 `.ci/run` took 31 minutes on a clean checkout of d89bc49 with an empty HOME on an 8-core machine
 with `JOBS=4`, beside two layouts, and passed. It ran 160 model tests, 130 full-size and 65
 small-size top-level tests, 15,132 unit checks, 7 proofs and two cover runs, and 54 planted
-faults, with no known failing test. The commits after d89bc49 change documents and flow
-settings only, which `.ci/run` does not read.
+faults, with no known failing test. The commits after d89bc49 change documents, which
+`.ci/run` does not read, and the binner unit bench, whose slow-sequencer window of `pool_stall`
+and `pool_uneven` now comes from one task. That bench alone passed 48 of 48 at both sizes after
+the change, with the same stall figures per lane.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
