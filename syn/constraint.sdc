@@ -60,12 +60,18 @@ set crossings {
     lane_ready      input  0.45
     lane_valid      output 0.7
     lane_stall      input  0.6
-    cfg_ws_accept   output 0.75
-    cfg_ws_refuse   output 0.9
+    cfg_ws_pause    input  0.2
+    cfg_ws_pq_full  input  0.2
+    cfg_ws_accept   output 0.45
     win_opened      output 0.9
     win_refused     output 0.9
     release_miss    output 0.9
     pool_stall      output 0.9
+  }
+  cb_regs_flat {
+    ws_pause        output 0.2
+    ws_pq_full      output 0.2
+    ws_accept       input  0.45
   }
   cb_pool_lane_flat {
     pool_rd_en      input  0.6
@@ -78,10 +84,12 @@ set crossings {
   }
 }
 
-# The sequencer, ingest and registers keep their own budgets. The ingest drives ing_gsn from a
-# flip-flop, the registers capture the status outputs at the port, and cfg_ws_refuse is read
-# only by assertions. cfg_ws_accept splits the window start decision and the register queue
-# allocation in proportion to their synthesized delays.
+# The sequencer and ingest keep their own budgets, and the ingest drives ing_gsn from a
+# flip-flop. The registers capture the status outputs at the port and drive ws_pause and
+# ws_pq_full from flip-flops. The window start decision starts at the binner's input registers
+# and ends in the parameter queue's allocation, so cfg_ws_accept leaves the larger part of the
+# period to the allocation. cfg_ws_refuse is read only by assertions, so it keeps the output
+# budget and has no receiver to time against.
 set partition [current_design]
 if {[dict exists $crossings $partition]} {
   foreach {name direction fraction} [dict get $crossings $partition] {

@@ -1,7 +1,7 @@
 # CROSSING PAIRS
 # Driver partition and port, receiver partition and port, and the crossing time of the SDC as a
-# fraction of the period, repeated from syn/constraint.sdc. The sequencer, ingest and registers
-# keep their own port budgets.
+# fraction of the period, repeated from syn/constraint.sdc. The sequencer and ingest keep their
+# own port budgets. cfg_ws_refuse has no receiver outside the assertions.
 set crossing_pairs {
   ingest ing_gsn        cond   ing_gsn       0.19
   cond   ing_ready      ingest ing_ready     0.4
@@ -15,8 +15,9 @@ set crossing_pairs {
   lane   done_valid     binner done_valid    0.2
   binner done_ready     lane   done_ready    0.7
   lane   pool_stall     binner lane_stall    0.6
-  binner cfg_ws_accept  regs   ws_accept     0.75
-  binner cfg_ws_refuse  regs   ws_refuse     0.9
+  regs   ws_pause       binner cfg_ws_pause  0.2
+  regs   ws_pq_full     binner cfg_ws_pq_full 0.2
+  binner cfg_ws_accept  regs   ws_accept     0.45
   binner win_opened     regs   win_opened    0.9
   binner win_refused    regs   win_refused   0.9
   binner release_miss   regs   release_miss  0.9

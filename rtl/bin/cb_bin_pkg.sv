@@ -16,7 +16,7 @@ package cb_bin_pkg;
 
   // Steps with a sample on every channel that a port can queue outside a queue hold
   function automatic int queue_steps(input int ch_per_port);
-    return (LongestLatency + 2 * ch_per_port + 23) / ShortestPeriod - 1;
+    return (LongestLatency + 2 * ch_per_port + 24) / ShortestPeriod - 1;
   endfunction
 
   // Macro rows of one sample queue, a power of two

@@ -56,6 +56,27 @@ module cb_window_timer
   logic       [NumTags-1:0][ GsnW-1:0] tag_last_gsn_q;
 
   // ==========================================================================
+  // TIMING-SYSTEM INPUTS
+  // ==========================================================================
+  // The start, its tag and eos act one cycle after the pins carry them, so that the start
+  // decision begins at flip-flops and the parameter queue behind it gets most of the cycle.
+  logic                                start_in_q;
+  logic       [   TagW-1:0]            tag_in_q;
+  logic                                eos_in_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_in_q <= 1'b0;
+      tag_in_q   <= '0;
+      eos_in_q   <= 1'b0;
+    end else begin
+      start_in_q <= window_start;
+      tag_in_q   <= window_tag;
+      eos_in_q   <= eos;
+    end
+  end
+
+  // ==========================================================================
   // WINDOW START
   // ==========================================================================
   fe_params_t                          fe_new;
@@ -83,21 +104,21 @@ module cb_window_timer
   assign fe_new = (cfg.ws_commit_pending | ~fe_loaded_q) ? cfg.ws_fe : fe_q;
 
   // A closed window stays live until the timer has sealed its last step. Every tag is compared
-  // ahead of the lookup, so that window_tag only selects a bit on its way to the accept.
+  // ahead of the lookup, so that the registered tag only selects a bit on its way to the accept.
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       tag_ended[t] = tag_closed_q[t] & gsn_reached(seal_ptr_q, tag_last_gsn_q[t]);
     end
   end
 
-  assign tag_live = tag_live_q[window_tag] & ~tag_ended[window_tag];
+  assign tag_live = tag_live_q[tag_in_q] & ~tag_ended[tag_in_q];
 
-  assign accept = window_start & ~open_q & ~cfg.ws_pause & ~init_q & ~tag_live & ~cfg.ws_pq_full;
+  assign accept = start_in_q & ~open_q & ~cfg.ws_pause & ~init_q & ~tag_live & ~cfg.ws_pq_full;
 
   assign cfg.ws_accept = accept;
-  assign cfg.ws_refuse = window_start & ~accept;
+  assign cfg.ws_refuse = start_in_q & ~accept;
   assign win_opened = accept;
-  assign win_refused = window_start & ~accept;
+  assign win_refused = start_in_q & ~accept;
 
   // ==========================================================================
   // STEP BOUNDARY
@@ -112,7 +133,7 @@ module cb_window_timer
 
   assign last_programmed = StepW'(fe_q.length - 1'b1);
   assign boundary = open_q & (now_q == t_last_q);
-  assign eos_step = eos_q | eos;
+  assign eos_step = eos_q | eos_in_q;
   assign last_step = (step_q == last_programmed) | eos_step;
 
   // The next step's end and last cycle are summed ahead from the registers of the step in
@@ -264,7 +285,7 @@ module cb_window_timer
 
       if (accept) begin
         open_q      <= 1'b1;
-        tag_q       <= window_tag;
+        tag_q       <= tag_in_q;
         fe_q        <= fe_new;
         fe_loaded_q <= 1'b1;
         gsn_q       <= gsn_next_q;
@@ -272,7 +293,7 @@ module cb_window_timer
         step_q      <= '0;
         t_end_q     <= start_t_end;
         t_last_q    <= start_t_last;
-        eos_q       <= eos;
+        eos_q       <= eos_in_q;
         wseq_q      <= wseq_next_q;
         wseq_next_q <= wseq_next_q + 1'b1;
         pq_q        <= cfg.ws_pq_idx;
@@ -292,7 +313,7 @@ module cb_window_timer
           t_last_q   <= t_last_next_q;
           rt_gsn_q   <= gsn_next_q;
         end
-      end else if (open_q && eos) begin
+      end else if (open_q && eos_in_q) begin
         eos_q <= 1'b1;
       end
     end
@@ -313,11 +334,11 @@ module cb_window_timer
       tag_live_q <= tag_live_q & ~tag_ended;
 
       if (accept) begin
-        tag_valid_q[window_tag]     <= 1'b1;
-        tag_base_q[window_tag]      <= gsn_next_q;
-        tag_last_step_q[window_tag] <= StepW'(fe_new.length - 1'b1);
-        tag_live_q[window_tag]      <= 1'b1;
-        tag_closed_q[window_tag]    <= 1'b0;
+        tag_valid_q[tag_in_q]     <= 1'b1;
+        tag_base_q[tag_in_q]      <= gsn_next_q;
+        tag_last_step_q[tag_in_q] <= StepW'(fe_new.length - 1'b1);
+        tag_live_q[tag_in_q]      <= 1'b1;
+        tag_closed_q[tag_in_q]    <= 1'b0;
       end else if (boundary && last_step) begin
         tag_last_step_q[tag_q] <= step_q;
         tag_closed_q[tag_q]    <= 1'b1;

@@ -13,7 +13,7 @@ interface cb_cfg_if #(
   // WINDOW START
   logic                      ws_pause;  // CTRL.PAUSE
   logic                      ws_commit_pending;
-  logic                      ws_pq_full;  // commit pending and no free entry
+  logic                      ws_pq_full;  // no entry for a window start
   logic        [    PqW-1:0] ws_pq_idx;  // entry the next accepted window uses
   fe_params_t                ws_fe;  // shadow front-end values, taken when commit pending
   logic                      ws_accept;  // binner opened a window this cycle
