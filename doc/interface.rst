@@ -51,7 +51,7 @@ Ports
    * - ``window_start``
      - in
      - 1
-     - one-cycle strobe that opens a window
+     - one-cycle strobe that opens a window, acted on in the next cycle
    * - ``window_tag``
      - in
      - 5
@@ -59,7 +59,8 @@ Ports
    * - ``eos``
      - in
      - 1
-     - end of sequence, closes the open window after its current step
+     - end of sequence, closes the open window after its current step, acted on in the next
+       cycle
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -112,7 +113,7 @@ reset.
 
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
 127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a
-``window_start`` is refused and counted. ``hit_ready`` stays low through init and in cycle 128,
+``window_start`` whose start cycle falls in init is refused and counted. ``hit_ready`` stays low through init and in cycle 128,
 the first cycle after it, so the first hit can be accepted in cycle 129. The APB port answers
 from cycle 0, but model and table commands end in PSLVERR until init is done because the engine
 is not paused.
@@ -144,24 +145,31 @@ ends at the latest.
 Windows and steps
 -----------------
 
-A ``window_start`` in cycle ``T0`` with ``window_tag = g`` opens a window with tag ``g`` unless it
-is refused. The window takes the next 8-bit window sequence number (windows opened since reset,
+``window_start``, ``window_tag`` and ``eos`` are registered at the pins, and the engine acts on
+them in the next cycle. A ``window_start`` sampled in cycle ``S`` is decided in cycle ``T0 = S +
+1``, its start cycle, and an ``eos`` sampled in cycle ``E`` acts in cycle ``E + 1``. Every rule of
+this specification about a start or an ``eos`` names the cycle in which it acts. A pin sampled
+while ``rst_n`` is low is lost.
+
+A ``window_start`` with start cycle ``T0`` and ``window_tag = g`` opens a window with tag ``g``
+unless it is refused. The window takes the next 8-bit window sequence number (windows opened since reset,
 modulo 256, starting at 0) and starts its step 0 in ``T0``. With ``P`` the window's step period,
 step ``s`` covers cycles ``T0 + s*P`` to ``T_end(s) - 1`` with ``T_end(s) = T0 + (s+1)*P``.
 
 A window ends after its programmed ``LENGTH`` or with the step in which ``eos`` is high, whichever
 comes first. Its last step is ``L = min(LENGTH, s_eos + 1) - 1``, where ``s_eos`` is the step that
-contains the ``eos`` cycle. The window is open during ``T0`` to ``T_end(L) - 1``. A
-``window_start`` in cycle ``T_end(L)`` can open the next window. An ``eos`` while no window is open
-is ignored. An ``eos`` in the first cycle of a step belongs to that step, so it closes the window
-after that step, not after the one before.
+contains the cycle in which ``eos`` acts. The window is open during ``T0`` to ``T_end(L) - 1``. A
+``window_start`` with start cycle ``T_end(L)`` (sampled in ``T_end(L) - 1``) can open the next
+window. An ``eos`` that acts while no window is open is ignored. An ``eos`` that acts in the first
+cycle of a step belongs to that step, so it closes the window after that step, not after the one
+before.
 
 Every step that starts in real time takes the next global step sequence number (GSN, 16 bits,
 wrapping). Steps of consecutive windows have consecutive GSNs with no gaps, and GSN 0 is the
 first step after reset.
 
 A ``window_start`` is refused (no effect, ``WIN_REFUSED`` counted, interrupt status ``WIN_REFUSED``
-set) when any of these holds in its cycle:
+set) when any of these holds in its start cycle ``T0``:
 
 - a window is open,
 - CTRL.PAUSE is 1 (the value before any APB write completing in the same cycle),
@@ -1113,7 +1121,7 @@ already defines for the event.
      - ``E + 5``
    * - 5 WIN_REFUSED
      - a refused ``window_start``
-     - the cycle ``T0`` in which it is high
+     - its start cycle ``T0``, one after the pin
      - ``T0 + 2``
    * - 6 RELEASE_MISS
      - a step is released after ``R(g)``
@@ -1216,7 +1224,7 @@ Software that lowers STEP_PERIOD to or below the cost of the newest set first co
 at the old period and lets one window start on them. The new period is accepted once the records
 of the windows on the older set are done and the older entry is freed (STATUS.PQ_USED).
 
-An entry counts as allocated from the cycle after its ``window_start``. It is freed in the cycle
+An entry counts as allocated from the cycle after the start cycle ``T0`` of its window. It is freed in the cycle
 after both of these have happened: the record of the last window using it has been pushed or
 dropped, and a newer entry has been allocated. The newest entry therefore always stays
 allocated.
@@ -1373,24 +1381,33 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - APB write and ``window_start``
-     - The window start sees every register as it was before the write. The write takes effect
-       from the next cycle.
-   * - CTRL write clearing PAUSE and ``window_start``
-     - Refused, because PAUSE was still 1. A write setting PAUSE does not refuse a start in the
-       same cycle.
-   * - COMMIT write and ``window_start``
-     - The start sees commit pending as it was before the write. The new commit applies to the
-       next accepted start.
-   * - shadow write and ``window_start``
-     - The start sees commit pending and the shadows as they were before the write, and the
-       write then clears commit pending.
+   * - APB write and a window start
+     - The start, decided in ``T0``, sees every register as it was before a write completing in
+       ``T0``, and the write takes effect from ``T0 + 1``. A write completing in the pin cycle
+       ``T0 - 1`` is seen by the start.
+   * - CTRL write clearing PAUSE and a window start
+     - Refused when the write completes in ``T0``, because PAUSE was still 1. A write setting
+       PAUSE in ``T0`` does not refuse the start. A clear completing in ``T0 - 1`` lets the start
+       through.
+   * - COMMIT write and a window start
+     - A COMMIT completing in ``T0`` is not seen, so it applies to the next accepted start. A
+       COMMIT completing in ``T0 - 1`` is taken by this start.
+   * - shadow write and a window start
+     - A shadow write completing in ``T0`` is not seen by the start, which takes commit pending
+       and the shadows as they were, and the write then clears commit pending. A shadow write
+       completing in ``T0 - 1`` withdraws the commit before the start, so the start shares the
+       newest entry, or is refused when the queue is empty.
+   * - two window starts in consecutive cycles
+     - The second is decided in ``T0 + 1``. It is refused when the first opened a window,
+       because the window is still open, and decided on its own when the first was refused.
    * - ``eos`` and a step boundary
-     - ``eos`` in cycle ``T_end(s)`` belongs to step ``s + 1``. If ``s`` was the window's last
+     - ``eos`` that acts in ``T_end(s)`` belongs to step ``s + 1``. If ``s`` was the window's last
        step the window is already closed and ``eos`` is ignored.
-   * - ``eos`` and ``window_start``
-     - The start is decided first. ``eos`` then applies to the window open in that cycle, which
-       is the new one if it was accepted (a one-step window).
+   * - ``eos`` and a window start
+     - An ``eos`` sampled with the start acts in ``T0`` after the start is decided, and applies
+       to the window open in ``T0``, which is the new one if it was accepted (a one-step
+       window). An ``eos`` sampled in ``T0`` acts in ``T0 + 1``, inside step 0, and closes the
+       new window after step 0 as well.
    * - load write and scrub write-back on one row
      - The load write wins, and the pending write-back and the row's event are cancelled.
    * - pop and push at a full record FIFO
@@ -1404,6 +1421,10 @@ Requests that meet
 Changes against the architecture
 --------------------------------
 
+- Registered timing inputs. ``window_start``, ``window_tag`` and ``eos`` act one cycle after the
+  pins carry them, so step 0 starts in the cycle after the pulse. Decided in the pulse's own
+  cycle, the start ran from the pins through the tag lookup in the binner into the parameter
+  queue allocation in the registers, which did not fit in one 96 MHz cycle after layout.
 - Window tag. The tag grew to five bits (hit bits 30:26) and comes from the new ``window_tag``
   input. A one-bit tag cannot tell three live windows apart, which happens with one-step windows
   and HIT_LATENCY above P. The engine keeps no toggle of its own, so a reset of the engine alone
