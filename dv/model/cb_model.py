@@ -15,11 +15,14 @@ HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
+PIN_DELAY = 1  # window_start, window_tag and eos act one cycle after their pin cycle
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
-CLEAR_SLOTS = 4  # seal updates a port holds stuck clears for
+HELD_SLOTS = 4  # seal updates a port holds stuck clears for, and as many for settings
+CLEARS = "stuck clear"
+SETTINGS = "settings change"
 SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPort
 
 POOL_DEPTH = 1024
@@ -234,6 +237,7 @@ class Stimulus:
         self.tready = []
         self.end = None
         order = {"HIT": 0, "WS": 1, "EOS": 2, "APB": 3}
+        last = 0
         if text is None:
             with open(path) as handle:
                 text = handle.read()
@@ -254,13 +258,20 @@ class Stimulus:
                                             int(fields[4])))
             elif kind == "APB" and fields[2] == "R":
                 self.lines.append((cycle, -1, number, fields))
+            elif kind in ("WS", "EOS"):
+                self.lines.append((cycle + PIN_DELAY, order[kind], number, fields))
             elif kind in order:
                 self.lines.append((cycle, order[kind], number, fields))
             else:
                 raise ValueError("unknown stimulus line %d: %s" % (number + 1, kind))
-        self.lines.sort(key=lambda item: (item[0], item[1], item[2]))
+            if kind in order:
+                last = max(last, cycle)
         if self.end is None:
-            self.end = self.lines[-1][0] if self.lines else 0
+            self.end = last
+
+        # A pin logged in the last cycle acts in reset or after the run, so it is lost
+        self.lines = [line for line in self.lines if line[0] <= self.end]
+        self.lines.sort(key=lambda item: (item[0], item[1], item[2]))
 
 
 class FlipHistory:
@@ -395,11 +406,19 @@ class Port:
         self.prev_had = np.zeros(size, dtype=bool)
         self.prev_amp = np.zeros(size, dtype=np.int64)
         self.clears = {}  # stuck clears by the GSN of the update that applies them
-        self.slots = []  # GSNs of the updates that hold clears, oldest first
+        self.settings = [(-1, GLOBALS[ADDR_MASK_CFG][1], GLOBALS[ADDR_RELEASE_STEPS][1])]
+        self.slots = {CLEARS: [], SETTINGS: []}  # GSNs of the updates that hold each, oldest first
         self.stream_free = 0  # earliest cycle the sample stream can start the next flush
         self.update_first = {}  # earliest cycle at which the update of a GSN can be applied
         self.updates = []  # seal cycle, bound, auto masks, stuck masks
         self.intake = []  # FIFO order: (cycle, GSN, None) for a hit, (cycle, GSN, samples) a seal
+
+    def settings_for(self, gsn):
+        """MASK_CFG and RELEASE_STEPS of the update of gsn, the newest change held for it or an
+        earlier update."""
+        for tag, mask_cfg, release_steps in reversed(self.settings):
+            if tag <= gsn:
+                return mask_cfg, release_steps
 
 
 def pack(bits):
@@ -410,10 +429,11 @@ class Engine:
     def __init__(self, geometry, stimulus, merges=None):
         self.geo = geometry
         self.stim = stimulus
-        self.merges = dict(merges or {})  # (port, GSN) whose clears move to a later GSN
+        self.merges = dict(merges or {})  # (kind, port, GSN) whose requests move to a later GSN
         self.new_merges = {}
-        self.limits = []  # clears merged at the slot limit
+        self.limits = []  # requests merged at the slot limit
         self.undecided = []
+        self.unsettled = []
         self.flips = FlipHistory(stimulus.flips)
         self.counters = {name: [] for name in COUNTERS}
         self.step_max = []
@@ -606,8 +626,8 @@ class Engine:
                        self.shadows[ADDR_HIT_LATENCY], self.shadows[ADDR_RELEASE_DELAY])
             self.commit_pending = False
         elif self.shadows_written:
-            self.warnings.append("window_start at %d shares the newest entry, the shadows "
-                                 "written since the last COMMIT are not taken" % cycle)
+            self.warnings.append("window_start with start cycle %d shares the newest entry, the "
+                                 "shadows written since the last COMMIT are not taken" % cycle)
         entry = self.entries[-1]
         window = Window(len(self.windows), tag, cycle, self.fe, entry, len(self.steps))
         entry.users.append(window)
@@ -698,18 +718,17 @@ class Engine:
         thr = self.ch_thr[channels]
         usable = self.ch_enable[channels] & self.ch_mapped[channels]
 
-        mask_cfg = self.globals[ADDR_MASK_CFG]
+        mask_cfg, release_steps = port.settings_for(gsn)
         mask_on = mask_cfg & 0x7F
         mask_off = (mask_cfg >> 8) & 0x7F
         stuck_steps = (mask_cfg >> 16) & 0xFF
-        release_steps = self.globals[ADDR_RELEASE_STEPS]
 
         blocked = ~usable | port.auto_mask | port.stuck
 
         # Stuck clears written before the seal take effect with this update, unless a later
         # clear found every slot held and took the latest one over
         cleared = port.clears.pop(gsn, np.zeros(port.size, dtype=bool))
-        later = self.merges.get((port.index, gsn))
+        later = self.merges.get((CLEARS, port.index, gsn))
         if later is not None:
             port.clears[later] = port.clears.get(later, np.zeros(port.size, dtype=bool)) | cleared
             cleared = np.zeros(port.size, dtype=bool)
@@ -1392,7 +1411,11 @@ class Engine:
             return 0
         if addr in GLOBALS:
             value = data & GLOBALS[addr][0]
+            changed = value != self.globals[addr]
             self.globals[addr] = value
+            if changed and addr in (ADDR_MASK_CFG, ADDR_RELEASE_STEPS):
+                for port in self.ports:
+                    self.settings_change(port, cycle)
             self.global_history[addr].append((cycle, value))
             if ADDR_TBL_DATA <= addr < ADDR_TBL_DATA + 16:
                 self.staging_defined[(addr - ADDR_TBL_DATA) // 4] = 0xFFFFFFFF
@@ -1433,24 +1456,42 @@ class Engine:
             return False
         return self.steps[gsn].tseal + SEAL_TOKEN_SLACK + self.geo.ch_per_port < cycle
 
-    def stuck_clear(self, port, bits, cycle):
-        """A STUCK_STATUS write of cycle, tagged with the port's open step in the next cycle."""
+    def hold(self, port, kind, cycle):
+        """Holds a request of kind written in cycle for the update of the port's open step in the
+        next cycle, and returns that GSN. A request that finds every slot held moves the latest
+        one to its own update."""
         tag = port.open_step
-        port.slots = [gsn for gsn in port.slots if gsn == tag or not self.update_done(port, gsn,
-                                                                                       cycle)]
-        if not port.slots or port.slots[-1] != tag:
-            if len(port.slots) >= CLEAR_SLOTS:
-                held = [gsn for gsn in port.slots if self.update_held(port, gsn, cycle + 2)]
-                if len(held) < CLEAR_SLOTS:
-                    self.undecided.append((cycle, port.index, len(held), len(port.slots)))
-                latest = port.slots.pop()
-                self.limits.append((cycle, port.index, latest, tag))
-                if (port.index, latest) not in self.merges:
-                    self.new_merges[(port.index, latest)] = tag
-                elif self.merges[(port.index, latest)] != tag:
-                    self.undecided.append((cycle, port.index, latest, tag))
-            port.slots.append(tag)
+        slots = [gsn for gsn in port.slots[kind] if gsn == tag
+                 or not self.update_done(port, gsn, cycle)]
+        if not slots or slots[-1] != tag:
+            if len(slots) >= HELD_SLOTS:
+                held = [gsn for gsn in slots if self.update_held(port, gsn, cycle + 2)]
+                if len(held) < HELD_SLOTS:
+                    self.undecided.append((cycle, kind, port.index, len(held), len(slots)))
+                latest = slots.pop()
+                self.limits.append((cycle, kind, port.index, latest, tag))
+                key = (kind, port.index, latest)
+                if key not in self.merges:
+                    self.new_merges[key] = tag
+                elif self.merges[key] != tag:
+                    self.unsettled.append((cycle, kind, port.index, latest, tag))
+            slots.append(tag)
+        port.slots[kind] = slots
+        return tag
+
+    def merged_into(self, kind, port, gsn):
+        while (kind, port.index, gsn) in self.merges:
+            gsn = self.merges[(kind, port.index, gsn)]
+        return gsn
+
+    def stuck_clear(self, port, bits, cycle):
+        tag = self.hold(port, CLEARS, cycle)
         port.clears[tag] = port.clears.get(tag, np.zeros(port.size, dtype=bool)) | bits
+
+    def settings_change(self, port, cycle):
+        """A MASK_CFG or RELEASE_STEPS write of cycle that changes the register."""
+        tag = self.merged_into(SETTINGS, port, self.hold(port, SETTINGS, cycle))
+        port.settings.append((tag, self.globals[ADDR_MASK_CFG], self.globals[ADDR_RELEASE_STEPS]))
 
     def table_refused(self, cycle, command):
         geo = self.geo
@@ -1878,8 +1919,9 @@ class Engine:
         return lines + self.read_lines()
 
     def limit_lines(self):
+        # The testbench counts LIMIT lines as merged stuck clears
         return ["LIMIT %d %d %d %d" % (port, cycle, latest, tag)
-                for cycle, port, latest, tag in self.limits]
+                for cycle, kind, port, latest, tag in self.limits if kind == CLEARS]
 
     def step_lines(self, wanted):
         lines = []
@@ -1905,8 +1947,8 @@ class Engine:
 
 
 def run_engine(geometry, text):
-    """Runs one reset segment, again while clears merged at the slot limit change an update that
-    the run has already made."""
+    """Runs one reset segment, again while requests merged at the slot limit change an update
+    that the run has already made."""
     merges = {}
     for _ in range(8):
         engine = Engine(geometry, Stimulus(text=text), merges)
@@ -1929,12 +1971,16 @@ def segment_lines(geometry, text, final):
     for cycle, core, gsn in engine.membrane_lost:
         messages.append("the membrane flip of cycle %d in core %d is overwritten by the "
                         "write-back of GSN %d" % (cycle, core, gsn))
-    for cycle, port, held, slots in engine.undecided:
-        messages.append("error: stuck clear of cycle %d on port %d finds %d of %d slots certainly "
-                        "held, so the slot limit cannot be decided" % (cycle, port, held, slots))
+    for cycle, kind, port, held, slots in engine.undecided:
+        messages.append("error: %s of cycle %d on port %d finds %d of %d slots certainly held, "
+                        "so the slot limit cannot be decided" % (kind, cycle, port, held, slots))
+        status = 5
+    for cycle, kind, port, latest, tag in engine.unsettled:
+        messages.append("error: %s of cycle %d on port %d moves the update of GSN %d to GSN %d, "
+                        "unlike the run before" % (kind, cycle, port, latest, tag))
         status = 5
     if engine.new_merges:
-        messages.append("error: the merged stuck clears do not settle")
+        messages.append("error: the requests merged at the slot limit do not settle")
         status = 5
 
     if not final:
@@ -2007,9 +2053,9 @@ def segment_lines(geometry, text, final):
             addr, data, cycle))
     if (engine.apb_mismatch or engine.apb_refused) and not status:
         status = 3
-    for cycle, port, latest, tag in engine.limits:
-        messages.append("stuck clear of cycle %d on port %d found every slot held and moved the "
-                        "clears of GSN %d to GSN %d" % (cycle, port, latest, tag))
+    for cycle, kind, port, latest, tag in engine.limits:
+        messages.append("%s of cycle %d on port %d found every slot held and moved the update of "
+                        "GSN %d to GSN %d" % (kind, cycle, port, latest, tag))
     return lines, status, messages
 
 

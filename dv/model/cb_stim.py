@@ -1,3 +1,5 @@
+from cb_model import PIN_DELAY
+
 APB_CYCLES = 2  # setup and access phase of one write
 
 
@@ -46,11 +48,15 @@ class StimWriter:
         self.add(cycle, "APB %d R %x %x %d" % (cycle, addr, data, slverr))
         return cycle + APB_CYCLES
 
-    def window_start(self, cycle, tag):
-        self.add(cycle, "WS %d %d" % (cycle, tag))
+    # The engine acts on window_start and eos one cycle after the pins, and the log keeps the
+    # pin cycle. Both calls take the acting cycle.
+    def window_start(self, start, tag):
+        pin = start - PIN_DELAY
+        self.add(pin, "WS %d %d" % (pin, tag))
 
     def eos(self, cycle):
-        self.add(cycle, "EOS %d" % cycle)
+        pin = cycle - PIN_DELAY
+        self.add(pin, "EOS %d" % pin)
 
     def hit(self, cycle, port, word):
         self.add(cycle, "HIT %d %d %08x" % (cycle, port, word))

@@ -6,11 +6,13 @@ import pytest
 import cb_arith as arith
 from cb_arith import LayerParams
 from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_L1_CFG,
-                      ADDR_L1_THR, ADDR_L2_THR, ADDR_MASK_CFG, ADDR_RELEASE_DELAY, ADDR_RO_CFG,
-                      ADDR_RO_THR, ADDR_SHED_INPUTS, ADDR_SHED_SPIKES1, ADDR_SHED_SPIKES2,
+                      ADDR_L1_THR, ADDR_L2_THR, ADDR_MASK_CFG, ADDR_RELEASE_DELAY,
+                      ADDR_RELEASE_STEPS, ADDR_RO_CFG, ADDR_RO_THR, ADDR_SHED_INPUTS,
+                      ADDR_SHED_SPIKES1, ADDR_SHED_SPIKES2,
                       ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_STUCK_STATUS,
-                      ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH, SHADOWS,
-                      Engine, Stimulus, effective_latency, main, min_release_delay, run_engine)
+                      ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH,
+                      CLEARS, INIT_CYCLES, IRQ_WIN_REFUSED, SETTINGS, SHADOWS, Engine, Stimulus,
+                      effective_latency, main, min_release_delay, run_engine)
 from cb_stim import StimWriter, hit_word
 
 START = 130  # first cycle after the init window, with margin
@@ -325,7 +327,7 @@ def test_stuck_clear_slot_limit():
     stim = StimWriter()
     end = clear_burst(stim, True)
     engine = run_engine(arith.SMALL, stim.text(end))
-    assert engine.limits == [(end - 4000 - 20 * PERIOD + 1080 + 1, 0, 14, 15)]
+    assert engine.limits == [(end - 4000 - 20 * PERIOD + 1080 + 1, CLEARS, 0, 14, 15)]
     assert not engine.undecided
     lines = engine.expect_lines()
     inputs = {int(line.split()[1]): int(line.split()[7]) for line in lines
@@ -343,6 +345,70 @@ def test_stuck_clear_slot_limit_undecided(tmp_path, capsys):
     stim.save(tmp_path / "stim.log", end)
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 5
     assert "slot limit cannot be decided" in capsys.readouterr().err
+
+
+def mask_cfg(mask_on, stuck_steps):
+    return mask_on | 8 << 8 | stuck_steps << 16
+
+
+# Settings written between the seals of settings_burst, with the update each is held for
+BURST_SETTINGS = [(9, mask_cfg(47, 32)), (10, mask_cfg(46, 32)), (11, mask_cfg(45, 32)),
+                  (12, mask_cfg(45, 4)), (15, mask_cfg(44, 1))]
+
+
+def settings_burst(stim):
+    """Port 0 of the small size in one window of 20 steps at P = 72 and HIT_LATENCY 1023, with
+    the reset MASK_CFG. Every channel has a hit in step 0, then hits of steps 9 to 12 and 15 on
+    channels 1 and 5 arrive two cycles apart with one MASK_CFG change between every two seals,
+    and on time from step 16. The hit of step 15 seals steps 12 to 14."""
+    t0 = configure(stim, frame=(20, PERIOD, 1023, 1500))
+    stim.window_start(t0, 0)
+    for channel in range(8):
+        stim.hit(t0 + 2 + channel, 0, hit_word(0, channel, 0, 30 + channel))
+    burst = t0 + 1072
+    for k, (step, value) in enumerate(BURST_SETTINGS):
+        stim.hit(burst + 2 * k, 0, hit_word(0, 1, step, 90))
+        stim.hit(burst + 2 * k + 1, 0, hit_word(0, 5, step, 110))
+        stim.write(burst + 2 * k + 1, ADDR_MASK_CFG, value)
+    for step in range(16, 20):
+        stim.hit(t0 + step * PERIOD + 10, 0, hit_word(0, 1, step, 90))
+        stim.hit(t0 + step * PERIOD + 12, 0, hit_word(0, 5, step, 110))
+    return burst, t0 + 20 * PERIOD + 4000
+
+
+def test_settings_slot_limit():
+    stim = StimWriter()
+    burst, end = settings_burst(stim)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    assert engine.limits == [(burst + 9, SETTINGS, 0, 12, 15)]
+    assert not engine.undecided and not engine.unsettled
+    assert not engine.limit_lines()
+
+    # The change for step 12 moves to step 15, so steps 12 to 14 keep the change for step 11
+    values = dict(BURST_SETTINGS)
+    port = engine.ports[0]
+    assert [port.settings_for(step)[0] for step in range(9, 17)] == [
+        values[9], values[10], values[11], values[11], values[11], values[11], values[15],
+        values[15]]
+
+    # Channels 1 and 5 reach a run of 4 in step 12 but are stuck-masked only by the update of
+    # step 15 with STUCK_STEPS 1, so their hits of steps 16 to 19 end masked
+    lines = engine.expect_lines()
+    counters = dict(line.split()[1:] for line in lines if line.startswith("CNT "))
+    assert counters["MASKED"] == "8" and counters["STUCK_EVENTS"] == "2"
+    inputs = {int(line.split()[1]): int(line.split()[7]) for line in lines
+              if line.startswith("STEP ")}
+    assert [inputs[step] for step in range(15, 20)] == [2, 0, 0, 0, 0]
+
+
+def test_unchanged_settings_take_no_slot():
+    stim = StimWriter()
+    burst, end = settings_burst(stim)
+    stim.write(burst + 11, ADDR_MASK_CFG, BURST_SETTINGS[-1][1])
+    stim.write(burst + 13, ADDR_RELEASE_STEPS, 128)
+    engine = run_engine(arith.SMALL, stim.text(end))
+    assert len(engine.limits) == 1
+    assert len(engine.ports[0].settings) == 1 + len(BURST_SETTINGS)
 
 
 def test_reset_segments(tmp_path):
@@ -835,6 +901,165 @@ def test_refused_commit_that_the_model_accepts_fails(tmp_path, capsys):
     assert main([str(tmp_path / "stim.log"), str(tmp_path / "expect.log"), "--small"]) == 3
     assert ("APB write 000c data 00000001 at %d should not end in PSLVERR" % cycle
             in capsys.readouterr().err)
+
+
+# ==========================================================================
+# REGISTERED TIMING PINS
+# ==========================================================================
+def refusal_cycles(engine):
+    return [cycle for cycle, *_ in engine.counters["WIN_REFUSED"]]
+
+
+def test_start_decided_one_cycle_after_the_pin():
+    stim = StimWriter()
+    pin = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.add(pin, "WS %d 3" % pin)
+    stim.hit(pin + 1, 0, hit_word(3, 0, 0, 40))  # start cycle, the window is not there yet
+    stim.hit(pin + 2, 0, hit_word(3, 1, 0, 40))
+    engine, result = run(stim, pin + 3000)
+    assert [window.t0 for window in engine.windows] == [pin + 1]
+    assert [step.start for step in engine.steps] == [pin + 1, pin + 1 + PERIOD]
+    assert result["counters"]["REJ_TIMESTAMP"] == 1 and result["counters"]["BINNED"] == 1
+
+
+@pytest.mark.parametrize("offset,lengths,taken", [(-1, [2, 3, 3], 0), (0, [2, 2, 3], 300)])
+def test_commit_in_pin_cycle_and_start_cycle(offset, lengths, taken):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 0, 400))
+    stim.window_start(t0, 0)
+    stim.write(t0 + 140, ADDR_WIN_LENGTH, 3)
+    t1 = t0 + 200
+    stim.write(t1 + offset, ADDR_COMMIT, 1)
+    stim.window_start(t1, 1)
+    stim.window_start(t1 + 300, 2)
+    engine, _ = run(stim, t1 + 4000)
+    assert [len(window.steps) for window in engine.windows] == lengths
+    assert [entry.alloc_cycle for entry in engine.entries] == [t0, t1 + taken]
+
+
+@pytest.mark.parametrize("offset,lengths,entries", [(-1, [2, 2], 1), (0, [2, 3], 2)])
+def test_shadow_write_in_pin_cycle_and_start_cycle(offset, lengths, entries):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 0, 400))
+    stim.window_start(t0, 0)
+    cycle = stim.write(t0 + 140, ADDR_WIN_LENGTH, 3)
+    stim.write(cycle, ADDR_COMMIT, 1)
+    t1 = t0 + 200
+    stim.write(t1 + offset, ADDR_WIN_LENGTH, 4)
+    stim.window_start(t1, 1)
+    engine, _ = run(stim, t1 + 4000)
+    assert [len(window.steps) for window in engine.windows] == lengths
+    assert len(engine.entries) == entries and not engine.commit_pending
+    assert engine.shadows[ADDR_WIN_LENGTH] == 4
+
+
+@pytest.mark.parametrize("offset,opened", [(-1, False), (0, True)])
+def test_shadow_write_before_the_first_start(offset, opened):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 0, 400))
+    stim.write(t0 + offset, ADDR_WIN_LENGTH, 3)
+    stim.window_start(t0, 0)
+    engine, _ = run(stim, t0 + 3000)
+    assert [len(window.steps) for window in engine.windows] == ([2] if opened else [])
+    assert refusal_cycles(engine) == ([] if opened else [t0])
+
+
+@pytest.mark.parametrize("value,offset,opened", [(0, -1, True), (0, 0, False), (1, -1, False),
+                                                 (1, 0, True)])
+def test_pause_write_in_pin_cycle_and_start_cycle(value, offset, opened):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400))
+    stim.write(t0, ADDR_CTRL, 1 - value)
+    t1 = t0 + 20
+    stim.write(t1 + offset, ADDR_CTRL, value)
+    stim.window_start(t1, 0)
+    engine, _ = run(stim, t1 + 2000)
+    assert [window.t0 for window in engine.windows] == ([t1] if opened else [])
+    assert refusal_cycles(engine) == ([] if opened else [t1])
+    assert [first for first, *_ in engine.irq_sets[IRQ_WIN_REFUSED]] == ([] if opened
+                                                                        else [t1 + 2])
+
+
+@pytest.mark.parametrize("first_refused", [False, True])
+def test_starts_in_consecutive_cycles(first_refused):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400))
+    if first_refused:
+        stim.write(t0 - 4, ADDR_CTRL, 1)
+        stim.write(t0, ADDR_CTRL, 0)  # PAUSE is still 1 for the first start
+    stim.window_start(t0, 0)
+    stim.window_start(t0 + 1, 1)
+    engine, _ = run(stim, t0 + 2000)
+    if first_refused:
+        assert [(window.tag, window.t0) for window in engine.windows] == [(1, t0 + 1)]
+        assert refusal_cycles(engine) == [t0]
+    else:
+        assert [(window.tag, window.t0) for window in engine.windows] == [(0, t0)]
+        assert refusal_cycles(engine) == [t0 + 1]
+
+
+# eos pin one cycle before, with and one cycle after the start pin
+@pytest.mark.parametrize("offset,steps,eos", [(-1, 3, 0), (0, 1, 1), (1, 1, 1)])
+def test_eos_sampled_around_the_start(offset, steps, eos):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(3, PERIOD, 0, 400))
+    pin = t0 - 1
+    stim.add(pin, "WS %d 0" % pin)
+    stim.add(pin + offset, "EOS %d" % (pin + offset))
+    _, result = run(stim, t0 + 4000)
+    assert len(result["steps"]) == steps
+    assert record_field(result["records"][0], 62, 1) == eos
+
+
+def full_queue(stim):
+    """Four one-step windows, each on its own entry, and a commit pending after them."""
+    t0 = configure(stim, frame=(1, PERIOD, 0, 22 * PERIOD))
+    for k in range(4):
+        stim.window_start(t0 + k * PERIOD, k)
+        stim.write(t0 + k * PERIOD + 4, ADDR_COMMIT, 1)
+    return t0
+
+
+@pytest.mark.parametrize("offset,opened", [(-1, False), (0, True)])
+def test_start_against_full_parameter_queue(offset, opened):
+    probe = StimWriter()
+    t0 = full_queue(probe)
+    engine, _ = run(probe, t0 + 20000)
+    free = engine.entries[0].free_from()
+    assert free > t0 + 4 * PERIOD
+
+    stim = StimWriter()
+    full_queue(stim)
+    stim.window_start(free + offset, 4)
+    engine, _ = run(stim, t0 + 20000)
+    assert [window.t0 for window in engine.windows[4:]] == ([free] if opened else [])
+    assert refusal_cycles(engine) == ([] if opened else [free - 1])
+
+
+@pytest.mark.parametrize("start,opened", [(INIT_CYCLES - 1, False), (INIT_CYCLES, True)])
+def test_start_at_the_end_of_init(start, opened):
+    stim = StimWriter()
+    cycle = stim.writes(2, [(ADDR_WIN_LENGTH, 1), (ADDR_STEP_PERIOD, PERIOD),
+                            (ADDR_SHED_INPUTS, 8), (ADDR_SHED_SPIKES1, 4), (ADDR_SHED_SPIKES2, 2),
+                            (ADDR_HIT_LATENCY, 0), (ADDR_COMMIT, 1), (ADDR_CTRL, 0)])
+    assert cycle < start - 1
+    stim.window_start(start, 0)
+    engine, _ = run(stim, start + 2000)
+    assert [window.t0 for window in engine.windows] == ([start] if opened else [])
+    assert refusal_cycles(engine) == ([] if opened else [start])
+
+
+def test_pin_in_the_last_cycle_is_lost():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400))
+    end = t0 + 500
+    stim.window_start(end + 1, 0)
+    engine, _ = run(stim, end)
+    assert not engine.windows and not engine.counters["WIN_REFUSED"]
+
+    # Without an END line the last logged cycle ends the segment
+    stimulus = Stimulus(text="APB 290 R 000 cb5e0100 0\nWS 300 0\nEOS 300\n")
+    assert stimulus.end == 300 and len(stimulus.lines) == 1
 
 
 # ==========================================================================
