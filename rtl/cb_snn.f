@@ -19,6 +19,7 @@ rtl/mem/cb_ram_1p.sv
 rtl/mem/cb_ram_2p.sv
 rtl/mem/cb_ram_ff.sv
 rtl/hit/cb_hit_ingest.sv
+rtl/hit/cb_tagged_queue.sv
 rtl/hit/cb_noise_conditioner.sv
 rtl/hit/cb_hit_port.sv
 rtl/bin/cb_bin_pkg.sv

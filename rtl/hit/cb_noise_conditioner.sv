@@ -413,61 +413,43 @@ module cb_noise_conditioner
   // two cycles and then tagged with the open step it meets. Clears with one tag are merged.
   logic [ClearDelay-1:0][ChPerPort-1:0] clear_delay;
   logic [ ChPerPort-1:0]                clear_in;
-  logic [ClearDepth-1:0][ChPerPort-1:0] clear_bits;
-  logic [ClearDepth-1:0][     GsnW-1:0] clear_gsn;
+  logic [ ChPerPort-1:0]                clear_head;
+  logic [      GsnW-1:0]                clear_head_gsn;
   logic [ ClearCntW-1:0]                clear_count;
-  logic [ClearDepth-1:0][ChPerPort-1:0] clear_bits_next;
-  logic [ClearDepth-1:0][     GsnW-1:0] clear_gsn_next;
-  logic [ ClearCntW-1:0]                clear_count_next;
-  logic [ ClearCntW-1:0]                clear_kept;  // entries left after a pop
   logic                                 clear_merge;
   logic                                 clear_pop;
+  // Only the settings queue compares a change against its newest entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ ChPerPort-1:0]                clear_newest;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign clear_in = clear_delay[ClearDelay-1];
-  assign clear_merge = (clear_count != '0) && (clear_gsn[clear_count-1'b1] == ing.open_gsn);
-  assign clear_pop = apply && (clear_count != '0) && (clear_gsn[0] == cond_open);
-  assign clear_kept = clear_count - ClearCntW'(clear_pop);
-  assign clear_now = clear_pop ? clear_bits[0] : '0;
-
-  // Tagged queue, oldest entry first
-  always_comb begin
-    clear_bits_next  = clear_bits;
-    clear_gsn_next   = clear_gsn;
-    clear_count_next = clear_kept;
-    if (clear_pop) begin
-      for (int i = 0; i < ClearDepth - 1; i++) begin
-        clear_bits_next[i] = clear_bits[i+1];
-        clear_gsn_next[i]  = clear_gsn[i+1];
-      end
-      clear_bits_next[ClearDepth-1] = '0;
-    end
-
-    // With every entry taken the newest one absorbs the clear and its later tag
-    if (clear_in != '0) begin
-      if (clear_merge || (clear_kept == ClearCntW'(ClearDepth))) begin
-        clear_bits_next[clear_kept-1'b1] = clear_bits_next[clear_kept-1'b1] | clear_in;
-        clear_gsn_next[clear_kept-1'b1]  = ing.open_gsn;
-      end else begin
-        clear_bits_next[clear_kept] = clear_in;
-        clear_gsn_next[clear_kept]  = ing.open_gsn;
-        clear_count_next            = clear_kept + 1'b1;
-      end
-    end
-  end
+  assign clear_in  = clear_delay[ClearDelay-1];
+  assign clear_now = clear_pop ? clear_head : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_delay <= '0;
-      clear_bits  <= '0;
-      clear_gsn   <= '0;
-      clear_count <= '0;
-    end else begin
-      clear_delay <= {clear_delay[ClearDelay-2:0], stuck_clear};
-      clear_bits  <= clear_bits_next;
-      clear_gsn   <= clear_gsn_next;
-      clear_count <= clear_count_next;
-    end
+    if (!rst_n) clear_delay <= '0;
+    else clear_delay <= {clear_delay[ClearDelay-2:0], stuck_clear};
   end
+
+  cb_tagged_queue #(
+      .Depth  (ClearDepth),
+      .Width  (ChPerPort),
+      .MergeOr(1'b1)
+  ) u_clear_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (clear_in != '0),
+      .push_data(clear_in),
+      .open_gsn (ing.open_gsn),
+      .apply    (apply),
+      .cond_open(cond_open),
+      .pop      (clear_pop),
+      .merge    (clear_merge),
+      .count    (clear_count),
+      .head     (clear_head),
+      .head_gsn (clear_head_gsn),
+      .newest   (clear_newest)
+  );
 
   // ==========================================================================
   // MASKING SETTINGS
@@ -477,53 +459,42 @@ module cb_noise_conditioner
   // it meets after the same two-cycle delay, and the update of that step takes it over. A change
   // with the tag of the newest entry replaces its values, and with every entry taken the newest
   // one takes the change and its later tag.
-  mask_set_t                               set_delay [2];
-  mask_set_t                               set_in;
-  mask_set_t                               set_newest;
-  mask_set_t                               set_used;  // settings of the last applied update
-  mask_set_t                               upd_set;
-  mask_set_t   [SetDepth-1:0]              set_value;
-  mask_set_t   [SetDepth-1:0]              set_value_next;
-  logic        [SetDepth-1:0][   GsnW-1:0] set_gsn;
-  logic        [SetDepth-1:0][   GsnW-1:0] set_gsn_next;
-  logic        [ SetCntW-1:0]              set_count;
-  logic        [ SetCntW-1:0]              set_count_next;
-  logic        [ SetCntW-1:0]              set_kept;
-  logic                                    set_change;
-  logic                                    set_merge;
-  logic                                    set_pop;
+  mask_set_t               set_delay [2];
+  mask_set_t               set_in;
+  mask_set_t               set_head;
+  mask_set_t               set_last;
+  mask_set_t               set_newest;
+  mask_set_t               set_used;  // settings of the last applied update
+  mask_set_t               upd_set;
+  logic      [   GsnW-1:0] set_head_gsn;
+  logic      [SetCntW-1:0] set_count;
+  logic                    set_change;
+  logic                    set_merge;
+  logic                    set_pop;
 
   assign set_in = set_delay[1];
-  assign set_newest = (set_count != '0) ? set_value[set_count-1'b1] : set_used;
+  assign set_newest = (set_count != '0) ? set_last : set_used;
   assign set_change = set_in != set_newest;
-  assign set_merge = (set_count != '0) && (set_gsn[set_count-1'b1] == ing.open_gsn);
-  assign set_pop = apply && (set_count != '0) && (set_gsn[0] == cond_open);
-  assign set_kept = set_count - SetCntW'(set_pop);
-  assign upd_set = set_pop ? set_value[0] : set_used;
+  assign upd_set = set_pop ? set_head : set_used;
 
-  // Tagged queue, oldest entry first
-  always_comb begin
-    set_value_next = set_value;
-    set_gsn_next   = set_gsn;
-    set_count_next = set_kept;
-    if (set_pop) begin
-      for (int i = 0; i < SetDepth - 1; i++) begin
-        set_value_next[i] = set_value[i+1];
-        set_gsn_next[i]   = set_gsn[i+1];
-      end
-    end
-
-    if (set_change) begin
-      if (set_merge || (set_kept == SetCntW'(SetDepth))) begin
-        set_value_next[set_kept-1'b1] = set_in;
-        set_gsn_next[set_kept-1'b1]   = ing.open_gsn;
-      end else begin
-        set_value_next[set_kept] = set_in;
-        set_gsn_next[set_kept]   = ing.open_gsn;
-        set_count_next           = set_kept + 1'b1;
-      end
-    end
-  end
+  cb_tagged_queue #(
+      .Depth(SetDepth),
+      .Width($bits(mask_set_t))
+  ) u_set_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (set_change),
+      .push_data(set_in),
+      .open_gsn (ing.open_gsn),
+      .apply    (apply),
+      .cond_open(cond_open),
+      .pop      (set_pop),
+      .merge    (set_merge),
+      .count    (set_count),
+      .head     (set_head),
+      .head_gsn (set_head_gsn),
+      .newest   (set_last)
+  );
 
   // The used settings reset to zero, so settings other than zero are queued for the update of
   // step 0 in the first cycles after reset, while the history is still being cleared.
@@ -531,9 +502,6 @@ module cb_noise_conditioner
     if (!rst_n) begin
       set_delay[0] <= '0;
       set_delay[1] <= '0;
-      set_value    <= '0;
-      set_gsn      <= '0;
-      set_count    <= '0;
       set_used     <= '0;
     end else begin
       set_delay[0] <= '{
@@ -543,9 +511,6 @@ module cb_noise_conditioner
           stuck_steps: cfg.glob.stuck_steps
       };
       set_delay[1] <= set_delay[0];
-      set_value    <= set_value_next;
-      set_gsn      <= set_gsn_next;
-      set_count    <= set_count_next;
       if (apply) set_used <= upd_set;
     end
   end

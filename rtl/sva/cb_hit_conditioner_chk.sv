@@ -4,7 +4,9 @@ module cb_hit_conditioner_chk
 #(
     parameter int ChPerPort  = 64,
     parameter int ClearDepth = 4,
-    parameter int ClearCntW  = 3
+    parameter int ClearCntW  = 3,
+    parameter int SetDepth   = 4,
+    parameter int SetCntW    = 3
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -26,8 +28,12 @@ module cb_hit_conditioner_chk
     input logic                                clear_waiting,   // at least one clear entry
     input logic [     GsnW-1:0]                clear_head_gsn,
     input logic [ClearCntW-1:0]                clear_count,
-    input logic [ClearCntW-1:0]                clear_kept,
     input logic                                clear_in,        // a clear leaves the delay line
+    input logic                                set_pop,
+    input logic                                set_merge,
+    input logic                                set_waiting,
+    input logic [     GsnW-1:0]                set_head_gsn,
+    input logic [  SetCntW-1:0]                set_count,
     input logic                                smp_valid
 );
 
@@ -39,6 +45,9 @@ module cb_hit_conditioner_chk
       (touched == '0);
 
   initial failures = 0;
+
+  logic [ClearCntW-1:0] clear_kept;  // clear entries left after a pop
+  assign clear_kept = clear_count - ClearCntW'(clear_pop);
 
   function automatic logic gsn_before(input logic [GsnW-1:0] a, input logic [GsnW-1:0] b);
     logic [GsnW-1:0] diff;
@@ -122,6 +131,31 @@ module cb_hit_conditioner_chk
     $error("%0d stuck clear entries, at most %0d", clear_count, ClearDepth);
   end
 
+  // The settings queue follows the same tag rules
+  a_set_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) set_waiting |-> !gsn_before(
+      set_head_gsn, cond_open
+  ))
+  else begin
+    failures++;
+    $error("masking settings for step %0d left behind at step %0d", set_head_gsn, cond_open);
+  end
+
+  a_set_pop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_pop && set_merge |-> set_head_gsn != open_gsn)
+  else begin
+    failures++;
+    $error("masking settings merged into the entry being applied");
+  end
+
+  a_set_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) set_count <= SetCntW'(SetDepth))
+  else begin
+    failures++;
+    $error("%0d masking settings entries, at most %0d", set_count, SetDepth);
+  end
+
   // Merges at a full queue, read by the unit testbench
   always_ff @(posedge clk) begin
     if (!rst_n) limit_merges <= 0;
@@ -135,7 +169,9 @@ endmodule
 bind cb_noise_conditioner cb_hit_conditioner_chk #(
     .ChPerPort (ChPerPort),
     .ClearDepth(ClearDepth),
-    .ClearCntW (ClearCntW)
+    .ClearCntW (ClearCntW),
+    .SetDepth  (SetDepth),
+    .SetCntW   (SetCntW)
 ) u_hit_conditioner_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -155,9 +191,13 @@ bind cb_noise_conditioner cb_hit_conditioner_chk #(
     .clear_pop     (clear_pop),
     .clear_merge   (clear_merge),
     .clear_waiting (clear_count != '0),
-    .clear_head_gsn(clear_gsn[0]),
+    .clear_head_gsn(clear_head_gsn),
     .clear_count   (clear_count),
-    .clear_kept    (clear_kept),
     .clear_in      (clear_in != '0),
+    .set_pop       (set_pop),
+    .set_merge     (set_merge),
+    .set_waiting   (set_count != '0),
+    .set_head_gsn  (set_head_gsn),
+    .set_count     (set_count),
     .smp_valid     (smp.valid)
 );
