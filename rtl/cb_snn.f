@@ -46,9 +46,11 @@ rtl/out/cb_trigger_queue.sv
 rtl/out/cb_record_fifo.sv
 rtl/out/cb_readout.sv
 rtl/out/cb_trigger_out.sv
+rtl/regs/cb_regs_pkg.sv
 rtl/regs/cb_apb_sub.sv
 rtl/regs/cb_param_queue.sv
 rtl/regs/cb_counters.sv
 rtl/regs/cb_table_access.sv
+rtl/regs/cb_reg_store.sv
 rtl/regs/cb_regs.sv
 rtl/top/cb_snn.sv

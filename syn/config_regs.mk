@@ -24,3 +24,6 @@ export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 
+# The last run missed hold at cfg_pq outputs by 0.05 ns at the fast corner. As in the binner and
+# the lane, hold repair keeps 0.6 ns of setup slack, and setup is repaired to that margin too.
+export SETUP_SLACK_MARGIN = 0.6

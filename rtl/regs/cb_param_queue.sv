@@ -35,6 +35,7 @@ module cb_param_queue
   logic        [PqDepth-1:0]             valid_q;
   logic        [    PqW-1:0]             newest_q;
   logic                                  pending_q;
+  logic                                  blocked_q;
   logic        [ UsersW-1:0]             in_flight_q;
   win_params_t [PqDepth-1:0]             entries_q;
   logic        [PqDepth-1:0][PeriodW-1:0] period_q;
@@ -55,14 +56,14 @@ module cb_param_queue
 
   assign commit_pending = pending_q;
   assign pq_idx = pending_q ? next_idx : newest_q;
-  // After reset a shadow write can leave nothing pending with the queue still empty
-  assign start_blocked = pending_q ? valid_q[next_idx] : ~|valid_q;
 
   // ==========================================================================
   // USERS AND FREEING
   // ==========================================================================
   logic [PqDepth-1:0][UsersW-1:0] users_next;
   logic [PqDepth-1:0]             valid_next;
+  logic                           pending_next;
+  logic                           blocked_next;
 
   always_comb begin
     for (int i = 0; i < PqDepth; i++) begin
@@ -76,21 +77,32 @@ module cb_param_queue
     end
   end
 
+  // A COMMIT in the same cycle as an allocation belongs to the next window
+  always_comb begin
+    pending_next = pending_q;
+    if (commit_set) pending_next = 1'b1;
+    else if (alloc || shadow_write) pending_next = 1'b0;
+  end
+
+  // The binner takes the refusal early in the cycle, so it is computed one cycle ahead from the
+  // next state and leaves a flip-flop. After reset a shadow write can leave nothing pending with
+  // the queue still empty.
+  assign blocked_next = pending_next ? valid_next[PqW'(newest_next + 1'b1)] : ~|valid_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       users_q     <= '0;
       valid_q     <= '0;
       newest_q    <= PqW'(PqDepth - 1);
       pending_q   <= 1'b1;
+      blocked_q   <= 1'b0;
       in_flight_q <= '0;
     end else begin
-      users_q  <= users_next;
-      valid_q  <= valid_next;
-      newest_q <= newest_next;
-
-      // A COMMIT in the same cycle as an allocation belongs to the next window
-      if (commit_set) pending_q <= 1'b1;
-      else if (alloc || shadow_write) pending_q <= 1'b0;
+      users_q   <= users_next;
+      valid_q   <= valid_next;
+      newest_q  <= newest_next;
+      pending_q <= pending_next;
+      blocked_q <= blocked_next;
 
       in_flight_q <= in_flight_q + UsersW'(ws_accept) - UsersW'(rec_done);
     end
@@ -139,6 +151,7 @@ module cb_param_queue
   assign entry_period = period_q;
   assign entry_valid = valid_q;
   assign newest = newest_q;
+  assign start_blocked = blocked_q;
   assign none_in_flight = in_flight_q == '0;
 
 endmodule

@@ -1,6 +1,7 @@
 // APB4 registers, parameter queue, counters, table access and interrupts.
 module cb_regs
   import cb_pkg::*;
+  import cb_regs_pkg::*;
 #(
     parameter int NumPorts   = NumPortsFull,
     parameter int ChPerPort  = ChPerPortFull,
@@ -19,135 +20,7 @@ module cb_regs
 
   localparam int NumCh = NumPorts * ChPerPort;
   localparam int NumCounters = 29;
-  localparam int StatusWords = 8;  // 32 channels per MASK_STATUS or STUCK_STATUS word
   localparam int InitCntW = $clog2(InitCycles);
-
-  // ==========================================================================
-  // REGISTER MAP
-  // ==========================================================================
-  localparam logic [15:0] AddrId = 16'h000;
-  localparam logic [15:0] AddrCtrl = 16'h004;
-  localparam logic [15:0] AddrStatus = 16'h008;
-  localparam logic [15:0] AddrCommit = 16'h00C;
-  localparam logic [15:0] AddrWinLength = 16'h010;
-  localparam logic [15:0] AddrStepPeriod = 16'h014;
-  localparam logic [15:0] AddrHitLatency = 16'h018;
-  localparam logic [15:0] AddrReleaseDelay = 16'h01C;
-  localparam logic [15:0] AddrL1Cfg = 16'h020;
-  localparam logic [15:0] AddrL1Thr = 16'h024;
-  localparam logic [15:0] AddrL2Cfg = 16'h028;
-  localparam logic [15:0] AddrL2Thr = 16'h02C;
-  localparam logic [15:0] AddrRoCfg = 16'h030;
-  localparam logic [15:0] AddrRoThr = 16'h034;
-  localparam logic [15:0] AddrClassThr = 16'h038;
-  localparam logic [15:0] AddrTrigClassMask = 16'h03C;
-  localparam logic [15:0] AddrTrigLogitThr = 16'h040;
-  localparam logic [15:0] AddrTrigLatency = 16'h044;
-  localparam logic [15:0] AddrShedInputs = 16'h048;
-  localparam logic [15:0] AddrShedSpikes1 = 16'h04C;
-  localparam logic [15:0] AddrShedSpikes2 = 16'h050;
-  localparam logic [15:0] AddrMaskCfg = 16'h060;
-  localparam logic [15:0] AddrReleaseSteps = 16'h064;
-  localparam logic [15:0] AddrStepBudget = 16'h068;
-  localparam logic [15:0] AddrIrqStatus = 16'h080;
-  localparam logic [15:0] AddrIrqEnable = 16'h084;
-  localparam logic [15:0] AddrCounterBase = 16'h100;
-  localparam logic [15:0] AddrMaskStatus = 16'h200;
-  localparam logic [15:0] AddrStuckStatus = 16'h220;
-  localparam logic [15:0] AddrTblIndex = 16'h300;
-  localparam logic [15:0] AddrTblData = 16'h304;
-  localparam logic [15:0] AddrTblCmd = 16'h314;
-
-  localparam logic [31:0] IdValue = 32'hCB5E_0100;
-
-  localparam logic [31:0] CmdWriteRow = 32'd1;
-  localparam logic [31:0] CmdReadRow = 32'd2;
-
-  // Field ranges
-  localparam int LengthMin = 1;
-  localparam int LengthMax = 256;
-  localparam int PeriodMin = 72;
-  localparam int PeriodMax = 1023;
-  localparam int HitLatencyMax = 1023;
-  localparam int ReleaseDelayMax = 4095;
-  localparam int ThrMin = 1;
-  localparam int ThrMax = 32767;
-  localparam int TrigLatencyMax = 1023;
-
-  // Layer configuration word
-  localparam int CfgIfBit = 8;
-  localparam int CfgResetZeroBit = 9;
-  localparam int CfgPerNeuronDecayBit = 10;
-  localparam int CfgPerNeuronThrBit = 11;
-  localparam int CfgRecurBit = 12;
-  localparam int CfgSpikeModeBit = 12;
-  localparam int CfgRuleLsb = 13;
-
-  // MASK_CFG word
-  localparam int MaskOnLsb = 0;
-  localparam int MaskOffLsb = 8;
-  localparam int StuckStepsLsb = 16;
-
-  // TBL_INDEX word
-  localparam int TblSelLsb = 16;
-
-  // STATUS word
-  localparam int StPausedBit = 0;
-  localparam int StWindowOpenBit = 1;
-  localparam int StSeqBusyBit = 2;
-  localparam int StInitBusyBit = 3;
-  localparam int StCommitPendingBit = 4;
-  localparam int StBacklogLsb = 8;
-  localparam int StPqUsedLsb = 16;
-
-  // ==========================================================================
-  // RESET VALUES
-  // ==========================================================================
-  localparam layer_cfg_t LayerDefault = '{
-      decay: 8'hC0,
-      if_mode: 1'b0,
-      reset_zero: 1'b0,
-      per_neuron_decay: 1'b0,
-      per_neuron_thr: 1'b0,
-      thr: 15'd1024
-  };
-
-  localparam win_params_t ParamsDefault = '{
-      l1: LayerDefault,
-      l2: LayerDefault,
-      ro: LayerDefault,
-      recur_en: 1'b0,
-      ro_spike_mode: 1'b0,
-      rule: RuleArgmax,
-      class_thr: 16'h1000,
-      trig_class_mask: 16'hFFFF,
-      trig_logit_thr: 16'h0000,
-      trig_latency: '0,
-      shed_inputs: 9'd40,
-      shed_spikes1: 8'd16,
-      shed_spikes2: 7'd8
-  };
-
-  localparam fe_params_t FeDefault = '{
-      length: 9'd256,
-      period: 10'd96,
-      hit_latency: 10'd96,
-      release_delay: 12'd384
-  };
-
-  // The largest cost, 18 + 511 + 255 + 127 = 911, fits the period width
-  localparam logic [PeriodW-1:0] CostDefault = PeriodW'(StepOverhead) +
-      PeriodW'(ParamsDefault.shed_inputs) + PeriodW'(ParamsDefault.shed_spikes1) +
-      PeriodW'(ParamsDefault.shed_spikes2);
-
-  localparam glob_cfg_t GlobDefault = '{
-      mask_on: 7'd48,
-      mask_off: 7'd8,
-      release_steps: 16'd128,
-      stuck_steps: 8'd32,
-      step_budget: 16'd96,
-      scrub_en: 1'b0
-  };
 
   // ==========================================================================
   // INIT WINDOW
@@ -304,44 +177,6 @@ module cb_regs
   // ==========================================================================
   // The address is decoded once into a register select and a word index. Both are registered
   // at decode, so the read multiplexer and the write enables start from flip-flops.
-  typedef enum logic [5:0] {
-    SelNone,
-    SelId,
-    SelCtrl,
-    SelStatus,
-    SelCommit,
-    SelWinLength,
-    SelStepPeriod,
-    SelHitLatency,
-    SelReleaseDelay,
-    SelL1Cfg,
-    SelL1Thr,
-    SelL2Cfg,
-    SelL2Thr,
-    SelRoCfg,
-    SelRoThr,
-    SelClassThr,
-    SelTrigClassMask,
-    SelTrigLogitThr,
-    SelTrigLatency,
-    SelShedInputs,
-    SelShedSpikes1,
-    SelShedSpikes2,
-    SelMaskCfg,
-    SelReleaseSteps,
-    SelStepBudget,
-    SelIrqStatus,
-    SelIrqEnable,
-    SelCounter,
-    SelMaskStatus,
-    SelStuckStatus,
-    SelTblIndex,
-    SelTblData,
-    SelTblCmd
-  } reg_sel_e;
-
-  localparam int WordW = 5;  // counter index, status word or data word
-
   logic     [     15:0] addr;
   logic     [     31:0] wdata;
   reg_sel_e             sel;
@@ -559,129 +394,31 @@ module cb_regs
   // ==========================================================================
   // WRITES, IN THE COMPLETING ACCESS CYCLE
   // ==========================================================================
-  logic write_stuck;
-
-  assign write_stuck  = write_en && sel_q == SelStuckStatus;
-  assign commit_set   = write_en && sel_q == SelCommit && wdata[0];
-  assign irq_clear_en = write_en && sel_q == SelIrqStatus;
-
-  always_comb begin
-    case (sel_q)
-      SelWinLength, SelStepPeriod, SelHitLatency, SelReleaseDelay, SelL1Cfg, SelL1Thr, SelL2Cfg,
-      SelL2Thr, SelRoCfg, SelRoThr, SelClassThr, SelTrigClassMask, SelTrigLogitThr,
-      SelTrigLatency, SelShedInputs, SelShedSpikes1, SelShedSpikes2:
-      shadow_write = write_en;
-      default: shadow_write = 1'b0;
-    endcase
-  end
-
-  // Shadow cost, registered with the caps so that COMMIT compares flip-flops
-  logic [8:0] shed_inputs_next;
-  logic [7:0] shed_spikes1_next;
-  logic [6:0] shed_spikes2_next;
-
-  assign shed_inputs_next  = write_en && sel_q == SelShedInputs ? wdata[8:0] :
-      shadow_q.shed_inputs;
-  assign shed_spikes1_next = write_en && sel_q == SelShedSpikes1 ? wdata[7:0] :
-      shadow_q.shed_spikes1;
-  assign shed_spikes2_next = write_en && sel_q == SelShedSpikes2 ? wdata[6:0] :
-      shadow_q.shed_spikes2;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_cost_q <= CostDefault;
-    end else begin
-      shadow_cost_q <= PeriodW'(StepOverhead) + PeriodW'(shed_inputs_next) +
-          PeriodW'(shed_spikes1_next) + PeriodW'(shed_spikes2_next);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pause_q      <= 1'b1;
-      shadow_q     <= ParamsDefault;
-      fe_q         <= FeDefault;
-      glob_q       <= GlobDefault;
-      irq_enable_q <= '0;
-      tbl_sel_q    <= TblChannel;
-      tbl_index_q  <= '0;
-      tbl_data_q   <= '0;
-    end else begin
-      if (write_en) begin
-        case (sel_q)
-          SelCtrl: begin
-            pause_q         <= wdata[0];
-            glob_q.scrub_en <= wdata[1];
-          end
-          SelWinLength:     fe_q.length <= wdata[LenW-1:0];
-          SelStepPeriod:    fe_q.period <= wdata[PeriodW-1:0];
-          SelHitLatency:    fe_q.hit_latency <= wdata[HitLatW-1:0];
-          SelReleaseDelay:  fe_q.release_delay <= wdata[RelDelayW-1:0];
-          SelL1Cfg: begin
-            shadow_q.l1.decay            <= wdata[DecayW-1:0];
-            shadow_q.l1.if_mode          <= wdata[CfgIfBit];
-            shadow_q.l1.reset_zero       <= wdata[CfgResetZeroBit];
-            shadow_q.l1.per_neuron_decay <= wdata[CfgPerNeuronDecayBit];
-            shadow_q.l1.per_neuron_thr   <= wdata[CfgPerNeuronThrBit];
-          end
-          SelL1Thr:         shadow_q.l1.thr <= wdata[ThrW-1:0];
-          SelL2Cfg: begin
-            shadow_q.l2.decay            <= wdata[DecayW-1:0];
-            shadow_q.l2.if_mode          <= wdata[CfgIfBit];
-            shadow_q.l2.reset_zero       <= wdata[CfgResetZeroBit];
-            shadow_q.l2.per_neuron_decay <= wdata[CfgPerNeuronDecayBit];
-            shadow_q.l2.per_neuron_thr   <= wdata[CfgPerNeuronThrBit];
-            shadow_q.recur_en            <= wdata[CfgRecurBit];
-          end
-          SelL2Thr:         shadow_q.l2.thr <= wdata[ThrW-1:0];
-          SelRoCfg: begin
-            shadow_q.ro.decay            <= wdata[DecayW-1:0];
-            shadow_q.ro.if_mode          <= wdata[CfgIfBit];
-            shadow_q.ro.reset_zero       <= wdata[CfgResetZeroBit];
-            shadow_q.ro.per_neuron_decay <= wdata[CfgPerNeuronDecayBit];
-            shadow_q.ro.per_neuron_thr   <= wdata[CfgPerNeuronThrBit];
-            shadow_q.ro_spike_mode       <= wdata[CfgSpikeModeBit];
-            shadow_q.rule                <= rule_e'(wdata[CfgRuleLsb+:2]);
-          end
-          SelRoThr:         shadow_q.ro.thr <= wdata[ThrW-1:0];
-          SelClassThr:      shadow_q.class_thr <= wdata[15:0];
-          SelTrigClassMask: shadow_q.trig_class_mask <= wdata[15:0];
-          SelTrigLogitThr:  shadow_q.trig_logit_thr <= wdata[15:0];
-          SelTrigLatency:   shadow_q.trig_latency <= wdata[TrigLatW-1:0];
-          SelShedInputs:    shadow_q.shed_inputs <= wdata[8:0];
-          SelShedSpikes1:   shadow_q.shed_spikes1 <= wdata[7:0];
-          SelShedSpikes2:   shadow_q.shed_spikes2 <= wdata[6:0];
-          SelMaskCfg: begin
-            glob_q.mask_on     <= wdata[MaskOnLsb+:7];
-            glob_q.mask_off    <= wdata[MaskOffLsb+:7];
-            glob_q.stuck_steps <= wdata[StuckStepsLsb+:8];
-          end
-          SelReleaseSteps:  glob_q.release_steps <= wdata[15:0];
-          SelStepBudget:    glob_q.step_budget <= wdata[15:0];
-          SelIrqEnable:     irq_enable_q <= wdata[IrqW-1:0];
-          SelTblIndex: begin
-            tbl_index_q <= wdata[TblIdxW-1:0];
-            tbl_sel_q   <= tbl_sel_e'(wdata[TblSelLsb+:2]);
-          end
-          SelTblData:       tbl_data_q[32*word_q[1:0]+:32] <= wdata;
-          default:          ;
-        endcase
-      end
-
-      if (tbl_rdata_valid) tbl_data_q <= tbl_rdata;
-    end
-  end
-
-  // Channel stuck clear, one cycle after the STUCK_STATUS write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stuck_clear_q <= '0;
-    end else if (write_stuck) begin
-      stuck_clear_q <= NumCh'((32 * StatusWords)'(wdata) << (32 * word_q[2:0]));
-    end else begin
-      stuck_clear_q <= '0;
-    end
-  end
+  cb_reg_store #(
+      .NumCh(NumCh)
+  ) u_reg_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_en       (write_en),
+      .sel_q          (sel_q),
+      .word_q         (word_q[2:0]),
+      .wdata          (wdata),
+      .tbl_rdata_valid(tbl_rdata_valid),
+      .tbl_rdata      (tbl_rdata),
+      .commit_set     (commit_set),
+      .shadow_write   (shadow_write),
+      .irq_clear_en   (irq_clear_en),
+      .pause          (pause_q),
+      .shadow         (shadow_q),
+      .shadow_cost    (shadow_cost_q),
+      .fe             (fe_q),
+      .glob           (glob_q),
+      .irq_enable     (irq_enable_q),
+      .tbl_sel        (tbl_sel_q),
+      .tbl_index      (tbl_index_q),
+      .tbl_data       (tbl_data_q),
+      .stuck_clear    (stuck_clear_q)
+  );
 
   // ==========================================================================
   // OUTPUTS

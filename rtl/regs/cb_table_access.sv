@@ -94,7 +94,7 @@ module cb_table_access
   logic [ NumCh-1:0] mapped_q;
   logic [   InW-1:0] copy_input;
   logic [FanInW-1:0] fan_in_q     [NumInputs];
-  logic              update;
+  logic              update_q;
 
   assign channel = index[ChAw-1:0];
   assign new_mapped = wdata[ChMappedBit];
@@ -106,7 +106,7 @@ module cb_table_access
       .Width(InW)
   ) u_input_copy (
       .clk    (clk),
-      .wr_en  (update),
+      .wr_en  (update_q),
       .wr_addr(channel),
       .wr_data(new_input),
       .rd_addr(channel),
@@ -137,7 +137,6 @@ module cb_table_access
   assign shrinks = old_mapped_q & ~(new_mapped & old_input_q == new_input);
   assign fan_in_refused = new_mapped & (~new_input_ok | (grows & new_count_q >= FanInW'(MaxFanIn)));
   assign acked = state_q == TblRequest && |tbl.ack;
-  assign update = acked & channel_write_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -170,12 +169,20 @@ module cb_table_access
     end
   end
 
-  // Fan-in bookkeeping, applied when the hit port acknowledges the channel write
+  // Fan-in bookkeeping, one cycle after the hit port acknowledges the channel write. The
+  // acknowledge is registered first, so the table bus input never drives the write enables of
+  // the whole copy. The next command samples the copy two cycles after the acknowledge at the
+  // earliest, and index and data cannot change before that either.
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_q <= 1'b0;
+    else update_q <= acked & channel_write_q;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mapped_q <= '0;
       for (int i = 0; i < NumInputs; i++) fan_in_q[i] <= '0;
-    end else if (update) begin
+    end else if (update_q) begin
       mapped_q[channel] <= new_mapped;
       if (shrinks) fan_in_q[old_input_q[InAw-1:0]] <= fan_in_q[old_input_q[InAw-1:0]] - 1'b1;
       if (grows) fan_in_q[new_input[InAw-1:0]] <= fan_in_q[new_input[InAw-1:0]] + 1'b1;

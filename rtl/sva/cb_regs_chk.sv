@@ -138,6 +138,11 @@ module cb_regs_chk
   a_start_blocked :
   assert property (ws_pq_full == (commit_pending ? &pq_valid : !(|pq_valid)));
 
+  // The refusal leaves a flip-flop, and must still equal the decode of the present queue
+  a_start_blocked_now :
+  assert property (ws_pq_full == (commit_pending ? pq_valid[PqW'(pq_newest + 1'b1)] :
+                                  !(|pq_valid)));
+
   // Shadows sit at 0x010 to 0x050
   logic shadow_write;
 
