@@ -61,7 +61,7 @@ mutants:
 
 # FORMAL
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 # SYNTHESIS AND LAYOUT
 FLOW_JOBS ?= 4

@@ -16,6 +16,9 @@ REPO_DIR = FORMAL_DIR.parents[1]
 # Wall-clock limit per proof on top of the solver's own, so a hung tool still ends as a failure
 GRACE_SECONDS = 60
 
+# Run times of the last run in the build folder, which order the next one
+SECONDS_FILE = "seconds.tsv"
+
 
 def read_sby(path):
     sections = {}
@@ -45,6 +48,37 @@ def find_proofs():
             for sby in sorted(folder.glob("*.sby")):
                 proofs.append((sby.stem, sby))
     return proofs
+
+
+def read_seconds(build):
+    seconds = {}
+    path = build / SECONDS_FILE
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 2:
+                try:
+                    seconds[fields[0]] = float(fields[1])
+                except ValueError:
+                    pass
+    return seconds
+
+
+def write_seconds(build, seconds):
+    lines = [f"{name}\t{value:.1f}" for name, value in sorted(seconds.items())]
+    (build / SECONDS_FILE).write_text("\n".join(lines) + "\n")
+
+
+def longest_first(proofs, build):
+    """Order the proofs by their time in the last run, longest first. A proof without one is
+    taken at its timeout, so an unknown proof starts early."""
+    known = read_seconds(build)
+
+    def expected(proof):
+        name, sby = proof
+        return known.get(name, float(read_sby(sby)["timeout"]))
+
+    return sorted(proofs, key=lambda proof: (-expected(proof), proof[0]))
 
 
 def failed_asserts(workdir):
@@ -123,8 +157,23 @@ def main():
         print("no proof selected")
         return 1
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    # The pool starts the proofs in the order given, so the longest one never starts last
+    proofs = longest_first(proofs, build)
+    jobs = max(1, args.jobs)
+    print(f"{len(proofs)} proofs, {jobs} at a time: {' '.join(name for name, _ in proofs)}",
+          flush=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda proof: run_proof(proof[0], proof[1], build), proofs))
+    results.sort(key=lambda result: result["name"])
+
+    # A run that broke early says nothing about the proof's length, so its time is dropped
+    seconds = read_seconds(build)
+    for result in results:
+        if result["status"] in ("PASS", "FAIL", "TIMEOUT"):
+            seconds[result["name"]] = result["seconds"]
+        else:
+            seconds.pop(result["name"], None)
+    write_seconds(build, seconds)
 
     # SUMMARY
     width = max(len(result["name"]) for result in results)

@@ -16,8 +16,8 @@ interface cb_cfg_if #(
   logic                      ws_pq_full;  // no entry for a window start
   logic        [    PqW-1:0] ws_pq_idx;  // entry the next accepted window uses
   fe_params_t                ws_fe;  // shadow front-end values, taken when commit pending
-  logic                      ws_accept;  // binner opened a window this cycle
-  logic                      ws_refuse;  // binner ignored a window_start this cycle
+  logic                      ws_accept;  // binner opened a window this cycle, one after the pin
+  logic                      ws_refuse;  // binner refused a start decided this cycle
 
   // RECORD RETIREMENT, frees parameter entries and closes the paused condition
   logic                      rec_done;  // record written or dropped

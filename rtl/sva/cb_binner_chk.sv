@@ -1,4 +1,4 @@
-// Assertions on the time binner boundary: sample and descriptor handshakes, order and release.
+// Assertions on the time binner boundary: handshakes, order, release and the window start.
 module cb_binner_chk
   import cb_pkg::*;
 #(
@@ -21,7 +21,22 @@ module cb_binner_chk
     input logic    [    GsnW-1:0] rt_gsn,
     input logic    [    GsnW-1:0] seal_ptr,
     input logic                   init_busy,
-    input logic                   timer_init
+    input logic                   timer_init,
+
+    // TIMING PINS AND START DECISION
+    input logic                                window_start,
+    input logic [       TagW-1:0]              window_tag,
+    input logic                                eos,
+    input logic                                ws_accept,
+    input logic                                ws_refuse,
+    input logic                                win_opened,
+    input logic                                win_refused,
+    input logic                                window_open,
+    input logic [(1 << TagW)-1:0]              win_valid,
+    input logic [(1 << TagW)-1:0][   GsnW-1:0] win_base_gsn,
+    input logic                                info_valid,
+    input logic                                info_last,
+    input logic                                info_eos
 );
 
   localparam int NumInputs = NumPorts * ChPerPort;
@@ -177,6 +192,63 @@ module cb_binner_chk
   else $error("step in progress jumped from %0d to %0d", $past(rt_gsn), rt_gsn);
 
   // ==========================================================================
+  // WINDOW START AND EOS
+  // ==========================================================================
+  // The pins act one cycle after they are sampled, and a pin sampled in reset is lost. An eos
+  // that acts while a window is open, or with the start that opens one, ends the step in
+  // progress.
+  logic            start_pin_q;
+  logic [TagW-1:0] tag_pin_q;
+  logic            eos_pin_q;
+  logic            opened_q;
+  logic [TagW-1:0] opened_tag_q;
+  logic            eos_due;
+  logic            eos_due_q;
+
+  assign eos_due = eos_due_q | (eos_pin_q & (window_open | ws_accept));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pin_q  <= 1'b0;
+      tag_pin_q    <= '0;
+      eos_pin_q    <= 1'b0;
+      opened_q     <= 1'b0;
+      opened_tag_q <= '0;
+      eos_due_q    <= 1'b0;
+    end else begin
+      start_pin_q  <= window_start;
+      tag_pin_q    <= window_tag;
+      eos_pin_q    <= eos;
+      opened_q     <= ws_accept;
+      opened_tag_q <= tag_pin_q;
+      eos_due_q    <= eos_due & ~info_valid;
+    end
+  end
+
+  a_start_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) (ws_accept || ws_refuse) == start_pin_q)
+  else $error("start decision %0b %0b without window_start one cycle before", ws_accept, ws_refuse);
+
+  a_start_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ws_accept && ws_refuse) && win_opened == ws_accept && win_refused == ws_refuse)
+  else $error("start accepted %0b and refused %0b", ws_accept, ws_refuse);
+
+  a_start_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) window_open |-> !ws_accept)
+  else $error("start accepted while a window is open");
+
+  a_start_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opened_q |-> window_open && win_valid[opened_tag_q] && win_base_gsn[opened_tag_q] == rt_gsn)
+  else $error("window opened without tag %0d of its strobe", opened_tag_q);
+
+  a_eos_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_valid |-> info_eos == eos_due && (info_last || !eos_due))
+  else $error("step ended with eos %0b last %0b, eos acted %0b", info_eos, info_last, eos_due);
+
+  // ==========================================================================
   // INIT
   // ==========================================================================
   a_init_copy :
@@ -205,5 +277,18 @@ bind cb_bin_front cb_binner_chk #(
     .rt_gsn      (timer.rt_gsn),
     .seal_ptr    (timer.seal_ptr),
     .init_busy   (cfg.init_busy),
-    .timer_init  (u_timer.init_q)
+    .timer_init  (u_timer.init_q),
+    .window_start(window_start),
+    .window_tag  (window_tag),
+    .eos         (eos),
+    .ws_accept   (cfg.ws_accept),
+    .ws_refuse   (cfg.ws_refuse),
+    .win_opened  (stat.win_opened),
+    .win_refused (stat.win_refused),
+    .window_open (stat.window_open),
+    .win_valid   (timer.win_valid),
+    .win_base_gsn(timer.win_base_gsn),
+    .info_valid  (info_valid),
+    .info_last   (info.last),
+    .info_eos    (info.eos)
 );

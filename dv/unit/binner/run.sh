@@ -2,7 +2,7 @@
 # Builds and runs the time binner testbench at full size and at the small formal configuration.
 set -u
 cd "$(dirname "$0")/../../.."
-out=build/bin
+out=${BINNER_BUILD:-build/bin}
 
 # With COV_DIR set, the build takes line and user coverage and each size writes its own file.
 # The instrumented C++ is compiled without optimization, because its compile time dominates.

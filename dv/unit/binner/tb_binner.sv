@@ -132,6 +132,12 @@ module tb_binner;
   win_t wins[$];
   step_t steps[$];
   int open_win = -1;
+
+  // Timing pins as the window timer registers them, acted on one cycle after the pins
+  bit start_pin_q;
+  int tag_pin_q;
+  bit eos_pin_q;
+
   longint cyc;
   int errors = 0;
   int err_prints = 0;
@@ -254,14 +260,15 @@ module tb_binner;
   task automatic model_window_start(input longint c);
     bit   accept;
     win_t nw;
-    if (!window_start) begin
-      if (cfg.ws_accept || cfg.ws_refuse) fail("window start pulse without window_start");
+    if (!start_pin_q) begin
+      if (cfg.ws_accept || cfg.ws_refuse) fail("start decided without a strobe one cycle before");
       return;
     end
-    accept = (open_win < 0) && !ws_pause && !init_busy && !tag_live(window_tag, c) && !pq_full;
+    accept = (open_win < 0) && !ws_pause && !init_busy && !tag_live(tag_pin_q, c) && !pq_full;
     if (cfg.ws_accept !== accept || cfg.ws_refuse !== !accept)
       fail($sformatf(
-           "window_start tag %0d: accept %0b expected %0b", window_tag, cfg.ws_accept, accept));
+           "window_start tag %0d: accept %0b refuse %0b, expected accept %0b", tag_pin_q,
+           cfg.ws_accept, cfg.ws_refuse, accept));
     if (stat.win_opened !== accept || stat.win_refused !== !accept) fail("win_opened/win_refused");
     if (!accept) begin
       refused_count++;
@@ -282,7 +289,7 @@ module tb_binner;
       nw.release_delay = wins[$].release_delay;
     end
     nw.t0 = c;
-    nw.tag = window_tag;
+    nw.tag = tag_pin_q;
     nw.seq = wins.size() % 256;
     nw.pq = cfg.ws_pq_idx;
     nw.last = -1;
@@ -295,7 +302,7 @@ module tb_binner;
   endtask
 
   task automatic model_eos(input longint c);
-    if (!eos || open_win < 0) return;
+    if (!eos_pin_q || open_win < 0) return;
     if (wins[open_win].last >= 0) return;
     wins[open_win].last = wins[open_win].nsteps - 1;
     wins[open_win].eos  = 1'b1;
@@ -620,6 +627,9 @@ module tb_binner;
     wins.delete();
     steps.delete();
     open_win  = -1;
+    start_pin_q = 1'b0;
+    tag_pin_q = 0;
+    eos_pin_q = 1'b0;
     seal_next = 0;
     pop_next  = 0;
     seq_gsn   = 0;
@@ -658,6 +668,9 @@ module tb_binner;
       check_timer(cyc);
       model_window_start(cyc);
       model_eos(cyc);
+      start_pin_q = window_start;
+      tag_pin_q = int'(window_tag);
+      eos_pin_q = eos;
       while (seal_next < steps.size()) begin
         if (step_due_cycle(seal_next) > cyc + 1) break;
         emit_step(seal_next);
@@ -925,21 +938,44 @@ module tb_binner;
     while (cyc < c) tick();
   endtask
 
-  task automatic start_window_at(input longint c, input int tag, input bit with_eos = 1'b0);
+  // Pins driven in cycle c act in c + 1. The tag is inverted as the pins drop, so a start that
+  // reads the pin instead of its register takes the wrong tag.
+  task automatic drive_pins(input longint c, input bit start, input int tag, input bit end_seq);
     wait_cycle(c);
-    window_start = 1'b1;
-    window_tag   = TagW'(tag);
-    if (with_eos) eos = 1'b1;
+    window_start = start;
+    if (start) window_tag = TagW'(tag);
+    eos = end_seq;
     tick();
     window_start = 1'b0;
+    window_tag = ~window_tag;
     eos = 1'b0;
   endtask
 
-  task automatic eos_at(input longint c);
-    wait_cycle(c);
-    eos = 1'b1;
+  // Window with start cycle t0, returning after the start is decided
+  task automatic start_window_at(input longint t0, input int tag, input bit with_eos = 1'b0);
+    drive_pins(t0 - 1, 1'b1, tag, with_eos);
     tick();
-    eos = 1'b0;
+  endtask
+
+  // Start with PAUSE and a full parameter queue set per cycle, bit 0 in the strobe cycle and
+  // bit 1 in the start cycle
+  task automatic start_with_flags(input longint t0, input int tag, input bit [1:0] pause,
+                                  input bit [1:0] full);
+    wait_cycle(t0 - 1);
+    ws_pause = pause[0];
+    pq_full  = full[0];
+    drive_pins(t0 - 1, 1'b1, tag, 1'b0);
+    ws_pause = pause[1];
+    pq_full  = full[1];
+    tick();
+    ws_pause = 1'b0;
+    pq_full  = 1'b0;
+  endtask
+
+  // eos that acts in cycle c
+  task automatic eos_at(input longint c);
+    drive_pins(c - 1, 1'b0, 0, 1'b1);
+    tick();
   endtask
 
   task automatic commit(input int length, input int period, input int latency, input int delay);
@@ -1301,6 +1337,7 @@ module tb_binner;
     int miss_before;
     int w;
     int base;
+    longint t0;
     bit ok;
     void'($urandom(Seed));
     rst_n = 1'b0;
@@ -1328,14 +1365,16 @@ module tb_binner;
     repeat (4) tick();
     rst_n = 1'b1;
 
-    // Refused during init, then the first window with the reset parameters
+    // Refused while the start cycle is in init. Strobes in the last two init cycles start in
+    // cycles 127 and 128, so the first is refused and the second opens the first window.
     begin_test("init_refusal");
-    start_window_at(20, 0);
-    start_window_at(InitCycles - 1, 0);
     commit(4, 96, 96, 768);
-    start_window_at(InitCycles + 2, 0);
+    start_window_at(20, 0);
+    drive_pins(InitCycles - 2, 1'b1, 0, 1'b0);
+    drive_pins(InitCycles - 1, 1'b1, 0, 1'b0);
+    tick();
     drain();
-    end_test(1, 2);
+    end_test(1, 2, wins.size() == 1 && wins[0].t0 == InitCycles);
 
     // Back-to-back windows, one started exactly at the end of the previous one
     begin_test("basic_back_to_back");
@@ -1379,7 +1418,9 @@ module tb_binner;
     value_max = 255;
     end_test(1, 0);
 
-    // One-step windows back to back while earlier tags are still live
+    // One-step windows back to back while earlier tags are still live. Two pairs of strobes
+    // in consecutive cycles: a start refused on a live tag lets the next one be decided on its
+    // own, and an accepted start refuses the next because its window is open.
     begin_test("one_step_windows");
     density_pct = 20;
     commit(1, 64, 200, 768);
@@ -1387,17 +1428,23 @@ module tb_binner;
     for (int i = 0; i < 8; i++) begin
       w = wins.size() - 1;
       if (i == 3) begin
-        start_window_at(planned_end(w), wins[w-1].tag);
-        start_window_at(planned_end(w) + 1, next_tag());
+        drive_pins(planned_end(w) - 1, 1'b1, wins[w-1].tag, 1'b0);
+        drive_pins(planned_end(w), 1'b1, next_tag(), 1'b0);
+        tick();
+      end else if (i == 5) begin
+        drive_pins(planned_end(w) - 1, 1'b1, next_tag(), 1'b0);
+        drive_pins(planned_end(w), 1'b1, next_tag(), 1'b0);
+        tick();
       end else begin
         start_window_at(planned_end(w), next_tag());
       end
     end
     drain();
-    end_test(9, 1);
+    end_test(9, 2, wins[$-4].t0 == wins[$-5].t0 + 65 && wins[$-2].t0 == wins[$-3].t0 + 64);
 
-    // End of sequence with the strobe, in step 0, at a step's last cycle, while closed and in
-    // the last programmed step
+    // End of sequence with the strobe, in step 0, at a step's last cycle, while closed, in the
+    // last programmed step, in the start cycle, in the first cycle of step 1 and in the cycle
+    // the window closed, which must not shorten the next window
     begin_test("eos_cases");
     commit(6, 96, 96, 768);
     start_window_at(cyc + 5, next_tag(), 1'b1);
@@ -1408,10 +1455,21 @@ module tb_binner;
     eos_at(wins[$].t0 + 2 * 96 - 1);
     start_window_at(planned_end(wins.size() - 1) + 5, next_tag());
     eos_at(wins[$].t0 + 5 * 96 + 7);
+
+    t0 = planned_end(wins.size() - 1) + 5;
+    drive_pins(t0 - 1, 1'b1, next_tag(), 1'b0);
+    drive_pins(t0, 1'b0, 0, 1'b1);
+    tick();
+    start_window_at(planned_end(wins.size() - 1) + 5, next_tag());
+    eos_at(wins[$].t0 + 96);
+    eos_at(planned_end(wins.size() - 1));
+    start_window_at(cyc + 5, next_tag());
     drain();
-    ok = (wins[$-3].last == 0 && wins[$-2].last == 0 && wins[$-1].last == 1 && wins[$].last == 5
-          && wins[$].eos && wins[$-1].eos);
-    end_test(4, 0, ok);
+    ok = (wins[$-6].last == 0 && wins[$-5].last == 0 && wins[$-4].last == 1
+          && wins[$-3].last == 5 && wins[$-4].eos && wins[$-3].eos);
+    ok &= (wins[$-2].t0 == t0 && wins[$-2].last == 0 && wins[$-2].eos);
+    ok &= (wins[$-1].last == 1 && wins[$-1].eos && wins[$].last == 5 && !wins[$].eos);
+    end_test(7, 0, ok);
 
     // Pause and a full parameter queue refuse the strobe
     begin_test("refusals");
@@ -1426,7 +1484,16 @@ module tb_binner;
     w = wins.size() - 1;
     start_window_at(cyc + 20, next_tag());
     drain();
-    end_test(1, 3, wins[w].pq != wins[w-1].pq);
+    ok = (wins[w].pq != wins[w-1].pq);
+
+    // PAUSE and a full queue refuse only in the start cycle, not in the strobe cycle
+    start_with_flags(cyc + 3, next_tag(), 2'b10, 2'b00);
+    start_with_flags(cyc + 3, next_tag(), 2'b01, 2'b00);
+    drain();
+    start_with_flags(cyc + 3, next_tag(), 2'b00, 2'b10);
+    start_with_flags(cyc + 3, next_tag(), 2'b00, 2'b01);
+    drain();
+    end_test(3, 5, ok);
 
     // A slow sequencer builds a backlog past the shed level
     begin_test("shed_backlog");
@@ -1557,17 +1624,21 @@ module tb_binner;
 
     pool_uneven_test();
 
-    // Reset in the middle of a window with samples and descriptors in flight, a strobe in the
-    // first cycle after reset, then a normal window
+    // Reset in the middle of a window with samples and descriptors in flight, then a normal
+    // window. A strobe in the last reset cycle is lost, and one in the first cycle after reset
+    // starts in init and is refused.
     begin_test("reset_mid_traffic");
     density_pct = 50;
     commit(8, 96, 96, 768);
     start_window_at(cyc + 5, next_tag());
     while (!(wins[$].nsteps == 6 && port_q[0].size() > 0)) tick();
     rst_n = 1'b0;
-    repeat (3) tick();
+    repeat (2) tick();
+    window_start = 1'b1;
+    window_tag = TagW'(7);
+    tick();
     rst_n = 1'b1;
-    start_window_at(0, 7);
+    start_window_at(1, 7);
     shadow.length = 9'd2;
     start_window_at(InitCycles + 4, 9);
     drain();
