@@ -9,7 +9,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang --top cb_hit_port_fv cb_pkg.sv cb_hit_if.sv cb_sample_if.sv cb_timer_if.sv cb_cfg_if.sv cb_tbl_if.sv cb_stat_if.sv cb_ingest_if.sv cb_ram_ff.sv cb_ram_1p.sv cb_hit_ingest.sv cb_noise_conditioner.sv cb_hit_port.sv cb_hit_port_fv.sv
+read_slang --top cb_hit_port_fv cb_pkg.sv cb_hit_if.sv cb_sample_if.sv cb_timer_if.sv cb_cfg_if.sv cb_tbl_if.sv cb_stat_if.sv cb_ingest_if.sv cb_ram_ff.sv cb_ram_1p.sv cb_hit_ingest.sv cb_tagged_queue.sv cb_noise_conditioner.sv cb_hit_port.sv cb_hit_port_fv.sv
 prep -top cb_hit_port_fv
 
 [files]
@@ -24,6 +24,7 @@ prep -top cb_hit_port_fv
 ../../../rtl/mem/cb_ram_ff.sv
 ../../../rtl/mem/cb_ram_1p.sv
 ../../../rtl/hit/cb_hit_ingest.sv
+../../../rtl/hit/cb_tagged_queue.sv
 ../../../rtl/hit/cb_noise_conditioner.sv
 ../../../rtl/hit/cb_hit_port.sv
 cb_hit_port_fv.sv

@@ -9,6 +9,7 @@ rtl/if/cb_ingest_if.sv
 rtl/mem/cb_ram_1p.sv
 rtl/mem/cb_ram_ff.sv
 rtl/hit/cb_hit_ingest.sv
+rtl/hit/cb_tagged_queue.sv
 rtl/hit/cb_noise_conditioner.sv
 rtl/hit/cb_hit_port.sv
 rtl/sva/cb_hit_ingest_chk.sv

@@ -2,7 +2,7 @@
 # Builds and runs the hit port testbench at full size and at the small configuration.
 set -u
 cd "$(dirname "$0")/../../.."
-out=build/hit
+out=${HIT_PORT_BUILD:-build/hit}
 
 # With COV_DIR set, the build takes line and user coverage and each size writes its own file.
 # The instrumented C++ is compiled without optimization, because its compile time dominates.

@@ -1,5 +1,6 @@
 ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/regs
+JOBS ?= 4
 
 SRCS := $(ROOT)/rtl/pkg/cb_pkg.sv \
 	$(ROOT)/rtl/if/cb_apb_if.sv \
@@ -7,16 +8,18 @@ SRCS := $(ROOT)/rtl/pkg/cb_pkg.sv \
 	$(ROOT)/rtl/if/cb_tbl_if.sv \
 	$(ROOT)/rtl/if/cb_stat_if.sv \
 	$(ROOT)/rtl/mem/cb_ram_ff.sv \
+	$(ROOT)/rtl/regs/cb_regs_pkg.sv \
 	$(ROOT)/rtl/regs/cb_apb_sub.sv \
 	$(ROOT)/rtl/regs/cb_param_queue.sv \
 	$(ROOT)/rtl/regs/cb_counters.sv \
 	$(ROOT)/rtl/regs/cb_table_access.sv \
+	$(ROOT)/rtl/regs/cb_reg_store.sv \
 	$(ROOT)/rtl/regs/cb_regs.sv \
 	$(ROOT)/rtl/sva/cb_regs_chk.sv \
 	tb_cb_regs.sv
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--top-module tb_cb_regs -j 4
+	--top-module tb_cb_regs -j $(JOBS)
 
 SMALL := -GNumPorts=2 -GChPerPort=8 -GNumCores=2 -GCoreLanes=4
 

@@ -1604,6 +1604,44 @@ module tb_cb_regs;
     finish_test("fan_in_rule");
   endtask
 
+  // A channel command straight after the previous one must see its map
+  task automatic t_fan_in_repeat();
+    int in_a;
+    logic [31:0] word;
+    do_reset();
+    in_a = 1;
+    word = 32'(1 << ChMappedBit) | 32'(in_a << ChInputLsb);
+    wr(TblData0, word);
+    for (int ch = 0; ch < 4; ch++) begin
+      wr(TblIndex, ch);
+      wr(TblCmd, 1);
+      wr(TblCmd, 1);
+    end
+    wr(TblIndex, 4);
+    wr(TblCmd, 1, 1);
+    // Unmap channel 0 and map it again at once, then channel 4 is still the fifth
+    wr(TblIndex, 0);
+    wr(TblData0, 32'(in_a << ChInputLsb));
+    wr(TblCmd, 1);
+    wr(TblCmd, 1);
+    wr(TblData0, word);
+    wr(TblCmd, 1);
+    wr(TblCmd, 1);
+    wr(TblIndex, 4);
+    wr(TblCmd, 1, 1);
+    // Moving channel 3 away frees one place
+    wr(TblIndex, 3);
+    wr(TblData0, 32'(1 << ChMappedBit) | 32'((in_a + 1) << ChInputLsb));
+    wr(TblCmd, 1);
+    wr(TblCmd, 1);
+    wr(TblData0, word);
+    wr(TblIndex, 4);
+    wr(TblCmd, 1);
+    wr(TblIndex, 5);
+    wr(TblCmd, 1, 1);
+    finish_test("fan_in_repeat");
+  endtask
+
   // Reset in the middle of a waiting table command and of a register write
   task automatic t_reset_mid();
     logic [31:0] data;
@@ -1711,6 +1749,7 @@ module tb_cb_regs;
     t_table_ranges();
     t_table_rw();
     t_fan_in();
+    t_fan_in_repeat();
     t_reset_mid();
     t_back_to_back();
     $display("%0d passed, %0d failed", passed, failed);
