@@ -144,7 +144,19 @@ step time, the trigger latency or any other cycle at the ports, except where not
   separate ``always_ff`` blocks marked ``keep``, because Yosys merges equivalent flip-flops
   otherwise. The multipliers are built at their operand widths (8 by 9 and 16 by 9 bits).
 - Registers. The setup cycle registers the decoded select, and a read spends one wait state in
-  the read multiplexer. Writes keep zero wait states.
+  the read multiplexer. Writes keep zero wait states. The table acknowledge is registered before
+  the channel table's fan-in bookkeeping and input copy, which are updated one cycle after it,
+  because the acknowledge came from the hit ports through hold delay cells and drove the write
+  enables of the whole copy. The next table command samples the copy two cycles after the
+  acknowledge at the earliest, so the APB timing did not change. The parameter queue's start
+  refusal (``ws_pq_full``) is computed one cycle ahead from the queue's next state and leaves a
+  flip-flop. The register storage lives in ``cb_reg_store`` and the register map in
+  ``cb_regs_pkg``, so ``cb_regs`` keeps the decode, the read multiplexer and the wiring.
+- Window start. ``window_start``, ``window_tag`` and ``eos`` are registered in the window timer,
+  so a start is decided and an ``eos`` acts one cycle after the pins (see Port budgets below).
+- Noise conditioner. The stuck clears and the masking settings wait for their seal update in
+  two instances of one tagged queue (``cb_tagged_queue``), which merges a clear by OR and a
+  settings change by replacement.
 - Init level. ``init_busy`` reaches every unit, so it is driven from a flip-flop. Each neuron
   core registers its own copy, and the window timer derives its own from the cycle count.
 - Event pool read. The pool macro's clock-to-output time is about 7.5 ns at the slow corner,
@@ -234,14 +246,19 @@ the other four.
    * - ``pool_stall`` to ``lane_stall``, lane to binner
      - 0.6
      - The lane keeps its output budget.
-   * - ``win_opened``, ``win_refused``, ``release_miss``, ``pool_stall``, ``cfg_ws_refuse``,
-       binner to registers
+   * - ``win_opened``, ``win_refused``, ``release_miss``, ``pool_stall``, binner to registers
      - 0.9
-     - The registers take the status bits into flip-flops at the port. ``cfg_ws_refuse`` is
-       read only by the assertions.
+     - The registers take the status bits into flip-flops at the port.
+   * - ``ws_pause``, ``ws_pq_full``, registers to binner
+     - 0.2
+     - Driven from register flip-flops.
    * - ``cfg_ws_accept``, binner to registers
-     - 0.75
-     - Split between the window start decision and the parameter queue, see below.
+     - 0.45
+     - The window start decision begins at the binner's input registers, and the parameter
+       queue's allocation behind it takes the larger part of the cycle, see below.
+
+``cfg_ws_refuse`` is read only by the assertions, so it has no receiver after synthesis and keeps
+the output budget.
 
 The pop path runs through three partitions. The binner has 40% of the period, less the
 uncertainty, to bring the descriptor head out, the sequencer keeps its 20% for the pop select,
@@ -313,16 +330,24 @@ times, because the minimum delays are unchanged.
      - +0.871 ns
      - +0.636 ns
 
-The path from ``window_tag`` to ``cfg_ws_accept`` is the tightest. ``window_tag`` is a block input
-and keeps the 40% budget. The window timer first looked the tag up and then compared that tag's last
+The path from ``window_tag`` to ``cfg_ws_accept`` was the tightest while the pins drove the start
+decision in their own cycle. ``window_tag`` is a block input and kept the 40% budget. The window timer first looked the tag up and then compared that tag's last
 GSN with the seal pointer, which took 3.85 ns in the binner's netlist. It now compares every tag
 ahead of the lookup, so the tag only selects one bit of a vector computed from registers on its way
 to the accept, and with the crossing times in place the binner's slack to the 0.75 crossing went
 from -0.41 ns to -0.10 ns in synthesis. Most of what is left is the synthesis buffer tree behind the
 accept, which the layout flow removes and rebuilds. The parameter queue takes 2.73 ns with setup
 from ``ws_accept`` in the registers' netlist, 0.33 ns more than the 2.4 ns that the crossing leaves
-it, but their layout runs with the 40% input budget and is not held to that. The full-design ``make
-sta`` has no port on this path and judges it as a whole.
+it, and ``make crossing`` on the layouts found the pair 1.23 ns too long (the binner brought
+``cfg_ws_accept`` out at 7.99 ns, and the registers needed 3.64 ns behind their port).
+
+The window timer therefore registers ``window_start``, ``window_tag`` and ``eos`` and acts on
+them one cycle later. The decision now starts at those registers and the tag lookup's vector, the
+only late inputs left are ``ws_pause`` and ``ws_pq_full``, and the registers drive both from
+flip-flops (the refusal is computed one cycle ahead from the queue's next state). The binner
+must bring ``cfg_ws_accept`` out by 45% of the period and the registers have the remaining 55%
+for the allocation and the entry counts. A registered ``eos`` also takes the pin off the path
+into the step boundary, on which the binner's second layout missed setup.
 
 Two crossing times rest on the RTL of a partition whose layout is finished or running, not on
 its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.98 ns after the edge, and

@@ -138,8 +138,9 @@ Hit word
    * - 7:0
      - amplitude, unsigned
 
-Each port must deliver its hits in time order (window, then step). A hit may arrive from the
-start of its step until the step is sealed, which happens ``HIT_LATENCY`` cycles after the step
+Each port must deliver its hits in time order (window, then step). A hit of step 0 may arrive
+from ``T0 + 1``, two cycles after the ``window_start`` pin, and a hit of a later step from the
+start of its step. Either may arrive until its step is sealed, which happens ``HIT_LATENCY`` cycles after the step
 ends at the latest.
 
 Windows and steps
@@ -156,7 +157,7 @@ unless it is refused. The window takes the next 8-bit window sequence number (wi
 modulo 256, starting at 0) and starts its step 0 in ``T0``. With ``P`` the window's step period,
 step ``s`` covers cycles ``T0 + s*P`` to ``T_end(s) - 1`` with ``T_end(s) = T0 + (s+1)*P``.
 
-A window ends after its programmed ``LENGTH`` or with the step in which ``eos`` is high, whichever
+A window ends after its programmed ``LENGTH`` or with the step in which ``eos`` acts, whichever
 comes first. Its last step is ``L = min(LENGTH, s_eos + 1) - 1``, where ``s_eos`` is the step that
 contains the cycle in which ``eos`` acts. The window is open during ``T0`` to ``T_end(L) - 1``. A
 ``window_start`` with start cycle ``T_end(L)`` (sampled in ``T_end(L) - 1``) can open the next
@@ -799,7 +800,7 @@ transferred in that cycle, and is counted in RECORDS_DROPPED with interrupt stat
      - poisoned (uncorrectable weight error or membrane parity error in a step of the window,
        see Errors)
    * - 62
-     - closed by end-of-sequence (``eos`` seen while the window was open)
+     - closed by end-of-sequence (an ``eos`` acted while the window was open)
    * - 63
      - result is a binary logit
 
@@ -889,7 +890,8 @@ state more.
      - RO
      - [0] PAUSED, [1] WINDOW_OPEN, [2] SEQ_BUSY, [3] INIT_BUSY, [4] COMMIT_PENDING,
        [13:8] BACKLOG, [18:16] PQ_USED. SEQ_BUSY is set while a step runs, and its edges lie
-       within three cycles of the step's start and end.
+       within three cycles of the step's start and end. WINDOW_OPEN is set for a read whose first
+       access cycle lies in ``T0 + 1`` to ``T_end(L) - 1``.
    * - 0x00C
      - COMMIT
      - WO
@@ -1224,10 +1226,11 @@ Software that lowers STEP_PERIOD to or below the cost of the newest set first co
 at the old period and lets one window start on them. The new period is accepted once the records
 of the windows on the older set are done and the older entry is freed (STATUS.PQ_USED).
 
-An entry counts as allocated from the cycle after the start cycle ``T0`` of its window. It is freed in the cycle
-after both of these have happened: the record of the last window using it has been pushed or
-dropped, and a newer entry has been allocated. The newest entry therefore always stays
-allocated.
+An entry counts as allocated from the cycle after the start cycle ``T0`` of its window. It no
+longer counts as allocated from cycle ``max(p, T1) + 1``, where ``p`` is the cycle in which the
+record of the last window using it is pushed or dropped and ``T1`` is the start cycle of the
+window that allocates a newer entry. The start check, the COMMIT check and PQ_USED all use this
+count. The newest entry therefore always stays allocated.
 
 The engine is paused (STATUS.PAUSED) when CTRL.PAUSE is 1, no window is open, the record of every
 opened window has been pushed or dropped in an earlier cycle and init is done. Table commands are
@@ -1402,7 +1405,8 @@ Requests that meet
        because the window is still open, and decided on its own when the first was refused.
    * - ``eos`` and a step boundary
      - ``eos`` that acts in ``T_end(s)`` belongs to step ``s + 1``. If ``s`` was the window's last
-       step the window is already closed and ``eos`` is ignored.
+       step, that window is already closed. The ``eos`` then applies to a window that a start
+       accepted in the same cycle opens, which ends after its step 0, and is ignored otherwise.
    * - ``eos`` and a window start
      - An ``eos`` sampled with the start acts in ``T0`` after the start is decided, and applies
        to the window open in ``T0``, which is the new one if it was accepted (a one-step
