@@ -833,7 +833,11 @@ access cycle is ``c`` sees the bit when that cycle is ``c`` or earlier.
 
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an
-event of cycle ``t`` from cycle ``t + 3``. A read whose first access cycle is ``c`` returns
+event of cycle ``t`` from cycle ``t + 3``. WIN_OPENED, WIN_REFUSED, RECORDS, RECORDS_DROPPED,
+TRIGGERS, TRIG_LATE and TRIG_DROPPED are the exceptions. The binner and the output unit drive
+these events in their own cycle, and the counter bank takes them into a register at its port, so
+these counters show an event of cycle ``t`` from ``t + 2``, in the same cycle as the interrupt
+status bits that the same events set. A read whose first access cycle is ``c`` returns
 ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. SCRUB_CORRECTED
 and SCRUB_DED show a scrubber event from the cycle in which it sets its IRQ_STATUS bit, so a read
 whose first access cycle is ``c`` counts the event exactly when that set cycle is ``c`` or
@@ -1450,7 +1454,8 @@ Changes against the architecture
 - Read wait state. Register reads take one wait state, so the address decode and the read
   multiplexer are in separate cycles at 96 MHz. Writes keep zero wait states.
 - Counter latency. Counter events reach the counter bank through registers, so a counter shows an
-  event three cycles after it.
+  event three cycles after it, or two for the window start, record and trigger counters, which
+  share the register of their interrupt status bits.
 - Trigger queue. The queue holds 14 pending triggers, the most that the parameter limits allow,
   instead of 32. The drop path stays as a guard and never acts within the limits.
 - Stuck clears. A port keeps clears for at most four pending seal updates, because the

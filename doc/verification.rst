@@ -97,10 +97,19 @@ A few points of the model need care when reading its results:
   LIMIT line. When the bounds leave the limit undecided, it exits with status 5, which fails the
   test. A merge changes an update that the model has already made, so the model then runs the
   log again with the merge in place.
-- The model takes MASK_CFG and RELEASE_STEPS for a seal update from the registers at the step's
-  seal, but it has no limit of four held settings. A settings change made while a port holds
-  four unapplied updates is therefore predicted as if the limit did not exist. The hit port
-  testbench checks that rule (see Unit testbenches).
+- A port holds changes of MASK_CFG and RELEASE_STEPS (writes that change the register) for at
+  most four seal updates, through the same slots and bounds as the stuck clears, and each update
+  reads the settings held for it. A change that needs a fifth slot, while the four held updates
+  are certainly not made by the cycle after the write, moves the newest entry to its own update,
+  and the updates in between keep the settings held before that entry. The model prints such a
+  merge but writes no LIMIT line, because the testbench counts LIMIT lines as merged stuck
+  clears. The specification does not say whether a write of the value already held is a change.
+  The model takes it as none, which differs from a design that queues every write only when such
+  a write needs a fifth slot.
+- The stimulus log gives the pin cycle of ``window_start`` and ``eos``. The model acts on both
+  one cycle later, in the start cycle ``T0`` or ``E + 1``, after the hits and before the APB
+  writes of that cycle, and drops a pin whose acting cycle falls after the last logged cycle of
+  its segment.
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
   its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
   transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
@@ -1638,8 +1647,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs seven SymbiYosys proofs and two cover runs at two ports of eight channels and
-two cores of four lanes, two at a time. It runs every ``.sby`` file in the folders of
-``dv/formal``. Each harness drives its unit from free inputs that keep the interface rules
+two cores of four lanes, ``JOBS`` at a time (the number of cores unless given), longest first by
+the time of the last run in the same build folder or, without one, by the time limit. It runs
+every ``.sby`` file in the folders of ``dv/formal``. A prove-mode proof runs two solver processes,
+so ``JOBS`` proofs can keep up to twice as many cores busy. Each harness drives its unit from free inputs that keep the interface rules
 and states its properties as immediate assertions. The same properties are concurrent assertions
 in the bound checkers of ``rtl/sva/`` for simulation (the conservation through the binner to the
 popped descriptors in ``cb_bin_conservation_chk.sv``, the masked count of a seal token in
