@@ -17,6 +17,7 @@ TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
 PIN_DELAY = 1  # window_start, window_tag and eos act one cycle after their pin cycle
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
+FAST_COUNTER_LAG = 2  # the same for FAST_COUNTERS, registered at the counter bank's port
 RECORD_FIFO_DEPTH = 8
 TRIG_QUEUE_DEPTH = 14
 PQ_DEPTH = 4
@@ -120,6 +121,8 @@ COUNTERS = ["ACCEPTED", "REJ_PARITY", "REJ_RANGE", "REJ_TIMESTAMP", "REJ_DUPLICA
             "SEC_CORRECTED", "DED", "PARITY_ERRORS", "SCRUB_CORRECTED", "SCRUB_DED",
             "POOL_STALL", "STUCK_EVENTS"]
 COUNTER_BASE = 0x100
+FAST_COUNTERS = ("WIN_OPENED", "WIN_REFUSED", "RECORDS", "RECORDS_DROPPED", "TRIGGERS",
+                 "TRIG_LATE", "TRIG_DROPPED")
 SCRUB_DEPENDENT = ("SEC_CORRECTED", "SCRUB_CORRECTED", "SCRUB_DED")
 
 # Interrupt status bits and the counters whose events set them
@@ -1355,7 +1358,7 @@ class Engine:
         self.trigger_gsn.append((issue, window.base_gsn + decision["step"]))
         self.count("TRIGGERS", issue)
         if late:
-            self.count("TRIG_LATE", arrival, bound=issue)
+            self.count("TRIG_LATE", issue)
             self.irq_set(IRQ_TRIG_LATE, issue + IRQ_AFTER_ISSUE)
         decision["issued"] = True
         decision["late"] = late
@@ -1696,7 +1699,9 @@ class Engine:
     def counter_range(self, name, cycle):
         """Smallest and largest value a counter can show in cycle."""
         # ACCEPTED is counted COUNTER_LAG - 1 cycles late already, the others in their own cycle
-        if name != "ACCEPTED":
+        if name in FAST_COUNTERS:
+            cycle -= FAST_COUNTER_LAG - 1
+        elif name != "ACCEPTED":
             cycle -= COUNTER_LAG - 1
         if name == "STEP_MAX":
             value = max([cycles for decision, cycles in self.step_max if decision < cycle],

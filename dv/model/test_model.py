@@ -11,7 +11,8 @@ from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, 
                       ADDR_SHED_SPIKES1, ADDR_SHED_SPIKES2,
                       ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_STUCK_STATUS,
                       ADDR_TBL_DATA, ADDR_TBL_INDEX, ADDR_TRIG_LATENCY, ADDR_WIN_LENGTH,
-                      CLEARS, INIT_CYCLES, IRQ_WIN_REFUSED, SETTINGS, SHADOWS, Engine, Stimulus,
+                      CLEARS, COUNTER_BASE, COUNTERS, INIT_CYCLES, IRQ_WIN_REFUSED, SETTINGS,
+                      SHADOWS, Engine, Stimulus,
                       effective_latency, main, min_release_delay, run_engine)
 from cb_stim import StimWriter, hit_word
 
@@ -1254,18 +1255,66 @@ def test_register_reads():
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
 
 
-def test_counter_shows_event_three_cycles_late():
+def counter_address(name):
+    return COUNTER_BASE + 4 * COUNTERS.index(name)
+
+
+def read_counter(stim, name, cycles):
+    for cycle in cycles:
+        stim.read(cycle + 1, counter_address(name), 0)
+
+
+def counter_at(reads, name, first_access):
+    return reads[(first_access + 1, counter_address(name))]
+
+
+def test_window_counters_two_cycles_late():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    opened, refused = t0, t0 + 20
+    stim.window_start(opened, 0)
+    stim.window_start(refused, 1)
+    read_counter(stim, "WIN_OPENED", [opened + 1, opened + 2])
+    read_counter(stim, "WIN_REFUSED", [refused + 1, refused + 2])
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert counter_at(reads, "WIN_OPENED", opened + 1) == (0, 0)
+    assert counter_at(reads, "WIN_OPENED", opened + 2) == (1, 1)
+    assert counter_at(reads, "WIN_REFUSED", refused + 1) == (0, 0)
+    assert counter_at(reads, "WIN_REFUSED", refused + 2) == (1, 1)
+
+
+def test_accepted_three_cycles_late():
     stim = StimWriter()
     t0 = configure(stim, frame=(2, PERIOD, 10, 400))
     stim.window_start(t0, 0)
-    stim.read(t0 + 3, 0x124, 0)
-    stim.window_start(t0 + 2 * PERIOD, 1)
-    stim.read(t0 + 2 * PERIOD + 4, 0x124, 0)
+    hit = t0 + 10
+    stim.hit(hit, 0, hit_word(1, 3, 0, 100))
+    read_counter(stim, "ACCEPTED", [hit + 2, hit + 3])
     _, result = run(stim, t0 + 3000)
     reads = read_expectations(result["lines"])
-    # First access in T0 + 2 and T0 + 3
-    assert reads[(t0 + 3, 0x124)] == (0, 0)
-    assert reads[(t0 + 2 * PERIOD + 4, 0x124)] == (2, 2)
+    assert counter_at(reads, "ACCEPTED", hit + 2) == (0, 0)
+    assert counter_at(reads, "ACCEPTED", hit + 3) == (1, 1)
+
+
+def test_record_counters_two_cycles_late():
+    stim = StimWriter()
+    period, delay = PERIOD, 400
+    t0 = configure(stim, frame=(1, period, 0, delay))
+    stim.tready(0, 0)
+    for k in range(9):
+        stim.window_start(t0 + k * period, k)
+    push = [t0 + k * period + period + delay + 21 for k in range(9)]
+    read_counter(stim, "RECORDS", [push[0] + 1, push[0] + 2, push[7] + 1, push[7] + 2])
+    read_counter(stim, "RECORDS_DROPPED", [push[8] + 1, push[8] + 2])
+    _, result = run(stim, t0 + 20000)
+    reads = read_expectations(result["lines"])
+    assert counter_at(reads, "RECORDS", push[0] + 1) == (0, 0)
+    assert counter_at(reads, "RECORDS", push[0] + 2) == (1, 1)
+    assert counter_at(reads, "RECORDS", push[7] + 1) == (7, 7)
+    assert counter_at(reads, "RECORDS", push[7] + 2) == (8, 8)
+    assert counter_at(reads, "RECORDS_DROPPED", push[8] + 1) == (0, 0)
+    assert counter_at(reads, "RECORDS_DROPPED", push[8] + 2) == (1, 1)
 
 
 def test_step_counters_from_step_start():
@@ -1408,6 +1457,55 @@ def test_irq_late_trigger_after_issue():
     reads = read_expectations(result["lines"])
     assert result["triggers"] == [issue]
     assert irq_bit(reads, issue + 1, 3) == 0 and irq_bit(reads, issue + 2, 3) == 1
+
+
+def test_trigger_counters_two_cycles_after_issue():
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 10)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    issue = cycle + PERIOD + 400 + 21 + 3
+    read_counter(stim, "TRIGGERS", [issue + 1, issue + 2])
+    read_counter(stim, "TRIG_LATE", [issue + 1, issue + 2])
+    _, result = run(stim, cycle + 5000)
+    reads = read_expectations(result["lines"])
+    assert result["triggers"] == [issue]
+    assert counter_at(reads, "TRIGGERS", issue + 1) == (0, 0)
+    assert counter_at(reads, "TRIGGERS", issue + 2) == (1, 1)
+    assert counter_at(reads, "TRIG_LATE", issue + 1) == (0, 0)
+    assert counter_at(reads, "TRIG_LATE", issue + 2) == (1, 1)
+
+
+def test_late_trigger_counted_at_issue_not_arrival():
+    """The second window's trigger is late on arrival but queues behind the first one's long
+    TRIG_LATENCY, so TRIG_LATE follows its issue, like interrupt status TRIG_LATE."""
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(1, PERIOD, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 1000)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim.writes(cycle + 4, [(ADDR_TRIG_LATENCY, 10), (ADDR_COMMIT, 1)])
+    second = cycle + PERIOD + 4
+    stim.window_start(second, 1)
+    stim.hit(second + 3, 0, hit_word(1, 3, 0, 255))
+    first_issue = cycle + PERIOD + 1000
+    issue = first_issue + 1
+    read_counter(stim, "TRIG_LATE", [issue - 40, issue + 1, issue + 2])
+    read_counter(stim, "TRIGGERS", [issue + 1, issue + 2])
+    _, result = run(stim, cycle + 5000)
+    reads = read_expectations(result["lines"])
+    step = result["steps"][1]
+    assert step[3] + step[4] + 3 < issue - 40  # arrival
+    assert result["triggers"] == [first_issue, issue]
+    assert result["counters"]["TRIG_LATE"] == 1
+    assert counter_at(reads, "TRIG_LATE", issue - 40) == (0, 0)
+    assert counter_at(reads, "TRIG_LATE", issue + 1) == (0, 0)
+    assert counter_at(reads, "TRIG_LATE", issue + 2) == (1, 1)
+    assert counter_at(reads, "TRIGGERS", issue + 1) == (1, 1)
+    assert counter_at(reads, "TRIGGERS", issue + 2) == (2, 2)
 
 
 def test_irq_parity_after_layer1_compare():
