@@ -30,7 +30,16 @@
     localparam int ConfigPoolSteps = 38;  // unreleased steps and backlog that share a pool
     localparam int ConfigPoolBudget = 960;
     localparam int ConfigWindowCycles = 15000;  // longer windows are closed by eos
+    localparam int ConfigSealRoom = 12;  // last planned hit of a port ahead of the timer seal
     localparam int ConfigEntries = 4;
+
+    // The run opens with windows at RELEASE_DELAY = 22 * P under dense steps, where the pools and
+    // the descriptor queue may fill. The model then checks only what a stall cannot change, up to
+    // the first window after a STEPS read that shows the engine drained, and TREADY stays high
+    // until that window has started.
+    localparam int ConfigDenseWindows = 2;
+    localparam int ConfigDenseLag = 22;
+    localparam int ConfigDensePeriodMax = 4095 / ConfigDenseLag;
 
     config_set_t config_sets[$];  // parameter entries in allocation order
     int config_set_last[$];  // last window on each entry
@@ -43,11 +52,16 @@
     int config_step_release[$];  // nominal release by GSN
     int config_lane_events[NumPortsFull][$];  // distinct channels hit, by GSN
     int config_skew[NumPortsFull];  // arrival pattern of each port in the current window
+    int config_port_free[NumPortsFull];  // first cycle after the planned hits of each port
     int config_heavy_until;  // backlog of the last heavy window drained
     int config_delay_max;
     int config_records_parsed;
     bit config_record_seen[int];
     int config_tally[string];
+    bit config_dense;  // windows of the dense part, outside the queue and pool limits
+    bit config_steady;  // TREADY held high
+    int config_irq_cycle[$];  // cycles in which irq changed
+    bit config_irq_level[$];
 
     function int config_pick(int low, int high);
       if (high <= low) return low;
@@ -151,6 +165,14 @@
         1: return 1023;
         2, 3: return config_pick(73, 400);
         default: return config_pick(72, 110);
+      endcase
+    endfunction
+
+    function int config_dense_period();
+      case ($urandom_range(4))
+        0, 1: return 72;
+        2: return config_pick(73, 110);
+        default: return config_pick(73, ConfigDensePeriodMax);
       endcase
     endfunction
 
@@ -280,7 +302,7 @@
     // entry alone, which leaves the older entries to the model, or so that COMMIT must refuse
     // it: its own cost at or above its period, or a clash with the newest entry, which is always
     // allocated.
-    task config_new_set(bit first);
+    task config_new_set(bit first, bit dense = 0);
       config_set_t set;
       config_set_t newest;
       int cost_limit = 1022;
@@ -345,7 +367,15 @@
       end
 
       // The draw above fixed HIT_LATENCY and the heavy flag for the period of its first pick
-      if (set.heavy && ch_per_port == ChPerPortFull &&
+      if (dense) begin
+        set.period = config_dense_period();
+        if (set.period < period_floor) set.period = period_floor;
+        set.length = config_pick(8, 24);
+        config_caps(set, 18, set.period - 1 < cost_limit ? set.period - 1 : cost_limit);
+        set.release_delay = ConfigDenseLag * set.period;
+        set.heavy = 1;
+      end
+      if (set.heavy && ch_per_port == ChPerPortFull && !dense &&
           set.release_delay > ConfigHeavyLag * set.period) set.heavy = 0;
       if (set.release_delay > ConfigQuietLag * set.period)
         set.release_delay = ConfigQuietLag * set.period;
@@ -443,7 +473,7 @@
         foreach (hits[i]) begin
           int channel = hits[i].channel;
           if (channel / ch_per_port == lane && !seen[channel]) begin
-            if (kept >= allowed) continue;
+            if (kept >= allowed && !config_dense) continue;
             seen[channel] = 1;
             kept++;
           end
@@ -486,7 +516,25 @@
           endcase
         end
         arrival.sort();
-        foreach (words[i]) dig[p].push(arrival[i], words[i]);
+
+        // The hits of a step are planned to be taken well ahead of its timer seal, also behind
+        // the late hits of earlier steps, so the ingest FIFO never holds more at the seal than
+        // the RELEASE_DELAY minimum covers. Late arrivals move forward, and hits that still find
+        // the port busy are dropped.
+        foreach (words[i]) begin
+          int room = start + period + hit_latency - ConfigSealRoom;
+          int planned = arrival[i];
+          int taken;
+          if (planned > room - (words.size() - 1 - i)) planned = room - (words.size() - 1 - i);
+          if (planned < start) planned = start;
+          taken = planned < config_port_free[p] ? config_port_free[p] : planned;
+          if (taken > room) begin
+            config_count("hits dropped ahead of a timer seal");
+            continue;
+          end
+          dig[p].push(planned, words[i]);
+          config_port_free[p] = taken + 1;
+        end
       end
     endfunction
 
@@ -531,21 +579,21 @@
       end
       t0 = next_window;
       if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
-      while (!config_lag_ok(t0, last) && tries < 8000) begin
+      while (!config_dense && !config_lag_ok(t0, last) && tries < 8000) begin
         t0 += 32;
         tries++;
       end
       check(tries < 8000, $sformatf("window %0d finds no start that keeps its releases in bounds",
                                     w));
       if (tries > 0) config_count("starts deferred for the descriptor queue");
-      tag = timing.window_start(t0);
+      tag = timing.start_in(t0);
       if (eos_step >= 0) begin
         case ($urandom_range(3))
           0: eos_cycle = t0 + eos_step * period;
           1: eos_cycle = t0 + eos_step * period + period - 1;
           default: eos_cycle = t0 + eos_step * period + config_pick(0, period - 1);
         endcase
-        timing.end_of_sequence(eos_cycle);
+        timing.eos_in(eos_cycle);
         config_count("windows closed by eos");
       end
 
@@ -564,7 +612,11 @@
         shower.burst_low = int'($urandom_range(num_channels() - 1));
         shower.burst_high = shower.burst_low + config_pick(0, 60);
       end
-      if (config_now.heavy && $urandom_range(1)) begin
+      if (config_dense) begin
+        dense_first = config_pick(0, last / 3);
+        dense_last = $urandom_range(1) ? last : dense_first + config_pick(0, last);
+        config_count("dense part windows");
+      end else if (config_now.heavy && $urandom_range(1)) begin
         dense_first = config_pick(0, last);
         dense_last = dense_first + config_pick(0, 3);
         config_count("heavy windows with dense steps");
@@ -616,14 +668,15 @@
 
       // An eos while no window is open is ignored, also in the cycle in which the window ended
       if (gap > 0 && $urandom_range(4) == 0) begin
-        timing.end_of_sequence(t0 + (last + 1) * period + config_pick(0, gap - 1));
+        timing.eos_in(t0 + (last + 1) * period + config_pick(0, gap - 1));
         config_count("eos between windows");
       end
       if (next_window + hit_latency + period > stim_end)
         stim_end = next_window + hit_latency + period;
-      $display("CONFIG window %0d: T0 %0d, GSN %0d to %0d, tag %0d, P %0d, shower %s%s", w, t0,
-               first_gsn, first_gsn + last, tag, period, shower.kind.name(), dense_first < 0 ? "" :
-               $sformatf(", dense steps %0d to %0d", dense_first, dense_last));
+      $display("CONFIG window %0d: T0 %0d, GSN %0d to %0d, tag %0d, P %0d, RD %0d, shower %s%s",
+               w, t0, first_gsn, first_gsn + last, tag, period, release_delay, shower.kind.name(),
+               dense_first < 0 ? "" : $sformatf(", dense steps %0d to %0d", dense_first,
+                                                 dense_last));
     endfunction
 
     // ========================================================================
@@ -632,6 +685,12 @@
     // Holds stay short, so the record FIFO does not fill between short windows
     task config_sink();
       while (random_busy || vif.next_cycle < stim_end + config_delay_max) begin
+        if (config_steady) begin
+          sink.ready_percent = 100;
+          sink.hold_until = 0;
+          wait_cycles(50);
+          continue;
+        end
         if ($urandom_range(4) == 0) sink.hold_until = vif.next_cycle + config_pick(20, 400);
         sink.ready_percent = $urandom_range(2) == 0 ? 100 : config_pick(10, 95);
         wait_cycles(config_pick(100, 400));
@@ -656,6 +715,170 @@
       end
     endtask
 
+    // ========================================================================
+    // DRAIN AFTER THE DENSE PART
+    // ========================================================================
+    // The drained read comes after the latest end that the model's own schedule, which knows no
+    // stall, can give the last step: its release plus nine of the longest steps
+    task config_drain();
+      bit [31:0] status;
+      bit [31:0] steps;
+      int polls = 0;
+      int longest = 18 + num_channels() + 3 * num_cores * core_lanes / 2;
+      bit idle;
+      while (!stimulus_idle()) @(negedge vif.clk);
+      wait_until(config_step_release[$] + 9 * longest + 64);
+      do begin
+        apb.get(RegStatus, status);
+        apb.get(counter_addr("STEPS"), steps);
+        idle = !status[StatWindowOpen] && !status[StatSeqBusy] && status[13:8] == 0 &&
+            int'(steps) == config_step_end.size();
+        polls++;
+        if (!idle) wait_cycles(256);
+      end while (!idle && polls < 200 && !apb.aborted);
+      check(idle, $sformatf("engine not drained after the dense part, STEPS %0d of %0d", steps,
+                            config_step_end.size()));
+      $display("CONFIG dense part drained, STEPS %0d read in cycle %0d", steps, vif.cycle_now);
+      foreach (config_lane_events[lane]) config_lane_events[lane].delete();
+      config_dense = 0;
+
+      // Windows that share the dense entry run quiet traffic from here on
+      config_now.heavy = 0;
+      config_sets[config_sets.size()-1].heavy = 0;
+    endtask
+
+    // ========================================================================
+    // IRQ PIN
+    // ========================================================================
+    task config_watch_irq();
+      bit level = 0;
+      bit unknown = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) continue;
+        if ($isunknown(vif.irq)) begin
+          if (!unknown) tb_error($sformatf("irq unknown in cycle %0d", vif.next_cycle));
+          unknown = 1;
+          continue;
+        end
+        if (vif.irq == level) continue;
+        level = vif.irq;
+        config_irq_cycle.push_back(vif.next_cycle);
+        config_irq_level.push_back(level);
+      end
+    endtask
+
+    // Every rise of irq is followed by an IRQ_STATUS read, which the model compares, and half
+    // of the time by a W1C of the bits read, so the pin keeps moving
+    task config_irq_reader();
+      bit [31:0] value;
+      forever begin
+        @(posedge vif.irq);
+        @(negedge vif.clk);
+        if (!reader_on || !random_busy) continue;
+        apb.get(RegIrqStatus, value);
+        config_count("IRQ_STATUS reads after a rise of irq");
+        if ($urandom_range(1)) apb.set(RegIrqStatus, value & 'hFFF);
+      end
+    endtask
+
+    function bit config_irq_at(int cycle);
+      int low = 0;
+      int high = config_irq_cycle.size() - 1;
+      bit level = 0;
+      while (low <= high) begin
+        int middle = (low + high) / 2;
+        if (config_irq_cycle[middle] <= cycle) begin
+          level = config_irq_level[middle];
+          low = middle + 1;
+        end else begin
+          high = middle - 1;
+        end
+      end
+      return level;
+    endfunction
+
+    // The pin against IRQ_STATUS and IRQ_ENABLE. Every IRQ_STATUS read must agree with irq in its
+    // first access cycle, irq may fall only in the cycle after a W1C or an IRQ_ENABLE write, and
+    // a rise that no IRQ_ENABLE write explains must show an enabled bit in the next IRQ_STATUS
+    // read, unless a W1C or an IRQ_ENABLE write comes in between.
+    function void config_irq_check();
+      int enable_cycle[$];
+      int enable_value[$];
+      int write_cycle[$];  // IRQ_STATUS W1C and IRQ_ENABLE writes
+      int read_cycle[$];
+      bit [31:0] read_value[$];
+      int reads = 0;
+      int rises = 0;
+      int rises_read = 0;
+      int falls = 0;
+      string tokens[$];
+
+      foreach (stim_lines[i]) begin
+        int address;
+        split(stim_lines[i], tokens);
+        if (tokens[0] != "APB" || tokens[5] != "0") continue;
+        address = tokens[3].atohex();
+        if (tokens[2] == "W" && address == RegIrqEnable) begin
+          enable_cycle.push_back(tokens[1].atoi());
+          enable_value.push_back(tokens[4].atohex() & 'hFFF);
+          write_cycle.push_back(tokens[1].atoi());
+        end else if (tokens[2] == "W" && address == RegIrqStatus) begin
+          if (tokens[4].atohex() & 'hFFF) write_cycle.push_back(tokens[1].atoi());
+        end else if (tokens[2] == "R" && address == RegIrqStatus) begin
+          read_cycle.push_back(tokens[1].atoi() - 1);
+          read_value.push_back(tokens[4].atohex());
+        end
+      end
+
+      // Reads, with IRQ_ENABLE as written before the read's first access cycle
+      foreach (read_cycle[i]) begin
+        int enable = 0;
+        bit expected;
+        foreach (enable_cycle[k]) if (enable_cycle[k] < read_cycle[i]) enable = enable_value[k];
+        expected = (read_value[i] & enable) != 0;
+        check(config_irq_at(read_cycle[i]) == expected, $sformatf(
+              "irq %0d in cycle %0d, IRQ_STATUS 0x%03h with IRQ_ENABLE 0x%03h", !expected,
+              read_cycle[i], read_value[i], enable));
+        reads++;
+      end
+
+      // Edges
+      foreach (config_irq_cycle[i]) begin
+        int cycle = config_irq_cycle[i];
+        bit written = 0;
+        bit enabled = 0;
+        foreach (write_cycle[k]) if (write_cycle[k] == cycle - 1) written = 1;
+        foreach (enable_cycle[k]) if (enable_cycle[k] == cycle - 1) enabled = 1;
+        if (!config_irq_level[i]) begin
+          check(written, $sformatf("irq fell in cycle %0d without a W1C or IRQ_ENABLE write",
+                                   cycle));
+          falls++;
+          continue;
+        end
+        rises++;
+        if (enabled) continue;
+        foreach (read_cycle[k]) begin
+          int enable = 0;
+          bit between = 0;
+          if (read_cycle[k] < cycle) continue;
+          foreach (write_cycle[j]) begin
+            if (write_cycle[j] >= cycle && write_cycle[j] < read_cycle[k]) between = 1;
+          end
+          if (between) break;
+          foreach (enable_cycle[j]) if (enable_cycle[j] < cycle) enable = enable_value[j];
+          check((read_value[k] & enable) != 0, $sformatf(
+                "irq rose in cycle %0d, IRQ_STATUS 0x%03h in cycle %0d, IRQ_ENABLE 0x%03h", cycle,
+                read_value[k], read_cycle[k], enable));
+          rises_read++;
+          break;
+        end
+      end
+      $display("CONFIG irq: %0d IRQ_STATUS reads against the pin, %0d rises (%0d %s), %0d falls",
+               reads, rises, rises_read, "against the next read", falls);
+      check(reads > 0 && rises > 0, "irq never checked");
+    endfunction
+
     // Tables once while paused, then a first set that COMMIT must accept
     task config_bring_up();
       bit err;
@@ -674,7 +897,10 @@
       end
       random_noise();
       config_globals();
-      config_new_set(1);
+
+      // Automatic masking would soon mask every channel of a dense run
+      if ($urandom_range(1)) apb.set(RegMaskCfg, 0);
+      config_new_set(1, 1);
       check(config_pending, "the first COMMIT was refused");
       run_engine();
       next_window = vif.next_cycle + 32;
@@ -682,15 +908,25 @@
     endtask
 
     task test_config_random();
-      int windows = (ch_per_port == ChPerPortFull ? 24 : 32) + int'($urandom_range(8));
+      int windows = ConfigDenseWindows + (ch_per_port == ChPerPortFull ? 24 : 32) +
+          int'($urandom_range(8));
       random_busy = 1;
+      config_dense = 1;
+      config_steady = 1;
       fork
         config_sink();
         config_reader();
+        config_watch_irq();
+        config_irq_reader();
       join_none
       config_bring_up();
       for (int w = 0; w < windows && !apb.aborted; w++) begin
-        if (w > 0) begin
+        if (w == ConfigDenseWindows) config_drain();
+        if (w == ConfigDenseWindows + 1) begin
+          wait_until(last_t0() + 8);
+          config_steady = 0;
+        end
+        if (w >= ConfigDenseWindows && w > 0) begin
           wait_window_started();
           if ($urandom_range(5) == 0) config_globals();
           if ($urandom_range(4) != 0) config_new_set(0);
@@ -699,6 +935,8 @@
       end
       random_busy = 0;
       release_delay = config_delay_max;
+      drain();
+      config_irq_check();
       foreach (config_tally[what]) $display("CONFIG %s: %0d", what, config_tally[what]);
       $display("CONFIG %0d windows on %0d entries, %0d APB polls", windows, config_sets.size(),
                random_reads);

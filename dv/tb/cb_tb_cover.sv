@@ -40,12 +40,22 @@ module cb_tb_cover
   logic apb_done;
   logic apb_write;
   logic apb_read;
+  logic shadow_write;
   logic record_taken;
+  logic record_first;  // first cycle of a record on the stream, one after its push
+  logic tvalid_q;
 
   assign apb_done = psel && penable && pready;
   assign apb_write = apb_done && pwrite && !pslverr;
   assign apb_read = apb_done && !pwrite && !pslverr;
+  assign shadow_write = apb_write && paddr >= 16'h010 && paddr <= 16'h050;
   assign record_taken = m_axis_tvalid && m_axis_tready;
+  assign record_first = m_axis_tvalid && !tvalid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tvalid_q <= 1'b0;
+    else tvalid_q <= m_axis_tvalid;
+  end
 
   function automatic logic read_nonzero(logic [15:0] address);
     return apb_read && paddr == address && prdata != '0;
@@ -132,13 +142,43 @@ module cb_tb_cover
   end
 
   // ==========================================================================
+  // TIMING PINS
+  // ==========================================================================
+  // The window timer acts on window_start, window_tag and eos one cycle after their pin cycle,
+  // so the tracker decides a start in ws_q, its start cycle T0.
+  logic ws_q;
+  logic [TagW-1:0] ws_tag_q;
+  logic eos_q;
+  logic ws_qq;
+  logic [TagW-1:0] ws_tag_qq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ws_q      <= 1'b0;
+      ws_tag_q  <= '0;
+      eos_q     <= 1'b0;
+      ws_qq     <= 1'b0;
+      ws_tag_qq <= '0;
+    end else begin
+      ws_q      <= window_start;
+      ws_tag_q  <= window_tag;
+      eos_q     <= eos;
+      ws_qq     <= ws_q;
+      ws_tag_qq <= ws_tag_q;
+    end
+  end
+
+  // ==========================================================================
   // WINDOW TRACKER
   // ==========================================================================
   // The live tag and the full queue are judged from the newest window and the last STATUS read,
   // so the tracker can lose step with the engine after such a start until the next one is
-  // accepted.
+  // accepted. A record that first shows in the start cycle was pushed in the cycle before, and
+  // the tracker takes it as freeing the oldest entry, which holds when it was that entry's last.
   logic start_refused;
   logic start_accepted;
+  logic start_refused_q;
+  logic start_accepted_q;
   logic start_pending;
   logic queue_empty;
   logic open;
@@ -156,11 +196,11 @@ module cb_tb_cover
   int   cap_s2;
   int   tseal_last;
 
-  assign start_refused = window_start && (open || pause || now < InitCycles ||
-                                          (window_tag == tag && now < tseal_last) ||
-                                          (start_pending && pq_used_seen == PqDepth) ||
-                                          (!start_pending && queue_empty));
-  assign start_accepted = window_start && !start_refused;
+  assign start_refused = ws_q && (open || pause || now < InitCycles ||
+                                  (ws_tag_q == tag && now < tseal_last) ||
+                                  (start_pending && pq_used_seen == PqDepth && !record_first) ||
+                                  (!start_pending && queue_empty));
+  assign start_accepted = ws_q && !start_refused;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,7 +221,7 @@ module cb_tb_cover
     end else begin
       if (start_accepted) begin
         open       <= 1'b1;
-        tag        <= window_tag;
+        tag        <= ws_tag_q;
         t0         <= now;
         step       <= 0;
         // The start cycle is cycle 0 of step 0, so the next one is cycle 1
@@ -190,16 +230,16 @@ module cb_tb_cover
           period    <= period_shadow;
           latency   <= latency_shadow;
           length    <= length_shadow;
-          last_step <= eos ? 0 : length_shadow - 1;
+          last_step <= eos_q ? 0 : length_shadow - 1;
           rule      <= rule_shadow;
           cap_in    <= cap_in_shadow;
           cap_s1    <= cap_s1_shadow;
           cap_s2    <= cap_s2_shadow;
         end else begin
-          last_step <= eos ? 0 : length - 1;
+          last_step <= eos_q ? 0 : length - 1;
         end
       end else if (open) begin
-        automatic int closing = eos && step < last_step ? step : last_step;
+        automatic int closing = eos_q && step < last_step ? step : last_step;
         last_step <= closing;
         if (step_cycle == period - 1) begin
           step_cycle <= 0;
@@ -213,6 +253,17 @@ module cb_tb_cover
           step_cycle <= step_cycle + 1;
         end
       end
+    end
+  end
+
+  // Outcome of the start decided in the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_refused_q  <= 1'b0;
+      start_accepted_q <= 1'b0;
+    end else begin
+      start_refused_q  <= start_refused;
+      start_accepted_q <= start_accepted;
     end
   end
 
@@ -256,8 +307,6 @@ module cb_tb_cover
   logic any_seal_by_timer;
   logic any_seal_update_hit;
   logic any_first_cycle_hit;
-  logic ws_q;
-  logic [TagW-1:0] ws_tag_q;
   int   elapsed;
 
   assign elapsed = now - t0;
@@ -282,8 +331,8 @@ module cb_tb_cover
       own_window[p] = hit_data[p][30:26] == tag && !start_accepted;
       if (hit_taken[p]) begin
         any_first_cycle_hit |= now == InitCycles + 1;
-        any_t0_same |= window_start && hit_data[p][30:26] == window_tag;
-        any_t0_next |= ws_q && hit_data[p][30:26] == ws_tag_q;
+        any_t0_same |= ws_q && hit_data[p][30:26] == ws_tag_q;
+        any_t0_next |= ws_qq && hit_data[p][30:26] == ws_tag_qq;
       end
       if (hit_taken[p] && own_window[p] && hit_step[p] >= 1) begin
         any_step_first  |= elapsed == hit_step[p] * period;
@@ -305,19 +354,68 @@ module cb_tb_cover
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ws_q      <= 1'b0;
-      ws_tag_q  <= '0;
       port_seen <= '0;
       for (int p = 0; p < NumPorts; p++) last_hit_step[p] <= 0;
     end else begin
-      ws_q     <= window_start;
-      ws_tag_q <= window_tag;
       if (start_accepted) port_seen <= '0;
       for (int p = 0; p < NumPorts; p++) begin
         if (hit_taken[p] && own_window[p] && hit_step[p] >= last_hit_step[p] &&
             hit_step[p] <= last_step) begin
           last_hit_step[p] <= hit_step[p];
           port_seen[p]     <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MASKING SETTINGS HELD FOR LATER UPDATES
+  // ==========================================================================
+  // A change of MASK_CFG or RELEASE_STEPS waits for the next seal update of every port. After a
+  // hit that seals eight or more steps at once, the port's updates trail its seals by the flush
+  // of those steps, so each later seal by hit that follows a change holds one more update. The
+  // point covers a change that needs a fifth one within 16 cycles of such a hit. It follows the
+  // pins only, and settings_queue_limit checks from its log that the updates were held.
+  localparam int SettingsBurstSteps = 8;
+  localparam int SettingsLagCycles = 16;
+
+  logic                settings_write;
+  logic [NumPorts-1:0] settings_waiting;  // a change waits for the port's next seal
+  int                  settings_held [NumPorts];  // seals after the burst that took a change
+  int                  settings_burst[NumPorts];  // cycle of the port's last burst
+  logic                settings_fifth;
+
+  assign settings_write = apb_write && (paddr == 16'h060 || paddr == 16'h064);
+
+  always_comb begin
+    settings_fifth = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (settings_write && !settings_waiting[p] && settings_held[p] >= 4 &&
+          now - settings_burst[p] < SettingsLagCycles)
+        settings_fifth = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings_waiting <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        settings_held[p]  <= 0;
+        settings_burst[p] <= -SettingsLagCycles;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        automatic logic seal = hit_taken[p] && own_window[p] && port_seen[p] &&
+            hit_step[p] > last_hit_step[p];
+        if (seal && hit_step[p] >= last_hit_step[p] + SettingsBurstSteps) begin
+          settings_held[p]    <= 0;
+          settings_burst[p]   <= now;
+          settings_waiting[p] <= settings_write;
+        end else if (seal) begin
+          if (settings_waiting[p]) settings_held[p] <= settings_held[p] + 1;
+          settings_waiting[p] <= settings_write;
+        end else if (settings_write) begin
+          settings_waiting[p] <= 1'b1;
         end
       end
     end
@@ -360,6 +458,28 @@ module cb_tb_cover
         shed_record <= 1'b0;
       end
       if (record_taken && record[60] && shed_q) shed_record <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // WINDOW EDGES
+  // ==========================================================================
+  logic window_closing;  // T_end(L) - 1 of the open window
+  logic window_closed_q;  // T_end(L)
+  logic status_access;  // first access cycle of a STATUS read
+  logic record_first_q;
+
+  assign window_closing = open && step_cycle == period - 1 && (step == last_step || eos_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_closed_q <= 1'b0;
+      status_access   <= 1'b0;
+      record_first_q  <= 1'b0;
+    end else begin
+      window_closed_q <= window_closing;
+      status_access   <= psel && !penable && !pwrite && paddr == 16'h008;
+      record_first_q  <= record_first;
     end
   end
 
@@ -419,6 +539,7 @@ module cb_tb_cover
   c_stuck_mask_cleared: cover property (stuck_cleared);
   c_mask_on_zero_hits: cover property (mask_on == 0 && hit_taken != '0);
   c_stuck_steps_zero_hits: cover property (stuck_steps == 0 && hit_taken != '0);
+  c_settings_fifth_change: cover property (settings_fifth);
 
   // Shedding
   c_shed_entered: cover property (mon_step_valid && mon_step_shed && !shed_q);
@@ -444,28 +565,45 @@ module cb_tb_cover
   c_trigger_back_to_back: cover property (trigger && trigger_q);
   c_record_dropped: cover property (read_nonzero(16'h148));
 
-  // Requests that meet
-  c_meet_write_start: cover property (apb_write && window_start);
-  c_meet_unpause_start: cover property (apb_write && paddr == 16'h004 && !pwdata[0] &&
-                                        window_start);
-  c_meet_commit_start: cover property (apb_write && paddr == 16'h00C && window_start);
-  c_meet_eos_step_end: cover property (eos && open && step_cycle == 0 && step > 0);
-  c_meet_eos_start: cover property (eos && start_accepted);
+  // Requests that meet, in the start cycle and in the pin cycle before it
+  c_meet_write_start: cover property (apb_write && ws_q);
+  c_meet_write_pin: cover property (apb_write && window_start);
+  c_meet_unpause_start: cover property (apb_write && paddr == 16'h004 && !pwdata[0] && ws_q);
+  c_meet_unpause_pin: cover property (apb_write && paddr == 16'h004 && !pwdata[0] &&
+                                      window_start);
+  c_meet_pause_start: cover property (apb_write && paddr == 16'h004 && pwdata[0] &&
+                                      start_accepted);
+  c_meet_commit_start: cover property (apb_write && paddr == 16'h00C && ws_q);
+  c_meet_commit_pin: cover property (apb_write && paddr == 16'h00C && window_start);
+  c_meet_shadow_start: cover property (shadow_write && ws_q);
+  c_meet_shadow_pin: cover property (shadow_write && window_start);
+  c_meet_start_after_accepted: cover property (start_refused && start_accepted_q);
+  c_meet_start_after_refused: cover property (start_accepted && start_refused_q);
+  c_meet_eos_step_end: cover property (eos_q && open && step_cycle == 0 && step > 0);
+  c_meet_eos_start: cover property (eos_q && start_accepted);
+  c_meet_eos_start_cycle: cover property (eos && start_accepted);
   c_meet_load_scrub: cover property (apb_write && paddr == 16'h314 && pwdata[1:0] == 2'd1 &&
                                      scrub_en);
   c_meet_stuck_clear_seal: cover property (apb_write && paddr[15:5] == 11'h011 &&
                                            any_seal_by_timer);
 
   // Window start refusals
-  c_refused_open: cover property (window_start && open);
-  c_refused_pause: cover property (window_start && pause && !open && now >= InitCycles);
-  c_refused_init: cover property (window_start && now < InitCycles);
-  c_refused_live_tag: cover property (window_start && !open && !pause && now >= InitCycles &&
-                                      window_tag == tag && now < tseal_last);
-  c_refused_queue_full: cover property (window_start && start_pending &&
-                                        pq_used_seen == PqDepth);
-  c_refused_no_set: cover property (window_start && !start_pending && queue_empty && !open &&
-                                    !pause && now >= InitCycles);
+  c_refused_open: cover property (ws_q && open);
+  c_refused_pause: cover property (ws_q && pause && !open && now >= InitCycles);
+  c_refused_init: cover property (ws_q && now < InitCycles);
+  c_refused_live_tag: cover property (ws_q && !open && !pause && now >= InitCycles &&
+                                      ws_tag_q == tag && now < tseal_last);
+  c_refused_queue_full: cover property (ws_q && start_pending && pq_used_seen == PqDepth);
+  c_refused_no_set: cover property (ws_q && !start_pending && queue_empty && !open && !pause &&
+                                    now >= InitCycles);
+
+  // Starts at the edges of init and of a full parameter queue
+  c_refused_init_last: cover property (ws_q && now == InitCycles - 1);
+  c_start_after_init: cover property (start_accepted && now == InitCycles);
+  c_start_queue_full_shared: cover property (start_accepted && !start_pending &&
+                                             pq_used_seen == PqDepth);
+  c_start_queue_freed: cover property (start_accepted && start_pending &&
+                                       pq_used_seen == PqDepth && record_first);
 
   // Errors of several cores or compares between two reads
   c_scrub_sec_and_ded: cover property (apb_read && paddr == 16'h080 && prdata[0] && prdata[11]);
@@ -476,6 +614,15 @@ module cb_tb_cover
 
   // Software during traffic
   c_budget_written_in_step: cover property (apb_write && paddr == 16'h068 && open);
+
+  // STATUS around a window, eos with a start at its end, COMMIT decided at a record push
+  c_status_at_start: cover property (status_access && start_accepted);
+  c_status_after_start: cover property (status_access && open && step == 0 && step_cycle == 1);
+  c_status_last_open: cover property (status_access && window_closing);
+  c_status_at_end: cover property (status_access && window_closed_q);
+  c_meet_eos_start_at_end: cover property (eos_q && start_accepted && window_closed_q);
+  c_commit_at_push: cover property (apb_done && pwrite && paddr == 16'h00C && record_first);
+  c_commit_after_push: cover property (apb_done && pwrite && paddr == 16'h00C && record_first_q);
 endmodule
 
 bind cb_snn cb_tb_cover #(

@@ -162,7 +162,7 @@
       string what = "WIN_REFUSED";
       irq_only(IrqWinRefused, from);
       irq_open(length, t0, tag, gsn);
-      foreach (refused[i]) void'(timing.window_start(t0 + refused[i]));
+      foreach (refused[i]) void'(timing.start_in(t0 + refused[i]));
 
       // Set two cycles after the refused start, plain clear
       expect_status(t0 + 19, IrqWinRefused, 0, what);

@@ -601,6 +601,16 @@ package cb_tb_pkg;
       eos_cycle.push_back(cycle);
     endfunction
 
+    // The engine acts on both pins one cycle after they are sampled, so these take the cycle
+    // in which the start is decided or the eos acts, and drive the pin one cycle earlier
+    function int start_in(int start_cycle);
+      return window_start(start_cycle - 1);
+    endfunction
+
+    function void eos_in(int cycle);
+      end_of_sequence(cycle - 1);
+    endfunction
+
     function void flush();
       ws_cycle.delete();
       ws_tag.delete();

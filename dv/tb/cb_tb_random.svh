@@ -130,7 +130,7 @@
       int dense_last = -1;
       int gap = 0;
       if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
-      tag = timing.window_start(t0);
+      tag = timing.start_in(t0);
       shower.kind = kinds[$urandom_range(4)];
       shower.centre = int'($urandom_range(num_channels() - 1));
       shower.peak = 60 + int'($urandom_range(190));
@@ -148,7 +148,7 @@
       end
       if ($urandom_range(3) == 0) begin
         last = int'($urandom_range(length - 1));
-        timing.end_of_sequence(t0 + last * period + int'($urandom_range(period - 1)));
+        timing.eos_in(t0 + last * period + int'($urandom_range(period - 1)));
       end
       for (int s = 0; s <= last; s++) begin
         hit_t hits[$];

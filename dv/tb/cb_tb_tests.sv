@@ -296,16 +296,16 @@ package cb_tb_tests_pkg;
     endfunction
 
     // Opens one window of the programmed LENGTH at the next free cycle and queues its hits.
-    // Returns the window tag.
+    // Returns the window tag. Here and in every test t0 is the start cycle, one after the pin.
     function int window(int eos_step = -1, int gap = 0, int eos_offset = 10);
       int t0 = next_window;
       int tag;
       int last = length - 1;
       if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
-      tag = timing.window_start(t0);
+      tag = timing.start_in(t0);
       if (eos_step >= 0 && eos_step < length) begin
         last = eos_step;
-        timing.end_of_sequence(t0 + eos_step * period + eos_offset);
+        timing.eos_in(t0 + eos_step * period + eos_offset);
       end
       for (int s = 0; s <= last; s++) begin
         hit_t hits[$];
@@ -702,8 +702,13 @@ package cb_tb_tests_pkg;
         "membrane_parity_poison": test_membrane_parity();
         "start_meets_apb_and_eos": test_start_meets_apb_and_eos();
         "param_queue_full_refusal": test_param_queue_full_refusal();
+        "start_pairs_and_eos": test_start_pairs_and_eos();
+        "start_meets_writes": test_start_meets_writes();
+        "start_meets_queue_free": test_start_meets_queue_free();
+        "start_at_init_end": test_start_at_init_end();
         "stuck_clear_meets_seal": test_stuck_clear_meets_seal();
         "stuck_clear_queue_limit": test_stuck_clear_queue_limit();
+        "settings_queue_limit": test_settings_queue_limit();
         "mask_on_zero_hot": test_mask_on_zero_hot();
         "load_meets_scrub": test_load_meets_scrub();
         "trigger_chain_short_windows": test_trigger_chain_short_windows();
@@ -758,6 +763,8 @@ package cb_tb_tests_pkg;
         "random_config": test_config_random();
         "regmap_walk": test_regmap_walk();
         "regmap_commit_strobe": test_regmap_commit_strobe();
+        "review_start_edges": test_review_start_edges();
+        "review_entry_free_edges": test_review_entry_free_edges();
         default: run_review_test();
       endcase
     endtask
@@ -1293,7 +1300,7 @@ package cb_tb_tests_pkg;
         int t0 = next_window;
         int tag;
         if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
-        tag = timing.window_start(t0);
+        tag = timing.start_in(t0);
         shower.kind = (w == 1) ? ShowerWide : ShowerNarrow;
         shower.centre = 40 + 70 * w;
         for (int s = 0; s < 12; s++) begin
@@ -1712,7 +1719,7 @@ package cb_tb_tests_pkg;
       win_last.push_back(steps - 1);
       next_window = t0 + steps * period;
       if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
-      return timing.window_start(t0);
+      return timing.start_in(t0);
     endfunction
 
     function int step_index(int gsn);
@@ -2074,7 +2081,7 @@ package cb_tb_tests_pkg;
       int tag;
 
       // Refused during init
-      void'(timing.window_start(40));
+      void'(timing.start_in(40));
       wait_init();
       load_channels();
       load_weights();
@@ -2083,7 +2090,7 @@ package cb_tb_tests_pkg;
 
       // PAUSE cleared in the cycle of a start
       t0 = vif.next_cycle + 8;
-      void'(timing.window_start(t0));
+      void'(timing.start_in(t0));
       write_at(t0, RegCtrl, 0);
       next_window = t0 + 16;
 
@@ -2092,7 +2099,7 @@ package cb_tb_tests_pkg;
       shower.centre = 60;
       tag = window();
       timing.tag = tag;
-      void'(timing.window_start(next_window + 10));
+      void'(timing.start_in(next_window + 10));
       next_window += 20;
 
       // B starts without a pending commit, so the COMMIT of its first cycle belongs to C. The
@@ -2106,7 +2113,7 @@ package cb_tb_tests_pkg;
       shower.centre = 180;
       void'(window(0, 0, 0));
       void'(window(2, 40, 0));
-      timing.end_of_sequence(next_window - 40);
+      timing.eos_in(next_window - 40);
 
       // STEP_BUDGET lowered and restored while E is open
       shower.kind = ShowerWide;
@@ -2115,7 +2122,7 @@ package cb_tb_tests_pkg;
       t0 = last_t0();
 
       // A start while E is open is refused
-      void'(timing.window_start(t0 + 2 * period + 5));
+      void'(timing.start_in(t0 + 2 * period + 5));
       write_at(t0 + period + 20, RegStepBudget, 24);
       write_at(t0 + 3 * period + 10, RegStepBudget, 96);
 
@@ -2146,7 +2153,7 @@ package cb_tb_tests_pkg;
       // Pending commit and a full queue refuse the start
       apb.set(RegL1Thr, 650);
       commit();
-      void'(timing.window_start(next_window));
+      void'(timing.start_in(next_window));
       next_window += period;
 
       // Accepted once the first record has freed an entry
@@ -2427,7 +2434,7 @@ package cb_tb_tests_pkg;
         if (d == 0) start_read.push_back(t0);
 
         // WIN_REFUSED set by a start while the window is open, then cleared
-        void'(timing.window_start(refused));
+        void'(timing.start_in(refused));
         op_cycle.push_back(refused + (w % 5) - 2);
         op_addr.push_back(RegIrqStatus);
         op_write.push_back(0);
@@ -3886,8 +3893,11 @@ package cb_tb_tests_pkg;
     `include "cb_tb_irq.svh"
     `include "cb_tb_errors.svh"
     `include "cb_tb_commit.svh"
+    `include "cb_tb_winstart.svh"
     `include "cb_tb_config_random.svh"
+    `include "cb_tb_settings.svh"
     `include "cb_tb_review.svh"
+    `include "cb_tb_review_start.svh"
     `include "cb_tb_regmap.svh"
   endclass
 
