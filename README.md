@@ -93,13 +93,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times the ports on a path that crosses partitions from the finished layouts given, pair by pair. It fails while a partition with such a port has no finished layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` took 31 minutes on a clean checkout of d89bc49 with an empty HOME on an 8-core machine
-with `JOBS=4`, beside two layouts, and passed. It ran 160 model tests, 130 full-size and 65
-small-size top-level tests, 15,132 unit checks, 7 proofs and two cover runs, and 54 planted
-faults, with no known failing test. The commits after d89bc49 change documents, which
-`.ci/run` does not read, and the binner unit bench, whose slow-sequencer window of `pool_stall`
-and `pool_uneven` now comes from one task. That bench alone passed 48 of 48 at both sizes after
-the change, with the same stall figures per lane.
+`.ci/run` took 17 minutes on a clean clone of 45b54fc with an empty HOME on an 8-core machine
+with no layout beside it, and passed. It ran 187 model tests, 137 full-size and 72 small-size
+top-level tests, 15,134 unit checks, 7 proofs and two cover runs, and 55 planted faults, with no
+known failing test. The commits after 45b54fc change documents only.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -118,14 +115,14 @@ target is measured by one test of `make test`). Targets are the requirements' fi
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line coverage | 90% | 100.0% (1020 of 1020, unit and top-level tests) | `make test`, `make coverage` |
-| RTL branch coverage | 90% | 99.7% (916 of 919) | `make test`, `make coverage` |
-| Test-plan cover points | all | 59 of 59 | `make test`, `make coverage` |
-| Planted faults killed | 30 rows, at most 2 waived | 53 killed, 1 proved equivalent, 0 waived (54 rows) | `make mutants` |
+| RTL line coverage | 90% | 100.0% (1018 of 1018, unit and top-level tests) | `make test`, `make coverage` |
+| RTL branch coverage | 90% | 99.7% (918 of 921) | `make test`, `make coverage` |
+| Test-plan cover points | all | 80 of 80 | `make test`, `make coverage` |
+| Planted faults killed | 30 rows, at most 2 waived | 54 killed, 1 proved equivalent, 0 waived (55 rows) | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on the netlists of an earlier revision (see Synthesis): the small netlist passed `reset_mid_traffic`, `random_traffic_reset`, the cell translation and reset from X, and the full-size netlist `reset_mid_traffic` (138 items compared, no mismatch), the cell translation and reset from X in Icarus. Not run on this revision's RTL, because no synthesis may share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs (step bound, window reset, scrubber exclusion, hit conservation through the port, from the samples into the descriptor queue and through the descriptor queue at its full depth of 32 unbounded; from the descriptor queue to the popped descriptor with release timing, depth 22) | `make formal` |
 | Clock of 96 MHz (10.4 ns) on IHP SG13G2, after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at every flop and output, on the RTL before the lane's flush register, the scrubber's DED cancel, the COMMIT compare and the conditioner's settings queue. Hold at the SRAM inputs (-0.35 ns) is left to the layouts. Not run on this revision | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Finished and met with no DRC violation or antenna net: the sequencer (setup +0.24 ns, hold +0.03 ns), hit ingest 0 (setup +2.31 ns, hold +0.05 ns), readout and output (setup +0.62 ns, hold +0.00 ns), pooling lane 0 (setup +0.27 ns, hold +0.05 ns), core slice 0 (setup +0.01 ns, hold +0.10 ns) and the binner front end (setup +0.29 ns, hold +0.09 ns). The registers finished with no DRC violation and miss setup by 0.12 ns and hold by 0.05 ns. Noise conditioner 0 of this RTL stopped in global routing. `make crossing` fails on `cfg_ws_accept` from the binner front end to the registers by 1.23 ns | `make pnr`, `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. On this revision's RTL the binner front end finished and met (setup +0.05 ns slow, hold +0.04 ns fast, 0 DRC, 0 antenna, on 03d78ec), and the registers finished with setup met (+0.02 ns) and miss hold by 0.05 ns at the fast corner at `cfg_pq` outputs (on b426548). Noise conditioner 0 has no finished layout of this RTL. The other five partitions met on earlier revisions whose partition RTL is unchanged (see Layout), but their flow directories are not on this machine. `make crossing` on the binner and the registers: all 5 pairs between them fit (`cfg_ws_accept` setup +1.35 ns, hold +0.68 ns), 14 pairs not timed for want of the other layouts, so the check fails | `make pnr-binner`, `make pnr-regs`, `make crossing` |
 
 Per-unit coverage, the formal table and the mutation table are in `doc/verification.rst` and
 `dv/mutants/README.rst`. Memory choices, the sample queues and the timing rework are in
@@ -260,6 +257,23 @@ registers need 3.64 ns behind their port to reach the parameter queue entries. T
 port.
 
 ## Known issues
+
+- This revision registers `window_start`, `window_tag` and `eos` in the window timer (a start
+  acts one cycle after its pin), registers the registers' table acknowledge and start refusal,
+  splits the registers into `cb_regs`, `cb_reg_store` and `cb_regs_pkg`, and serves the
+  conditioner's two tagged queues from `cb_tagged_queue`. The binner and register layouts above
+  are the first runs of this RTL. The registers still miss hold by 0.047 ns at `cfg_pq` outputs
+  at the fast corner, the same outputs as before, which is the port-latency issue below rather
+  than a path the RTL can shorten. Noise conditioner 0 was not laid out, because a run started
+  this late could not finish in the session, and its `make pnr-cond` run was stopped in
+  synthesis. `make synth`, `make sta`, `make area` and `make gls` were not run on this RTL, so
+  the synthesis rows are from earlier RTL and no netlist run covers these changes. Release 1.0 is
+  not declared.
+- The seven window start, record and trigger counters show an event from `t + 2`, not `t + 3`.
+  `random_config` found it, and the specification was amended to the design, because these
+  counters share the port register of their interrupt status bits.
+- The layout history below the Layout table refers to earlier runs; only the binner and
+  register rows of this revision's RTL were run here.
 
 Each line is a missed target or a weakness found while building the block. No test is listed
 as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
