@@ -372,3 +372,37 @@ The cases below failed for the proposal as first written. The fix column gives t
      - ``reset_queue_one_cycle``, a one-cycle reset while a port's queue holds macro
        rows. Binner unit testbench (``queue_reset_read_in_flight``). ``random_traffic_reset``
        draws resets of 1 to 10 cycles and meets the case only by chance.
+
+Registered timing inputs
+------------------------
+
+Registering ``window_start``, ``window_tag`` and ``eos`` at the pins changes the cycle of every
+start and ``eos``, so the change was reviewed against the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A hit of step 0 sent in ``T0`` with the new tag is rejected, although the hit word section
+       let a hit arrive from the start of its step.
+     - medium
+     - The specification lets a hit of step 0 arrive from ``T0 + 1``.
+     - ``review_start_edges``
+   * - An ``eos`` and a start acting together in ``T_end(L)`` were given two outcomes by two rows
+       of the meeting table, and record bit 62 named the pin cycle.
+     - medium
+     - The ``eos`` applies to the window that the start opens, which ends after step 0. Bit 62
+       names the acting cycle.
+     - ``review_start_edges``, ``start_pairs_and_eos``
+   * - STATUS.WINDOW_OPEN read with its first access cycle in ``T0`` had two values.
+     - low
+     - WINDOW_OPEN is set for first access cycles ``T0 + 1`` to ``T_end(L) - 1``.
+     - ``review_start_edges``
+   * - The cycle from which a freed parameter entry stops counting was not definite.
+     - low
+     - An entry stops counting from ``max(p, T1) + 1``.
+     - ``review_entry_free_edges``, ``start_meets_queue_free``
