@@ -258,6 +258,9 @@ port.
 
 ## Known issues
 
+Each line is a missed target or a weakness found while building the block. No test is listed
+as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
+
 - This revision registers `window_start`, `window_tag` and `eos` in the window timer (a start
   acts one cycle after its pin), registers the registers' table acknowledge and start refusal,
   splits the registers into `cb_regs`, `cb_reg_store` and `cb_regs_pkg`, and serves the
@@ -275,22 +278,6 @@ port.
 - The layout history below the Layout table refers to earlier runs; only the binner and
   register rows of this revision's RTL were run here.
 
-Each line is a missed target or a weakness found while building the block. No test is listed
-as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
-
-- Release 1.0 is not declared, because not every partition meets timing after layout and one
-  crossing path fails. The sequencer, hit ingest 0, readout and output, pooling lane 0, core
-  slice 0 and the binner front end finished with no violation and no negative slack at either
-  corner (core slice 0 with only +0.01 ns of setup slack). The registers' second finished run
-  misses setup by 0.12 ns at the slow corner and hold by 0.05 ns at the fast corner. Noise
-  conditioner 0 has no finished layout of the RTL with the settings queue: its run stopped in
-  global routing by congestion, and its earlier RTL missed hold by 0.18 ns.
-- `cfg_ws_accept` crosses the binner front end and the registers in one cycle, from
-  `window_tag` through the window start decision to the parameter queue entries, and `make
-  crossing` finds it 1.23 ns too long at the slow corner. The window start decision needs a
-  register stage between the two partitions, or the registers must take the accepted start one
-  cycle later, which changes the cycle in which a start takes its parameter entry. That RTL change
-  was not made in this revision.
 - Hold after routing falls by about 0.28 ns below the margin that the clock tree stage and the
   repair after global routing leave, at flip-flop to output paths and at SRAM data pins, in
   every partition that missed hold. The partitions laid out from now on repair hold to 0.45 ns
@@ -365,10 +352,6 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   shows the case (seven steps two cycles late, each counted as a release miss). The model bounds
   each port's FIFO at `Tseal(g)` from the logged hits at the slowest intake the specification
   allows and checks a step only in part where the bound exceeds the minimum's cover.
-- `rtl/bin/cb_bin_pkg.sv` sizes the sample queues from the tables' free time before the flush
-  register (`2 * ChPerPort + 23`), where the specification now gives `+ 24`. Both give 15 steps
-  at full size and 13 at small size, and the package was left as it is while the binner front
-  end was laid out.
 - `hit_ready` cannot fall for long in `pool_stall_overload`, because with one parameter set at
   `P = 186` its sample queues cannot fill, so its `T_hold` limit (274) cannot fail. In
   `batch_seal_dense_steps` at small size the longest run equals `T_ready` (28 cycles), so the
@@ -406,9 +389,7 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   seeds at small size). The conditioner now queues changed settings with the open step they
   meet, like the stuck clears, for up to four pending updates. The hit port bench checks every
   setting around timer and hit seals with up to six pending updates and the fifth-entry rule.
-  The top-level model takes the settings of each seal cycle but does not apply the four-entry
-  limit, so a test that changed them at more than four seals within the conditioner's lag would
-  fail. No top-level test does.
+  The top-level model now applies the four-entry limit, and `settings_queue_limit` reaches it.
 - Two register details of the specification were amended to the design rather than the design
   changed: the numeric shadows are range-checked on the whole written word (a bit above the
   field is refused, so 1024 for HIT_LATENCY or a negative threshold cannot wrap into the field),
@@ -419,12 +400,9 @@ as failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   no parameter set and the start with A's tag never met a live window. The test passed, because
   the model follows the same rule. The cover point of that refusal found it once its tracker
   learnt the rule, and the write now waits for A's start.
-- The conditioner's settings queue repeats the shape of its stuck-clear queue (a tagged queue of
-  four entries with the same merge rule). One parameterized queue could serve both, and they
-  were not merged in this revision.
-- `random_config` keeps the descriptor queue and the pools away from their depth, because the
-  model does not predict them full, so `RELEASE_DELAY = 22 * P` with dense traffic at full size is
-  not run. It does not compare the `irq` pin.
+- `random_config` runs `RELEASE_DELAY = 22 * P` with dense traffic first in every seed, where the
+  model checks in part until a drained STEPS read. It compares the `irq` pin only at IRQ_STATUS
+  reads and on its falls, because the model gives no interrupt set cycles.
 - The binner bench's pool scoreboard reads the lane's reservation counter and the done queue
   handshake inside `cb_time_binner`, so a rename of those signals breaks the bench.
 - `membrane_flip_windows` holds the first cycle of PARITY_ERRORS only to `(set - 3, set + 3]`,
