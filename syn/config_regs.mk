@@ -21,9 +21,10 @@ export PLACE_DENSITY = 0.55
 # and the buffer limit is raised to 40 % of the instances, because the larger margin puts delay
 # cells on every short flop to flop path as well.
 export HOLD_SLACK_MARGIN = 0.45
-export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 
-# The last run missed hold at cfg_pq outputs by 0.05 ns at the fast corner. As in the binner and
-# the lane, hold repair keeps 0.6 ns of setup slack, and setup is repaired to that margin too.
+# Outputs such as cfg_pq lost 0.5 ns of hold slack from the repair after global routing to the
+# final extraction and missed by 0.05 ns at the fast corner, so outputs are repaired with 0.5 ns
+# more. Hold repair keeps 0.6 ns of setup slack, as in the binner and the lane.
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_outputs.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_outputs.tcl
 export SETUP_SLACK_MARGIN = 0.6
