@@ -925,3 +925,39 @@ final report, the worst setup and hold slack at the slow and fast corners after 
 (``syn/corner_slack.tcl``, which also records the clock period), and the violations and antenna
 nets left after detailed routing. It fails on a partition whose run did not finish, whose final
 timing was not extracted, whose clock is not the SDC's, or whose report it cannot parse.
+
+Timing history
+--------------
+
+The runs below were made on revisions before 18ece7a and no longer stand for the design. Every
+partition is laid out again on one revision for the release.
+
+The last ``make synth`` ran on RTL older than the pooling lane's registered flush event. An
+earlier synthesis missed setup by 2.51 ns in the neuron cores, from the compare-layer register
+through the parameter store read and the reset subtraction into the decay unit, which led to the
+per-lane threshold and decay registers described under Timing. Between syntheses without a change
+to their RTL, the worst setup slack of the core slices moved between +1.38 ns and above +2.17 ns,
+that of the registers between +0.84 ns and +1.54 ns, and core slice 0 grew from 88,382 to 89,780
+cells. We did not analyse the cause.
+
+The first layouts repaired hold to a 0.2 ns margin, and the routed tree and wires took up to
+0.38 ns of it. The noise conditioner and the binner front end (1e92550), pooling lane 0 (02789ce)
+and the registers (71cfa0f) missed hold. With the repair raised to 0.45 ns, the lane (65255dc)
+missed setup by 0.30 ns in its flush path and the binner (9d31840) by 0.22 ns from ``eos``
+through four delay cells to the window timer. With the lane's registered flush event and 0.6 ns
+of setup slack kept in the repair, the lane (c75c5d1) and the binner (bb8de6b) met both corners.
+The sequencer and hit ingest 0 met on 0cdee78 and again with the same figures on 43ca1d9, readout and
+output on 71cfa0f and core slice 0 on 82bffa9.
+
+The registers failed global routing on 1140 um and 1300 um dies, with the overflow near the edge
+where their 3,479 ports leave the core, and were routed on a 1400 um die at a placement density
+of 0.55. The noise conditioner with its settings queue (055cded) stopped in global routing with
+106 overflowed edges on Metal3 and Metal5 after the hold repair had added 17,960 delay cells, so
+its die was raised to 1600 um at the same density.
+
+``make crossing`` on the layouts of that time timed 18 pairs and found 16 that fit. The pair
+``cfg_ws_accept`` from the binner to the registers missed setup by 1.23 ns, and the registers on
+67b593e missed setup by 0.12 ns from ``tbl_ack`` and hold by 0.05 ns at ``cfg_pq`` outputs. We
+registered the window start pins and the table acknowledge for that reason. The binner then met
+on 03d78ec (setup +0.05 ns, hold +0.04 ns), the registers met setup on b426548 (+0.02 ns) and
+still missed hold at ``cfg_pq`` by 0.05 ns, and all five pairs between the two fit.
