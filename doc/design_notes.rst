@@ -946,8 +946,8 @@ and the registers (71cfa0f) missed hold. With the repair raised to 0.45 ns, the 
 missed setup by 0.30 ns in its flush path and the binner (9d31840) by 0.22 ns from ``eos``
 through four delay cells to the window timer. With the lane's registered flush event and 0.6 ns
 of setup slack kept in the repair, the lane (c75c5d1) and the binner (bb8de6b) met both corners.
-The sequencer and hit ingest 0 met on 0cdee78 and again with the same figures on 43ca1d9, readout and
-output on 71cfa0f and core slice 0 on 82bffa9.
+The sequencer and hit ingest 0 met on 0cdee78 and again with the same figures on 43ca1d9,
+readout and output on 71cfa0f and core slice 0 on 82bffa9.
 
 The registers failed global routing on 1140 um and 1300 um dies, with the overflow near the edge
 where their 3,479 ports leave the core, and were routed on a 1400 um die at a placement density
