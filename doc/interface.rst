@@ -104,12 +104,12 @@ Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tre
 Reset and init
 --------------
 
-While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid`` and
-``pready`` are low. The block has a single clock domain, so a reset always resets the whole
-block. It clears every control state, the counters, the window table, the queues and the
-channel masks, and it sets the registers to the reset values of the register map. Weights,
-neuron table entries and the pedestal, threshold and input fields of the channel table are not
-reset.
+While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid`` and ``pready``
+are low. The block has a single clock domain, so a reset always resets the whole block. It clears
+every control state, the counters, the window table, the queues and the channel masks, and it sets
+the registers to the reset values of the register map. Records that have not been transferred and
+triggers that have not been issued are lost. Weights, neuron table entries and the pedestal,
+threshold and input fields of the channel table are not reset.
 
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
 127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a
@@ -150,7 +150,8 @@ Windows and steps
 them in the next cycle. A ``window_start`` sampled in cycle ``S`` is decided in cycle ``T0 = S +
 1``, its start cycle, and an ``eos`` sampled in cycle ``E`` acts in cycle ``E + 1``. Every rule of
 this specification about a start or an ``eos`` names the cycle in which it acts. A pin sampled
-while ``rst_n`` is low is lost.
+while ``rst_n`` is low is lost, and so is one sampled in the last cycle before reset, because it
+would act in the reset cycle.
 
 A ``window_start`` with start cycle ``T0`` and ``window_tag = g`` opens a window with tag ``g``
 unless it is refused. The window takes the next 8-bit window sequence number (windows opened since reset,
@@ -176,7 +177,8 @@ set) when any of these holds in its start cycle ``T0``:
 - CTRL.PAUSE is 1 (the value before any APB write completing in the same cycle),
 - init is running,
 - ``window_tag`` equals the tag of a live window, where a window is live until the timer seals
-  its last step, which is cycle ``Tseal`` of its last GSN,
+  its last step, which is cycle ``Tseal`` of its last GSN (a start with ``T0 = Tseal`` can take
+  the tag again),
 - a commit is pending and the parameter queue holds four entries,
 - no commit is pending and the parameter queue is empty.
 
@@ -465,9 +467,9 @@ is registered in ``t + 1``), is corrected and multiplied in ``t + 2`` and accumu
      - ``E + 3``
 
 The budget check is made in the decision cycle ``S + D - 1`` with the STEP_BUDGET value of that
-cycle, so a write completing during the step applies to it. ``D > STEP_BUDGET`` counts
-``STEP_OVERRUN`` and sets interrupt status ``OVERRUN``. STEP_MAX keeps the largest ``D`` and is
-updated in the same cycle.
+cycle, so a write completing during the step applies to it. A write completing in the decision
+cycle itself applies from the next step. ``D > STEP_BUDGET`` counts ``STEP_OVERRUN`` and sets
+interrupt status ``OVERRUN``. STEP_MAX keeps the largest ``D`` and is updated in the same cycle.
 
 Overload
 --------
@@ -746,12 +748,12 @@ not 0 and ``I > due``. It is then counted in TRIG_LATE and sets interrupt status
 With TRIG_LATENCY = 0 the trigger is issued at ``max(A, I(i - 1) + 1)`` and is never late, so a
 first-to-threshold decision reaches the pin three cycles after its step ends.
 
-A trigger is pending from its arrival to its issue cycle, and at most 14 can be pending at once.
-The bound follows from the limits above. A step starts no earlier than its end in real time and
-takes at least 18 cycles, so a trigger arrives at least 21 cycles after the end of its step. A
-trigger issued in its arrival cycle is pending alone, because every earlier one has issued. Any
-other pending trigger issues at its due cycle, at most 1023 cycles after its step end, or one
-cycle after the trigger before it, whose step ended at least 72 cycles earlier. Such a chain
+A trigger is pending from its arrival to its issue cycle, both included, and at most 14 can be
+pending at once. The bound follows from the limits above. A step starts no earlier than its end in
+real time and takes at least 18 cycles, so a trigger arrives at least 21 cycles after the end of
+its step. A trigger issued in its arrival cycle is pending alone, because every earlier one has
+issued. Any other pending trigger issues at its due cycle, at most 1023 cycles after its step end,
+or one cycle after the trigger before it, whose step ended at least 72 cycles earlier. Such a chain
 cannot start at a trigger issued in its arrival cycle, because arrivals are at least 18 cycles
 apart. Following it back to a trigger issued at its due cycle shows that every trigger pending in
 cycle ``t`` ended its step between ``t - 1023`` and ``t - 21``. Step ends are at least 72 cycles
@@ -1294,6 +1296,9 @@ every access and only the rows its events need (Wrec rows only when the carry is
      - the word is used as read, the window in progress is poisoned, PARITY_ERRORS, interrupt
        status ``PARITY``
 
+A datapath read adds one to SEC_CORRECTED or DED for every half row of every core in which it
+finds the error, so one event can add more than one.
+
 A stored bit changed in cycle ``c`` is seen by reads issued after ``c``. A table write of a row
 writes the data and fresh check bits of both halves, so a reloaded row reports no error until one
 of its bits changes again.
@@ -1425,6 +1430,18 @@ Requests that meet
    * - STUCK_STATUS clear and a seal update
      - The clear applies at the first seal update in a later cycle. A clear written in the cycle
        of a timer seal, or of the hit that seals a step, waits for the next step's update.
+   * - STUCK_STATUS clear and a channel that reaches STUCK_STEPS in the update applying it
+     - The clear wins. The run starts again, the channel is not stuck-masked, STUCK_EVENTS does
+       not count and interrupt status ``STUCK`` is not set.
+   * - MASK_CFG or RELEASE_STEPS write and a seal update
+     - A write completing in the seal cycle of step ``g`` applies from the update of ``g + 1``.
+   * - record push that frees a parameter entry and a window start
+     - The entry still counts in the push cycle, so a start in that cycle with commit pending and
+       four entries is refused. A start in the next cycle finds the place free.
+   * - ``m_axis_tready`` held low and a trigger
+     - The trigger is issued in ``I`` as if the stream were ready. Backpressure only delays the
+       records, or drops them once the FIFO is full, and bit 58 of a record that is sent still
+       shows its trigger.
 
 Changes against the architecture
 --------------------------------
