@@ -1454,12 +1454,30 @@ Changes against the architecture
   input. A one-bit tag cannot tell three live windows apart, which happens with one-step windows
   and HIT_LATENCY above P. The engine keeps no toggle of its own, so a reset of the engine alone
   cannot leave its tag inverted against the front end.
+- Start refusals. A start is also refused while init runs, because init is still clearing the
+  membranes and the bin bookkeeping, and while its tag is live, because its hits could not be told
+  from those of the live window. A full parameter queue refuses only a start that would allocate,
+  and a start with no commit pending is refused when the queue is empty, because it has no set to
+  share.
+- Ingest FIFO. Ingest feeds the conditioner through a 16-entry FIFO, so a seal update drops
+  ``hit_ready`` only when the FIFO fills. Every hit of a step is still judged under the masks left
+  by the update of the step before, without a gap in intake.
 - Sample queues. Each port feeds the lanes through an in-order queue of 1028 entries (132 at
   small size), so a port that seals its steps early does not wait for a port sealed by the
   timer. RELEASE_DELAY must then also cover an earlier window's longer HIT_LATENCY.
 - Per-port partial tables. Each pooling lane keeps two partial tables per source port, one per
   GSN parity, so it takes one sample per port per cycle and its pipeline latency is
   ``3 * ChPerPort + 14`` cycles.
+- Seal and release order. ``Tseal(g)`` and ``R(g)`` are never earlier than those of the step
+  before, so seals and releases stay in GSN order when a window has a shorter HIT_LATENCY or
+  RELEASE_DELAY than the window before it.
+- RELEASE_DELAY limit. The 32-entry descriptor queue holds each step from completion to its
+  start. Software keeps ``RELEASE_DELAY <= 22 * P`` so that the queue cannot fill with one
+  parameter set, and a full queue holds the lanes like a full pool.
+- Stall bound. The architecture bounded a pool stall by one step's processing time, but a full
+  pool can also hold steps that still wait for their release, and the sample queues must drain
+  after it. We bound the run of ``hit_ready`` low instead (``T_hold`` under Overload), and a stall
+  shows as a release miss only when it lasts past the held step's release cycle.
 - Commit bit. Shadows are taken into a parameter entry only after COMMIT, and a shadow write
   withdraws a pending commit, so a window that starts in the middle of a multi-register update
   never runs on a mixed set. COMMIT checks the shed caps against the STEP_PERIOD of every set in
@@ -1473,8 +1491,9 @@ Changes against the architecture
 - Counter latency. Counter events reach the counter bank through registers, so a counter shows an
   event three cycles after it, or two for the window start, record and trigger counters, which
   share the register of their interrupt status bits.
-- Trigger queue. The queue holds 14 pending triggers, the most that the parameter limits allow,
-  instead of 32. The drop path stays as a guard and never acts within the limits.
+- Trigger queue. The architecture gives no depth for pending triggers. The queue holds 14, the
+  most that the parameter limits allow, and its drop path (TRIG_DROPPED, interrupt status
+  ``TRIG_DROP``) is a guard that never acts within the limits.
 - Stuck clears. A port keeps clears for at most four pending seal updates, because the
   conditioner can lag its ingest by several seals during a sample stall.
 - Masking settings. A port keeps changed MASK_CFG and RELEASE_STEPS settings for at most four
