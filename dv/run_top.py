@@ -162,6 +162,8 @@ TESTS = [
     ("shed_cut_equal_values", 195, 200000),
     ("review_start_edges", 241, 200000),
     ("review_entry_free_edges", 242, 200000),
+    ("review_param_queue_lag", 243, 200000),
+    ("review_sustained_burst", 244, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]

@@ -765,6 +765,8 @@ package cb_tb_tests_pkg;
         "regmap_commit_strobe": test_regmap_commit_strobe();
         "review_start_edges": test_review_start_edges();
         "review_entry_free_edges": test_review_entry_free_edges();
+        "review_param_queue_lag": test_review_param_queue_lag();
+        "review_sustained_burst": test_review_sustained_burst();
         default: run_review_test();
       endcase
     endtask
@@ -3898,6 +3900,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_settings.svh"
     `include "cb_tb_review.svh"
     `include "cb_tb_review_start.svh"
+    `include "cb_tb_review_audit.svh"
     `include "cb_tb_regmap.svh"
   endclass
 
