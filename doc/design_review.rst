@@ -28,8 +28,8 @@ First review
      - high
      - Four-entry parameter queue. Consecutive windows with unchanged parameters share one entry,
        which is freed at the last user's record.
-     - ``one_step_unchanged_params``, ``one_step_rewritten_params``,
-       ``param_queue_full_refusal``
+     - ``review_param_queue_lag`` (every start checked against the allocated entries),
+       ``one_step_unchanged_params``, ``one_step_rewritten_params``, ``param_queue_full_refusal``
    * - A window_start during a model load runs a window on mixed weights.
      - high
      - window_start is ignored and counted while CTRL.PAUSE is set.
@@ -39,7 +39,8 @@ First review
      - high
      - Shed mode caps input events, layer 1 spike events and layer 2 spike events, with caps that
        keep a shed step under one step period.
-     - ``burst_shed_boundary``, ``shed_spikes_without_input``
+     - ``review_sustained_burst`` (40 dense steps on every channel, with the lag, the step
+       bound and ``hit_ready`` checked), ``shed_spikes_without_input``, ``burst_shed_boundary``
    * - Whether a step was shed depended on hit arrival inside HIT_LATENCY, so the model could not
        predict it.
      - high
@@ -59,8 +60,9 @@ First review
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - ``make sta`` at the slow corner and ``make pnr-core`` (core slice 0 with its macros).
-       Neither runs in ``make test`` or ``.ci/run``.
+     - Not run on this revision. The last ``make sta`` (RTL of 9b6a0f1) left +1.50 ns at the
+       slow corner in the core slices, and ``make pnr-core`` on 82bffa9 met with +0.01 ns.
+       Both are to be rerun on the release RTL.
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium
@@ -109,7 +111,7 @@ Second review
      - Five-bit tag in hit bits 30:26. HIT_LATENCY is at most 1023 cycles and the step period at
        least 72, so at most 16 windows are live at once. A window_start whose tag is still live is
        refused.
-     - ``three_live_windows``
+     - ``three_live_windows``, ``start_meets_apb_and_eos`` (a live tag refused)
    * - Model writes are accepted after a window has ended but before its step was sealed and
        processed.
      - high
@@ -147,7 +149,8 @@ covers it.
        registered-read table.
      - high
      - The two samples ahead are forwarded into the sum.
-     - binner unit testbench (``pileup_back_to_back``), ``pileup``
+     - binner unit testbench (``pileup_back_to_back``), ``pool_one_lane`` (four channels of a
+       port on each input)
    * - A STUCK_STATUS clear that completes in the timer-seal cycle is applied one step early.
      - medium
      - Clears are tagged with the open step one cycle after the write and applied at that seal.
@@ -181,7 +184,8 @@ covers it.
      - medium
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
-     - core unit testbench, ``make test``, ``make sta``, ``make pnr-core``
+     - core unit testbench. ``make sta`` and ``make pnr-core`` have not been run on this
+       revision (see the row on weight read and SECDED).
    * - COMMIT compared the shed caps only with the STEP_PERIOD of the same set. A window at
        STEP_PERIOD 1023 with SHED_INPUTS 511, SHED_SPIKES1 255 and SHED_SPIKES2 127 (``18 + caps
        = 911``) was accepted, and so were the windows at STEP_PERIOD 72 that follow it. Each of
@@ -204,8 +208,8 @@ covers it.
      - medium
      - The summed, saturated event is registered ahead of the histograms and the event list. The
        flush takes ``n + 5`` cycles and the lane pipeline ``3 * ChPerPort + 14``, and the tails of
-       ``T_hold`` grow by one cycle. The lane has not been synthesized or laid out with the
-       register yet.
+       ``T_hold`` grow by one cycle. The lane with the register met timing in ``make pnr-lane``
+       on c75c5d1 but has not been through ``make sta`` with the whole design.
      - binner unit testbench, ``a_flush_length`` and the sort pass lengths in the lane checker,
        ``bin_conservation``, ``bin_release``
    * - A load write to the row in flight cancelled the scrubber's write-back but not its DED
@@ -295,8 +299,8 @@ The cases below failed for the proposal as first written. The fix column gives t
        next row. The specification states what the engine does below the minimum (every hit
        ends once, each late step counts RELEASE_MISS), and the statement that a change needs no
        drain is gone.
-     - ``skew_latency_drop`` with the case above at full and small size, once with
-       RELEASE_DELAY 1308 and no miss and once with 384 and the misses counted.
+     - ``skew_latency_drop`` (RELEASE_DELAY 1308, no miss) and ``skew_latency_drop_below``
+       (384, the misses counted), each with the case above at full and small size.
        ``skew_quiet_port_longest_latency`` runs 20 dense steps behind quiet ports at
        HIT_LATENCY 1023 and ``P = 72``. Binner unit testbench (``queue_quiet_port_full_depth``)
        runs the same skew on the queue.
