@@ -237,47 +237,6 @@ module tb_cb_regs;
   // ==========================================================================
   // STATUS SOURCES
   // ==========================================================================
-  initial begin
-    stat.hit_accepted = '0;
-    stat.rej_parity = '0;
-    stat.rej_range = '0;
-    stat.rej_timestamp = '0;
-    stat.rej_duplicate = '0;
-    stat.rej_threshold = '0;
-    stat.masked = '0;
-    stat.stuck_event = '0;
-    stat.mask_state = '0;
-    stat.stuck_state = '0;
-    stat.win_opened = 1'b0;
-    stat.win_refused = 1'b0;
-    stat.release_miss = 1'b0;
-    stat.pool_stall = 1'b0;
-    stat.window_open = 1'b0;
-    stat.backlog = '0;
-    stat.step_done = 1'b0;
-    stat.step_cycles = '0;
-    stat.shed_step = 1'b0;
-    stat.binned_hits = '0;
-    stat.shed_hits = '0;
-    stat.spikes_dropped = '0;
-    stat.seq_busy = 1'b0;
-    stat.sec = '0;
-    stat.ded = '0;
-    stat.parity = '0;
-    stat.scrub_sec = '0;
-    stat.scrub_ded = '0;
-    stat.rec_written = 1'b0;
-    stat.rec_dropped = 1'b0;
-    stat.trig_issued = 1'b0;
-    stat.trig_late = 1'b0;
-    stat.trig_dropped = 1'b0;
-    stat.degraded = 1'b0;
-    cfg.ws_accept = 1'b0;
-    cfg.ws_refuse = 1'b0;
-    cfg.rec_done = 1'b0;
-    cfg.rec_pq_idx = '0;
-  end
-
   task automatic clear_pulses();
     stat.hit_accepted = '0;
     stat.rej_parity = '0;
@@ -305,6 +264,27 @@ module tb_cb_regs;
     stat.trig_dropped = 1'b0;
     stat.degraded = 1'b0;
   endtask
+
+  task automatic clear_inputs();
+    clear_pulses();
+    stat.mask_state = '0;
+    stat.stuck_state = '0;
+    stat.window_open = 1'b0;
+    stat.backlog = '0;
+    stat.step_cycles = '0;
+    stat.binned_hits = '0;
+    stat.shed_hits = '0;
+    stat.spikes_dropped = '0;
+    stat.seq_busy = 1'b0;
+    cfg.ws_accept = 1'b0;
+    cfg.ws_refuse = 1'b0;
+    cfg.rec_done = 1'b0;
+  endtask
+
+  initial begin
+    clear_inputs();
+    cfg.rec_pq_idx = '0;
+  end
 
   // ==========================================================================
   // TABLE TARGETS
@@ -449,6 +429,17 @@ module tb_cb_regs;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // Setup and first access cycle of a write, left open for the caller to end
+  task automatic open_write(input logic [15:0] addr, input logic [31:0] data);
+    apb.psel   = 1'b1;
+    apb.pwrite = 1'b1;
+    apb.paddr  = addr;
+    apb.pwdata = data;
+    apb.pstrb  = 4'hF;
+    @(negedge clk);
+    apb.penable = 1'b1;
+  endtask
+
   // ==========================================================================
   // RESET
   // ==========================================================================
@@ -457,19 +448,7 @@ module tb_cb_regs;
     rst_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
-    clear_pulses();
-    stat.mask_state = '0;
-    stat.stuck_state = '0;
-    stat.window_open = 1'b0;
-    stat.backlog = '0;
-    stat.seq_busy = 1'b0;
-    stat.step_cycles = '0;
-    stat.binned_hits = '0;
-    stat.shed_hits = '0;
-    stat.spikes_dropped = '0;
-    cfg.ws_accept = 1'b0;
-    cfg.ws_refuse = 1'b0;
-    cfg.rec_done = 1'b0;
+    clear_inputs();
     ack_delay = 0;
     table_mem.delete();
     model_reset();
@@ -661,6 +640,32 @@ module tb_cb_regs;
     model_free();
   endtask
 
+  task automatic set_pause(input bit pause);
+    wr(Ctrl, 32'(pause));
+    pause_model = pause;
+  endtask
+
+  // A window start that must be accepted on the given entry
+  task automatic start_on(input int expected, input string what);
+    bit accepted;
+    int entry;
+    window_start(accepted, entry);
+    check(accepted && entry == expected, what);
+  endtask
+
+  // A write whose access completes in the cycle of a window start
+  task automatic write_at_start(input logic [15:0] addr, input logic [31:0] data, output bit err,
+                                output bit accepted, output int entry);
+    logic [31:0] rdata;
+    fork
+      apb_xfer(1, addr, data, 4'hF, rdata, err);
+      begin
+        @(negedge clk);
+        window_start(accepted, entry);
+      end
+    join
+  endtask
+
   task automatic check_queue(input string what);
     logic [31:0] status;
     rd(Status, status);
@@ -843,14 +848,12 @@ module tb_cb_regs;
     check_queue("refused commit leaves nothing pending");
 
     // Nothing pending and nothing allocated: the start has no set to run on
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     window_start(accepted, entry);
     check(!accepted, "start refused with nothing committed after reset");
     wr_shadow(ShedSpikes2, 11);
     do_commit();
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "start after the COMMIT");
+    start_on(0, "start after the COMMIT");
     check_queue("after first window");
     wr(Commit, 32'hFFFF_FFFE);
     check_queue("bit 0 clear has no effect on an empty pending");
@@ -859,23 +862,18 @@ module tb_cb_regs;
 
   // Caps against the STEP_PERIOD of allocated entries, both ways, at the boundary
   task automatic t_commit_mixed();
-    bit accepted;
-    int entry;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
 
     // Entry 0 at P 200 with cost 150, entry 1 at P 400 with cost 82, one window each
     wr(StepPeriod, 200);
     set_caps(100, 20, 12);
     commit_expect(0, "entry 0 set");
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "entry 0 allocated");
+    start_on(0, "entry 0 allocated");
     wr(StepPeriod, 400);
     set_caps(40, 16, 8);
     commit_expect(0, "entry 1 set");
-    window_start(accepted, entry);
-    check(accepted && entry == 1, "entry 1 allocated");
+    start_on(1, "entry 1 allocated");
 
     // Shadow cost against the period of entry 0
     set_caps(150, 20, 12);
@@ -920,8 +918,7 @@ module tb_cb_regs;
     commit_expect(0, "idle newest cost 82 at shadow period 83");
 
     // Entry 1 freed once the pending set is allocated, and the later rule sees entry 2 only
-    window_start(accepted, entry);
-    check(accepted && entry == 2, "entry 2 allocated");
+    start_on(2, "entry 2 allocated");
     idle(1);
     check_queue("entry 1 freed by the newer entry");
     wr(StepPeriod, 1023);
@@ -937,14 +934,10 @@ module tb_cb_regs;
   // Lowering STEP_PERIOD below the cost of the newest set goes through the new caps at the old
   // period, as the specification tells software to do
   task automatic t_commit_lower_period();
-    bit accepted;
-    int entry;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     do_commit();
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "default set in entry 0");
+    start_on(0, "default set in entry 0");
     record_done();
     idle(1);
     check_queue("entry 0 idle and newest");
@@ -954,14 +947,12 @@ module tb_cb_regs;
     commit_expect(1, "period 72 against the idle newest cost 82");
     wr(StepPeriod, 96);
     commit_expect(0, "new caps at the old period");
-    window_start(accepted, entry);
-    check(accepted && entry == 1, "intermediate set in entry 1");
+    start_on(1, "intermediate set in entry 1");
     idle(1);
     check_queue("entry 0 freed by the intermediate set");
     wr(StepPeriod, 72);
     commit_expect(0, "period 72 after the intermediate set");
-    window_start(accepted, entry);
-    check(accepted && entry == 2, "period 72 set in entry 2");
+    start_on(2, "period 72 set in entry 2");
     record_done();
     record_done();
     finish_test("commit_lower_period");
@@ -971,25 +962,16 @@ module tb_cb_regs;
   task automatic t_commit_withdraw();
     bit accepted;
     int entry;
-    logic [31:0] data;
     bit err;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     wr_shadow(L1Thr, 111);
     do_commit();
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "first set");
+    start_on(0, "first set");
 
     wr_shadow(L1Thr, 222);
     do_commit();
-    fork
-      apb_xfer(1, L1Thr, 32'd333, 4'hF, data, err);
-      begin
-        @(negedge clk);
-        window_start(accepted, entry);
-      end
-    join
+    write_at_start(L1Thr, 333, err, accepted, entry);
     check(!err, "shadow write in the start cycle");
     shadow_model.l1.thr = 15'd333;
     pend_model = 0;
@@ -1001,24 +983,12 @@ module tb_cb_regs;
     do_commit();
     wr_shadow(L1Thr, 444);
     check_queue("write after COMMIT withdraws it");
-    window_start(accepted, entry);
-    check(accepted && entry == 1, "withdrawn commit: start shares the newest entry");
+    start_on(1, "withdrawn commit: start shares the newest entry");
     check_eq(cfg.pq[1].l1.thr, 15'd222, "newest entry unchanged");
     record_done();
     record_done();
     record_done();
     finish_test("commit_withdrawn_by_write");
-  endtask
-
-  task automatic window_start_dummy();
-    bit accepted;
-    int entry;
-    wr(Ctrl, 0);
-    pause_model = 0;
-    window_start(accepted, entry);
-    check(accepted, "window accepted");
-    wr(Ctrl, 1);
-    pause_model = 1;
   endtask
 
   // Counters: random pulses everywhere, compared with the testbench's own sums
@@ -1267,8 +1237,7 @@ module tb_cb_regs;
     do_reset();
     wr_shadow(L1Thr, 500);
     do_commit();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     for (int w = 0; w < 6; w++) begin
       window_start(accepted, entry);
       check(accepted && entry == 0, $sformatf("window %0d shares entry 0 (got %0d)", w, entry));
@@ -1286,8 +1255,7 @@ module tb_cb_regs;
     bit accepted;
     int entry;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     for (int w = 0; w < PqDepth; w++) begin
       wr_shadow(ClassThr, 32'(100 + w));
       do_commit();
@@ -1320,8 +1288,7 @@ module tb_cb_regs;
     bit accepted;
     int entry;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     wr_shadow(TrigLatency, 10);
     do_commit();
     window_start(accepted, entry);
@@ -1343,8 +1310,7 @@ module tb_cb_regs;
     record_done();
     idle(3);
     check_queue("newest entry idle but allocated");
-    window_start(accepted, entry);
-    check(accepted && entry == 1, "idle newest entry reused");
+    start_on(1, "idle newest entry reused");
     record_done();
     wr_shadow(TrigLatency, 30);
     do_commit();
@@ -1359,31 +1325,26 @@ module tb_cb_regs;
   task automatic t_pq_old_set();
     bit accepted;
     int entry;
-    logic [31:0] data;
     bit err;
     do_reset();
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     wr_shadow(L2Thr, 700);
     wr_shadow(RoCfg, 32'h2000 | 32'h40);
     wr(StepPeriod, 200);
     do_commit();
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "first set");
+    start_on(0, "first set");
 
     wr_shadow(L2Thr, 900);
     wr(StepPeriod, 300);
     check(!cfg.ws_commit_pending, "nothing pending between the writes");
-    window_start(accepted, entry);
-    check(accepted && entry == 0, "window between the writes uses the old entry");
+    start_on(0, "window between the writes uses the old entry");
     check_eq(cfg.pq[0].l2.thr, 15'd700, "old threshold kept");
     check_eq(cfg.pq[0].rule, RuleFirst, "old rule kept");
     wr_shadow(RoCfg, 32'h4000);
     do_commit();
     check_eq(cfg.ws_fe.period, 10'd300, "front-end shadow offered");
     pend_model = 1;
-    window_start(accepted, entry);
-    check(accepted && entry == 1, "new set after COMMIT");
+    start_on(1, "new set after COMMIT");
     check_eq(cfg.pq[1].l2.thr, 15'd900, "new threshold");
     check_eq(cfg.pq[1].rule, RuleThrArgmax, "new rule");
     check_eq(cfg.pq[0].l2.thr, 15'd700, "old entry untouched");
@@ -1391,13 +1352,7 @@ module tb_cb_regs;
     // COMMIT completing in the cycle of an allocation stays pending for the next window
     wr_shadow(L1Thr, 77);
     do_commit();
-    fork
-      apb_xfer(1, Commit, 32'h1, 4'hF, data, err);
-      begin
-        @(negedge clk);
-        window_start(accepted, entry);
-      end
-    join
+    write_at_start(Commit, 32'h1, err, accepted, entry);
     pend_model = 1;
     check(entry == 2 && cfg.ws_commit_pending, "commit in the allocation cycle stays pending");
     check_queue("pending after the same-cycle commit");
@@ -1425,13 +1380,11 @@ module tb_cb_regs;
     check(!cfg.paused, "window open");
     wr(TblCmd, 2, 1);
     stat.window_open = 1'b0;
-    wr(Ctrl, 0);
-    pause_model = 0;
+    set_pause(0);
     check(!cfg.paused, "PAUSE clear");
     wr(TblCmd, 1, 1);
     window_start(accepted, entry);
-    wr(Ctrl, 1);
-    pause_model = 1;
+    set_pause(1);
     window_start(accepted, entry);
     check(!accepted, "window refused while PAUSE");
     check(!cfg.paused, "record outstanding");
@@ -1544,20 +1497,26 @@ module tb_cb_regs;
   endtask
 
   // Fan-in: at most four mapped channels per input
+  function automatic logic [31:0] channel_word(input int input_index, input bit mapped = 1);
+    return 32'(mapped) << ChMappedBit | 32'(input_index << ChInputLsb);
+  endfunction
+
+  task automatic map_channel(input int channel, input logic [31:0] word, input bit exp_err = 0);
+    wr(TblIndex, channel);
+    wr(TblData0, word);
+    wr(TblCmd, 1, exp_err);
+  endtask
+
   task automatic t_fan_in();
     int requests_before;
     int in_a;
     int in_b;
-    logic [31:0] word;
     do_reset();
     in_a = NumInputs - 1;
     in_b = 3;
     for (int ch = 0; ch < 5; ch++) begin
-      word = 32'(1 << ChMappedBit) | 32'(in_a << ChInputLsb) | 32'h0000_1020;
-      wr(TblIndex, ch);
-      wr(TblData0, word);
       requests_before = tbl_requests;
-      wr(TblCmd, 1, ch == 4);
+      map_channel(ch, channel_word(in_a) | 32'h0000_1020, ch == 4);
       check(tbl_requests == requests_before + (ch < 4), $sformatf(
             "channel %0d to input %0d", ch, in_a));
       // The fan-in check takes the first access cycle, a refusal answers in the second
@@ -1567,37 +1526,19 @@ module tb_cb_regs;
     wr(TblIndex, 2);
     wr(TblCmd, 1);
     // Unmapped channels do not count
-    wr(TblIndex, 6);
-    wr(TblData0, 32'(in_a << ChInputLsb));
-    wr(TblCmd, 1);
+    map_channel(6, channel_word(in_a, 0));
     // Moving channel 1 away frees a place
-    wr(TblIndex, 1);
-    wr(TblData0, 32'(1 << ChMappedBit) | 32'(in_b << ChInputLsb));
-    wr(TblCmd, 1);
-    wr(TblIndex, 4);
-    wr(TblData0, 32'(1 << ChMappedBit) | 32'(in_a << ChInputLsb));
-    wr(TblCmd, 1);
+    map_channel(1, channel_word(in_b));
+    map_channel(4, channel_word(in_a));
     wr(TblIndex, 5);
     wr(TblCmd, 1, 1);
     // Unmapping channel 0 frees another
-    wr(TblIndex, 0);
-    wr(TblData0, 32'(in_a << ChInputLsb));
-    wr(TblCmd, 1);
-    wr(TblIndex, 5);
-    wr(TblData0, 32'(1 << ChMappedBit) | 32'(in_a << ChInputLsb));
-    wr(TblCmd, 1);
+    map_channel(0, channel_word(in_a, 0));
+    map_channel(5, channel_word(in_a));
     // Input b holds one, three more fit, the last does not
-    for (int ch = 7; ch < 11; ch++) begin
-      wr(TblIndex, ch);
-      wr(TblData0, 32'(1 << ChMappedBit) | 32'(in_b << ChInputLsb));
-      wr(TblCmd, 1, ch == 10);
-    end
+    for (int ch = 7; ch < 11; ch++) map_channel(ch, channel_word(in_b), ch == 10);
     // An input beyond the network is refused
-    if (NumInputs < 256) begin
-      wr(TblIndex, 11);
-      wr(TblData0, 32'(1 << ChMappedBit) | 32'(NumInputs << ChInputLsb));
-      wr(TblCmd, 1, 1);
-    end
+    if (NumInputs < 256) map_channel(11, channel_word(NumInputs), 1);
     // Reads do not touch the map
     wr(TblIndex, 12);
     wr(TblCmd, 2);
@@ -1610,7 +1551,7 @@ module tb_cb_regs;
     logic [31:0] word;
     do_reset();
     in_a = 1;
-    word = 32'(1 << ChMappedBit) | 32'(in_a << ChInputLsb);
+    word = channel_word(in_a);
     wr(TblData0, word);
     for (int ch = 0; ch < 4; ch++) begin
       wr(TblIndex, ch);
@@ -1620,9 +1561,7 @@ module tb_cb_regs;
     wr(TblIndex, 4);
     wr(TblCmd, 1, 1);
     // Unmap channel 0 and map it again at once, then channel 4 is still the fifth
-    wr(TblIndex, 0);
-    wr(TblData0, 32'(in_a << ChInputLsb));
-    wr(TblCmd, 1);
+    map_channel(0, channel_word(in_a, 0));
     wr(TblCmd, 1);
     wr(TblData0, word);
     wr(TblCmd, 1);
@@ -1630,9 +1569,7 @@ module tb_cb_regs;
     wr(TblIndex, 4);
     wr(TblCmd, 1, 1);
     // Moving channel 3 away frees one place
-    wr(TblIndex, 3);
-    wr(TblData0, 32'(1 << ChMappedBit) | 32'((in_a + 1) << ChInputLsb));
-    wr(TblCmd, 1);
+    map_channel(3, channel_word(in_a + 1));
     wr(TblCmd, 1);
     wr(TblData0, word);
     wr(TblIndex, 4);
@@ -1648,13 +1585,7 @@ module tb_cb_regs;
     do_reset();
     ack_delay = 1000;
     wr(TblIndex, 32'(TblWeight) << 16 | 32'd5);
-    apb.psel   = 1'b1;
-    apb.pwrite = 1'b1;
-    apb.paddr  = TblCmd;
-    apb.pwdata = 1;
-    apb.pstrb  = 4'hF;
-    @(negedge clk);
-    apb.penable = 1'b1;
+    open_write(TblCmd, 1);
     repeat (5) @(negedge clk);
     check(tbl.req && !apb.pready, "command waiting");
     rst_n = 1'b0;
@@ -1668,13 +1599,7 @@ module tb_cb_regs;
     rd_check(TblIndex, 0, "table index reset");
 
     // A write whose access edge samples reset has no effect
-    apb.psel   = 1'b1;
-    apb.pwrite = 1'b1;
-    apb.paddr  = StepBudget;
-    apb.pwdata = 1234;
-    apb.pstrb  = 4'hF;
-    @(negedge clk);
-    apb.penable = 1'b1;
+    open_write(StepBudget, 1234);
     check(apb.pready, "write ready");
     rst_n = 1'b0;
     #1;
