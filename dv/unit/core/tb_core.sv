@@ -231,6 +231,15 @@ module tb_core;
   int                cnt_scrub_sec[ NumCores];
   int                cnt_scrub_ded[ NumCores];
 
+  function automatic void clear_model_state();
+    foreach (m1[n]) m1[n] = 0;
+    foreach (m2[n]) begin
+      m2[n] = 0;
+      carry[n] = 0;
+    end
+    foreach (mro[n]) mro[n] = 0;
+  endfunction
+
   function automatic int rows_of(input int core);
     if (core < RoCore) return NumInputs + L1Neurons + L2Neurons;
     if (core == RoCore) return NumInputs + L2Neurons;
@@ -480,6 +489,15 @@ module tb_core;
     decay_tbl[layer][neuron] = decay;
   endtask
 
+  task automatic load_neurons(input int thr_min, input int thr_max);
+    for (int n = 0; n < L1Neurons; n++)
+    load_neuron(0, n, $urandom_range(thr_max, thr_min), $urandom_range(255, 0));
+    for (int n = 0; n < L2Neurons; n++)
+    load_neuron(1, n, $urandom_range(thr_max, thr_min), $urandom_range(255, 0));
+    for (int n = 0; n < Classes; n++)
+    load_neuron(2, n, $urandom_range(thr_max, thr_min), $urandom_range(255, 0));
+  endtask
+
   // Stored bit b of a row: 0-63 data of half 0, 64-71 its check bits, 72-135 data of half 1,
   // 136-143 its check bits.
   int flip_core;
@@ -524,6 +542,18 @@ module tb_core;
     @(posedge clk);
   endtask
 
+  // The scrubber is stopped after the given cycles, and its last write-back lands in the next ten
+  task automatic stop_scrub_after(input int cycles);
+    repeat (cycles) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic verify_rows();
+    ->verify_event;
+    @(posedge clk);
+  endtask
+
   function automatic logic [127:0] random_row();
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
@@ -531,6 +561,15 @@ module tb_core;
   // ==========================================================================
   // STEP
   // ==========================================================================
+  function automatic void expect_compare(input int core, input layer_e layer, input spikes_t spikes,
+                                         input wb_exp_t wb);
+    fire_exp_t fe;
+    fe.layer  = layer;
+    fe.spikes = spikes;
+    exp_fire[core].push_back(fe);
+    exp_wb[core].push_back(wb);
+  endfunction
+
   // The bus follows the sequencer's step timeline: compares at S+n_in+6, S+n_in+n_s1+11 and
   // S+D-2, events from S+3, S+n_in+8 and S+n_in+n_s1+13.
   task automatic run_step(input int pq_index, input bit last, input int in_index[$],
@@ -542,7 +581,6 @@ module tb_core;
     int v;
     bit spike;
     bit recur;
-    fire_exp_t fe;
     wb_exp_t we;
     ro_exp_t re;
     spikes_t spk_l1[NumCores];
@@ -573,10 +611,7 @@ module tb_core;
         if (spike) s1.push_back(n);
         spikes1 += int'(spike);
       end
-      fe.layer  = LayerL1;
-      fe.spikes = spk_l1[c];
-      exp_fire[c].push_back(fe);
-      exp_wb[c].push_back(we);
+      expect_compare(c, LayerL1, spk_l1[c], we);
       exp_spk[c].push_back(spk_l1[c]);
     end
     s1.sort();
@@ -598,10 +633,7 @@ module tb_core;
           if (spike) s2.push_back(n);
           spikes2 += int'(spike);
         end
-        fe.layer  = LayerL2;
-        fe.spikes = spk_l2[c];
-        exp_fire[c].push_back(fe);
-        exp_wb[c].push_back(we);
+        expect_compare(c, LayerL2, spk_l2[c], we);
       end
       exp_spk[c].push_back(spk_l2[c]);
     end
@@ -618,10 +650,7 @@ module tb_core;
       re.v[l] = 16'(v);
       re.spikes[l] = spike;
     end
-    fe.layer  = LayerRo;
-    fe.spikes = re.spikes;
-    exp_fire[RoCore].push_back(fe);
-    exp_wb[RoCore].push_back(we);
+    expect_compare(RoCore, LayerRo, re.spikes, we);
     exp_ro.push_back(re);
     for (int c = 0; c < NumCores; c++) exp_spk[c].push_back(c == RoCore ? re.spikes : '0);
 
@@ -854,9 +883,7 @@ module tb_core;
     before_ded = cnt_scrub_ded[RoCore];
     paused = 1'b1;
     scrub_en = 1'b1;
-    repeat (4 * rows + 20) @(posedge clk);
-    scrub_en = 1'b0;
-    repeat (10) @(posedge clk);
+    stop_scrub_after(4 * rows + 20);
     // Rows 10 and 11 are written back, row 12 is left as it is
     check(cnt_scrub_sec[RoCore] - before_sec == 2, $sformatf(
           "scrub corrections %0d, expected 2", cnt_scrub_sec[RoCore] - before_sec));
@@ -893,9 +920,7 @@ module tb_core;
                  9'(g_core[0].u_core.u_syn.scrub_row) == 9'(row)) && waited < 8 * MaxRows);
     fresh = random_row();
     load_row(0, row, fresh);
-    repeat (20) @(posedge clk);
-    scrub_en = 1'b0;
-    repeat (10) @(posedge clk);
+    stop_scrub_after(20);
     check(cnt_scrub_sec[0] == before_sec, "cancelled write-back not counted");
     data = g_core[0].u_core.u_syn.u_ram_data0.g_behav.mem[row];
     check_bits = g_core[0].u_core.u_syn.u_ram_check.g_behav.mem[row];
@@ -1179,11 +1204,8 @@ module tb_core;
     // A full walk writes every damaged row back once
     paused   = 1'b1;
     scrub_en = 1'b1;
-    repeat (4 * MaxRows + 2 * NumInputs) @(posedge clk);
-    scrub_en = 1'b0;
-    repeat (10) @(posedge clk);
-    ->verify_event;
-    @(posedge clk);
+    stop_scrub_after(4 * MaxRows + 2 * NumInputs);
+    verify_rows();
     for (int c = 0; c < NumCores; c++) begin
       check(cnt_scrub_sec[c] - before_scrub[c] == NumInputs, $sformatf(
             "core %0d scrub corrections %0d expected %0d",
@@ -1291,8 +1313,7 @@ module tb_core;
         ded_half[c][r] = '{0, 0};
       end
     end
-    ->verify_event;
-    @(posedge clk);
+    verify_rows();
     for (int c = 0; c < NumCores; c++)
       check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
     paused = 1'b0;
@@ -1348,11 +1369,8 @@ module tb_core;
       for (int r = NumInputs; r < rows_of(c); r++) flip_bit(c, r, (r * 53 + c * 7) % 144);
     end
     scrub_en = 1'b1;
-    repeat (4 * MaxRows + 16) @(posedge clk);
-    scrub_en = 1'b0;
-    repeat (10) @(posedge clk);
-    ->verify_event;
-    @(posedge clk);
+    stop_scrub_after(4 * MaxRows + 16);
+    verify_rows();
     for (int c = 0; c < NumCores; c++) begin
       check(cnt_scrub_sec[c] - before_sec[c] == rows_of(c) - NumInputs, $sformatf(
             "core %0d corrections above W1 %0d expected %0d", c, cnt_scrub_sec[c] - before_sec[c],
@@ -1419,11 +1437,8 @@ module tb_core;
         join
 
         // One more walk over every row of the core with the row as loaded
-        repeat (4 * rows_of(core) + 20) @(posedge clk);
-        scrub_en = 1'b0;
-        repeat (10) @(posedge clk);
-        ->verify_event;
-        @(posedge clk);
+        stop_scrub_after(4 * rows_of(core) + 20);
+        verify_rows();
         check(raw_bad[core] == 0, $sformatf("%s row reloaded in t + %0d: %0d rows differ",
                                             ded_row ? "DED" : "SEC", d, raw_bad[core]));
         if (ded_row) begin
@@ -1466,8 +1481,7 @@ module tb_core;
     repeat (InitCycles) @(posedge clk);
     init_busy <= 1'b0;
     paused = 1'b1;
-    ->verify_event;
-    @(posedge clk);
+    verify_rows();
     for (int c = 0; c < NumCores; c++) begin
       check(raw_bad[c] == 0, $sformatf("core %0d clean before the timed walk", c));
     end
@@ -1588,8 +1602,7 @@ module tb_core;
     // Restore the damaged rows
     for (int c = 0; c < NumCores; c++) load_row(c, 5, wrow[c][5]);
     load_row(0, 9, wrow[0][9]);
-    ->verify_event;
-    @(posedge clk);
+    verify_rows();
     for (int c = 0; c < NumCores; c++) check(raw_bad[c] == 0, $sformatf("core %0d restored", c));
     paused = 1'b0;
   endtask
@@ -1600,12 +1613,7 @@ module tb_core;
   task automatic test_param_change();
     for (int round = 0; round < 2; round++) begin
       paused = 1'b1;
-      for (int n = 0; n < L1Neurons; n++)
-      load_neuron(0, n, $urandom_range(1500, 100), $urandom_range(255, 0));
-      for (int n = 0; n < L2Neurons; n++)
-      load_neuron(1, n, $urandom_range(1500, 100), $urandom_range(255, 0));
-      for (int n = 0; n < Classes; n++)
-      load_neuron(2, n, $urandom_range(1500, 100), $urandom_range(255, 0));
+      load_neurons(100, 1500);
       paused = 1'b0;
       run_window(1, 3, NumInputs);
       check_state_zero("per-neuron window after a table write");
@@ -1633,12 +1641,7 @@ module tb_core;
       exp_spk[c].delete();
     end
     exp_ro.delete();
-    foreach (m1[n]) m1[n] = 0;
-    foreach (m2[n]) begin
-      m2[n] = 0;
-      carry[n] = 0;
-    end
-    foreach (mro[n]) mro[n] = 0;
+    clear_model_state();
 
     paused    <= 1'b1;
     rst_n     <= 1'b1;
@@ -1672,12 +1675,7 @@ module tb_core;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    foreach (m1[n]) m1[n] = 0;
-    foreach (m2[n]) begin
-      m2[n] = 0;
-      carry[n] = 0;
-    end
-    foreach (mro[n]) mro[n] = 0;
+    clear_model_state();
     foreach (pq_tb[i]) pq_tb[i] = '0;
 
     // Reset and init
@@ -1700,12 +1698,7 @@ module tb_core;
       end
       check(same, $sformatf("weight read-back of core %0d", c));
     end
-    for (int n = 0; n < L1Neurons; n++)
-    load_neuron(0, n, $urandom_range(3000, 200), $urandom_range(255, 0));
-    for (int n = 0; n < L2Neurons; n++)
-    load_neuron(1, n, $urandom_range(3000, 200), $urandom_range(255, 0));
-    for (int n = 0; n < Classes; n++)
-    load_neuron(2, n, $urandom_range(3000, 200), $urandom_range(255, 0));
+    load_neurons(200, 3000);
     begin
       bit same;
       same = 1'b1;
