@@ -219,18 +219,22 @@ module cb_out_tb
   // ==========================================================================
   // REFERENCE MODEL
   // ==========================================================================
-  function automatic void model_reset();
+  function automatic void clear_window();
     foreach (m_count[i]) m_count[i] = 0;
-    m_decided     = 0;
+    m_decided    = 0;
+    m_shed       = 0;
+    m_masked     = 0;
+    m_degraded   = 0;
+    m_poisoned   = 0;
+    m_win_issued = 0;
+    m_win_late   = 0;
+  endfunction
+
+  function automatic void model_reset();
+    clear_window();
     m_result      = 0;
     m_step        = 0;
-    m_shed        = 0;
-    m_masked      = 0;
-    m_degraded    = 0;
-    m_poisoned    = 0;
     m_err_pending = 0;
-    m_win_issued  = 0;
-    m_win_late    = 0;
     m_pending.delete();
     m_last_issue = -1000000;
     m_fifo.delete();
@@ -358,14 +362,7 @@ module cb_out_tb
       full.pq_idx = s.pq_idx;
       exp_push[e+3] = full;
       m_records[s.win_seq] = full.bits;
-      foreach (m_count[i]) m_count[i] = 0;
-      m_decided = 0;
-      m_shed = 0;
-      m_masked = 0;
-      m_degraded = 0;
-      m_poisoned = 0;
-      m_win_issued = 0;
-      m_win_late = 0;
+      clear_window();
     end else begin
       foreach (m_count[i]) m_count[i] = counts[i];
       if (decide) begin
