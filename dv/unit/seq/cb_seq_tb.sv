@@ -491,6 +491,12 @@ module cb_seq_tb
   // ==========================================================================
   // RUN AND COMPARE
   // ==========================================================================
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
   task automatic run_and_check(string name);
     int unsigned errors = 0;
     int unsigned limit;
@@ -501,9 +507,7 @@ module cb_seq_tb
     if (exp_done.size() != 0) limit = exp_done[exp_done.size()-1].cycle;
     limit += 200;
 
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
+    pulse_reset();
     got_ev.delete();
     got_fire.delete();
     got_done.delete();
@@ -725,17 +729,21 @@ module cb_seq_tb
     run_and_check($sformatf("random traffic, %0d steps", count));
   endtask
 
-  // The reset at the start of the second run lands in the first phase of a dense step
-  task automatic test_reset_mid_step();
+  // A dense step left running for the given cycles, until the reset of the next run
+  task automatic start_dense_step(int unsigned cycles);
     int unsigned per_lane[NumLanes];
     new_test();
     spread(NumInputs, per_lane);
     steps.push_back(make_step(0, per_lane, NumL1, NumL2, 0, 1'b0, 256));
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    repeat (NumInputs / 2 + 5) @(posedge clk);
+    pulse_reset();
+    repeat (cycles) @(posedge clk);
     #1;
+  endtask
+
+  // The reset at the start of the second run lands in the first phase of a dense step
+  task automatic test_reset_mid_step();
+    int unsigned per_lane[NumLanes];
+    start_dense_step(NumInputs / 2 + 5);
 
     new_test();
     for (int i = 0; i < 4; i++) begin
@@ -822,14 +830,7 @@ module cb_seq_tb
   // Reset while the first pool reads of a step are in the macro or landing
   task automatic test_reset_after_pop(int unsigned delay);
     int unsigned per_lane[NumLanes];
-    new_test();
-    spread(NumInputs, per_lane);
-    steps.push_back(make_step(0, per_lane, NumL1, NumL2, 0, 1'b0, 256));
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    repeat (delay) @(posedge clk);
-    #1;
+    start_dense_step(delay);
 
     new_test();
     for (int i = 0; i < 3; i++) begin
