@@ -731,14 +731,8 @@ def test_pool_within_capacity(tmp_path):
 
 
 def test_record_fifo_full_with_pop_same_cycle():
-    stim = StimWriter()
-    period, delay = PERIOD, 400
-    t0 = configure(stim, frame=(1, period, 0, delay))
-    stim.tready(0, 0)
-    for k in range(10):
-        stim.window_start(t0 + k * period, k)
-    ninth_push = t0 + 8 * period + period + delay + 21
-    stim.tready(ninth_push, 1)
+    stim, t0, push = stalled_stream_stimulus(10)
+    stim.tready(push[8], 1)
     _, result = run(stim, t0 + 20000)
     counters = result["counters"]
     assert counters["RECORDS"] == 9 and counters["RECORDS_DROPPED"] == 1
@@ -1297,14 +1291,21 @@ def test_accepted_three_cycles_late():
     assert counter_at(reads, "ACCEPTED", hit + 3) == (1, 1)
 
 
-def test_record_counters_two_cycles_late():
+def stalled_stream_stimulus(windows):
+    """One-step windows a shortest period apart with tready low, and the record push cycle of
+    each window."""
     stim = StimWriter()
     period, delay = PERIOD, 400
     t0 = configure(stim, frame=(1, period, 0, delay))
     stim.tready(0, 0)
-    for k in range(9):
+    for k in range(windows):
         stim.window_start(t0 + k * period, k)
-    push = [t0 + k * period + period + delay + 21 for k in range(9)]
+    push = [t0 + k * period + period + delay + 21 for k in range(windows)]
+    return stim, t0, push
+
+
+def test_record_counters_two_cycles_late():
+    stim, t0, push = stalled_stream_stimulus(9)
     read_counter(stim, "RECORDS", [push[0] + 1, push[0] + 2, push[7] + 1, push[7] + 2])
     read_counter(stim, "RECORDS_DROPPED", [push[8] + 1, push[8] + 2])
     _, result = run(stim, t0 + 20000)
@@ -1404,13 +1405,7 @@ def test_irq_overrun_after_end():
 
 
 def test_irq_record_and_drop_after_push():
-    stim = StimWriter()
-    period, delay = PERIOD, 400
-    t0 = configure(stim, frame=(1, period, 0, delay))
-    stim.tready(0, 0)
-    for k in range(9):
-        stim.window_start(t0 + k * period, k)
-    push = [t0 + k * period + period + delay + 21 for k in range(9)]
+    stim, t0, push = stalled_stream_stimulus(9)
     read_irq(stim, [push[0] + 1, push[0] + 2, push[8] + 1, push[8] + 2])
     _, result = run(stim, t0 + 20000)
     reads = read_expectations(result["lines"])
@@ -1445,12 +1440,7 @@ def test_irq_weight_errors_after_bus_cycle():
 
 
 def test_irq_late_trigger_after_issue():
-    stim = StimWriter()
-    cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
-        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 10)])
-    stim.window_start(cycle, 0)
-    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim, cycle = trigger_chain_stimulus(4, 10)
     issue = cycle + PERIOD + 400 + 21 + 3
     read_irq(stim, [issue + 1, issue + 2])
     _, result = run(stim, cycle + 5000)
@@ -1460,12 +1450,7 @@ def test_irq_late_trigger_after_issue():
 
 
 def test_trigger_counters_two_cycles_after_issue():
-    stim = StimWriter()
-    cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
-        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 10)])
-    stim.window_start(cycle, 0)
-    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim, cycle = trigger_chain_stimulus(4, 10)
     issue = cycle + PERIOD + 400 + 21 + 3
     read_counter(stim, "TRIGGERS", [issue + 1, issue + 2])
     read_counter(stim, "TRIG_LATE", [issue + 1, issue + 2])
@@ -1481,12 +1466,7 @@ def test_trigger_counters_two_cycles_after_issue():
 def test_late_trigger_counted_at_issue_not_arrival():
     """The second window's trigger is late on arrival but queues behind the first one's long
     TRIG_LATENCY, so TRIG_LATE follows its issue, like interrupt status TRIG_LATE."""
-    stim = StimWriter()
-    cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(1, PERIOD, 10, 400), cycle=cycle, extra=[
-        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, 1000)])
-    stim.window_start(cycle, 0)
-    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim, cycle = trigger_chain_stimulus(1, 1000)
     stim.writes(cycle + 4, [(ADDR_TRIG_LATENCY, 10), (ADDR_COMMIT, 1)])
     second = cycle + PERIOD + 4
     stim.window_start(second, 1)
@@ -1541,6 +1521,14 @@ def membrane_flip_stimulus(flips):
 FLIP_POISONED = {"F": [1, 0], "lost": [0, 0], "N": [0, 1]}
 
 
+def check_flip_outcome(engine, result, start, offset, core, outcome):
+    poisoned = FLIP_POISONED[outcome]
+    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
+    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
+    assert engine.membrane_lost == ([(start + offset, core, 1)] if outcome == "lost" else [])
+    return poisoned
+
+
 @pytest.mark.parametrize("offset,outcome", [
     (-1, "F"),  # before the start
     (0, "F"),  # in the start cycle
@@ -1558,10 +1546,7 @@ def test_membrane_flip_in_layer1_core(offset, outcome):
     engine, result = run(stim, t0 + 3000, small=False)
     steps = result["steps"]
     assert steps[1][3:5] == [start, 21] and steps[2][3:5] == [start + PERIOD, 18]
-    poisoned = FLIP_POISONED[outcome]
-    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
-    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
-    assert engine.membrane_lost == ([(start + offset, 7, 1)] if outcome == "lost" else [])
+    poisoned = check_flip_outcome(engine, result, start, offset, 7, outcome)
     set_cycle = compares[poisoned.index(1)] + 3 if any(poisoned) else None
     reads = read_expectations(result["lines"])
     for compare in compares:
@@ -1586,10 +1571,7 @@ def test_membrane_flip_in_two_layer_core(small, core, offset, outcome):
     stim, t0, start = membrane_flip_stimulus([(offset, core, 0, 0)])
     engine, result = run(stim, t0 + 3000, small=small)
     assert result["steps"][1][3:5] == [start, 21]
-    poisoned = FLIP_POISONED[outcome]
-    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
-    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
-    assert engine.membrane_lost == ([(start + offset, core, 1)] if outcome == "lost" else [])
+    check_flip_outcome(engine, result, start, offset, core, outcome)
     assert not engine.membrane_undecided
 
 
@@ -1616,10 +1598,7 @@ def test_membrane_flip_of_second_row(small, core, offset, outcome):
     read_irq(stim, [reader + 2, reader + 3])
     engine, result = run(stim, t0 + 3000, small=small)
     assert result["steps"][1][3:5] == [start, 21]
-    poisoned = FLIP_POISONED[outcome]
-    assert [record_field(record, 61, 1) for record in result["records"]] == poisoned
-    assert result["counters"].get("PARITY_ERRORS", 0) == sum(poisoned)
-    assert engine.membrane_lost == ([(start + offset, core, 1)] if outcome == "lost" else [])
+    check_flip_outcome(engine, result, start, offset, core, outcome)
     assert not engine.membrane_undecided
     reads = read_expectations(result["lines"])
     assert irq_bit(reads, reader + 2, 1) == 0
@@ -1699,6 +1678,18 @@ def chain_weights(stim, cycle):
     return cycle
 
 
+def trigger_chain_stimulus(length, latency):
+    """The chained weights under first-to-threshold, and one full-scale hit on channel 3 in
+    window 0."""
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(length, PERIOD, 10, 400), cycle=cycle, extra=[
+        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, latency)])
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    return stim, cycle
+
+
 def test_double_and_single_bit_errors():
     stim, cycle = weight_error_stimulus()
     _, result = run(stim, cycle + 3000)
@@ -1711,12 +1702,7 @@ def test_double_and_single_bit_errors():
 
 @pytest.mark.parametrize("latency,late", [(10, True), (1000, False)])
 def test_first_to_threshold_early_trigger(latency, late):
-    stim = StimWriter()
-    cycle = chain_weights(stim, START)
-    cycle = configure(stim, frame=(4, PERIOD, 10, 400), cycle=cycle, extra=[
-        (ADDR_RO_CFG, 0xC0 | 1 << 13), (ADDR_CLASS_THR, 0x800), (ADDR_TRIG_LATENCY, latency)])
-    stim.window_start(cycle, 0)
-    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    stim, cycle = trigger_chain_stimulus(4, latency)
     _, result = run(stim, cycle + 5000)
     first = result["steps"][0]
     assert first[6:9] == [1, 1, 1] and first[4] == 21
