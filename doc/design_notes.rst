@@ -57,6 +57,11 @@ behavioral model otherwise. ``cb_ram_ff`` builds flip-flops with a combinational
      - small or wide and shallow
      - flip-flops
 
+A core keeps one membrane row per layer it hosts, and no core hosts more than two (layers 1 and
+2 in cores 0 to 3, layer 1 and the readout in core 4), so its membrane store holds at most
+544 bits (two rows of 16 lanes at 17 bits with parity). The architecture's 816 bits counted a
+third row that no core uses.
+
 We moved the pooling lanes' tables into macros. In flip-flops they were 22,765 flip-flops and
 2.0 mm² of standard cells per lane, most of it write enables and 64-way read multiplexers. With
 eight 64x22 and four 64x32 two-port macros a lane has 3,301 flip-flops, 0.32 mm² of standard cells
