@@ -162,6 +162,10 @@ TESTS = [
     ("shed_cut_equal_values", 195, 200000),
     ("review_start_edges", 241, 200000),
     ("review_entry_free_edges", 242, 200000),
+    ("stuck_clear_meets_new_stuck", 243, 200000),
+    ("mask_write_meets_seal", 244, 200000),
+    ("start_meets_tag_seal", 245, 200000),
+    ("reset_meets_last_pins", 246, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]
@@ -197,7 +201,9 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
                "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",
                "credit_chain_72_margin", "credit_lanes_288_margin",
-               "dense_port_fifo_at_seal"]
+               "dense_port_fifo_at_seal",
+               "stuck_clear_meets_new_stuck", "mask_write_meets_seal", "start_meets_tag_seal",
+               "reset_meets_last_pins"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -765,6 +765,10 @@ package cb_tb_tests_pkg;
         "regmap_commit_strobe": test_regmap_commit_strobe();
         "review_start_edges": test_review_start_edges();
         "review_entry_free_edges": test_review_entry_free_edges();
+        "stuck_clear_meets_new_stuck": test_stuck_clear_meets_new_stuck();
+        "mask_write_meets_seal": test_mask_write_meets_seal();
+        "start_meets_tag_seal": test_start_meets_tag_seal();
+        "reset_meets_last_pins": test_reset_meets_last_pins();
         default: run_review_test();
       endcase
     endtask
@@ -3899,6 +3903,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_review.svh"
     `include "cb_tb_review_start.svh"
     `include "cb_tb_regmap.svh"
+    `include "cb_tb_meet.svh"
   endclass
 
 endpackage
