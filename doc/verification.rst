@@ -386,8 +386,9 @@ skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
 step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
 scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
 commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, regmap_walk,
-regmap_commit_strobe, random_traffic, random_traffic_reset, random_config, gsn_wrap and
-hold_small_drop. The last two run at the small size only.
+regmap_commit_strobe, random_traffic, random_traffic_reset, random_config,
+stuck_clear_meets_new_stuck, mask_write_meets_seal, start_meets_tag_seal, reset_meets_last_pins,
+gsn_wrap and hold_small_drop. The last two run at the small size only.
 ``dv/run_top.py --small`` runs the small set alone.
 
 .. list-table::
@@ -561,6 +562,50 @@ hold_small_drop. The last two run at the small size only.
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
+   * - stuck_clear_meets_new_stuck
+     - a stuck clear applied by the update in which the run reaches STUCK_STEPS. With
+       STUCK_STEPS 3 and ``P = 200``, every probe channel has a hit of one amplitude in each step
+       of a six-step window, so its run reaches 3 in the update of step 2. Window X clears one
+       channel in the timer seal of step 1 and one in the cycle before the seal of step 2, and
+       window Z clears its channel with the hit that seals step 1. The clear wins in each case.
+       STUCK_EVENTS, IRQ_STATUS and STUCK_STATUS read after the release of step 2 must show no
+       event, no STUCK and no stuck channel, and ``irq`` must stay low until the restarted runs
+       reach 3 in the update of step 5. There it must rise no earlier than four cycles after the
+       seal and no later than four after the release. In window Y one channel is not cleared and
+       one is cleared in the seal cycle of step 2, so both are stuck at step 2, with two events
+       and ``irq`` within the same bounds, and the update of step 3 releases the second. The
+       records must show 0, 4 and 0 masked hits. Full and small size
+   * - mask_write_meets_seal
+     - MASK_CFG and RELEASE_STEPS written at a seal. Eight windows of seven steps at ``P = 96``
+       each hit one channel of port 0. MASK_ON is moved between 3 and 100 in the timer seal of
+       step 2 or in the cycle before it, and in the cycle of the hit that seals step 2 or in the
+       cycle before it. A write in the seal cycle must apply from the update of step 3, so the
+       windows must show 3, 0, 2, 3, 3 and 0 masked hits in their records and in MASKED. With
+       MASK_OFF 10, RELEASE_STEPS goes from 100 to 1 in the cycle before the timer seal of step 3
+       or in it, for a channel masked at step 2 that has no hit in step 3 and one in each of
+       steps 4 to 6. The windows must show 1 and 2 masked hits. MASK_STATUS of the channel is
+       read after each window. Full and small size
+   * - start_meets_tag_seal
+     - a start with the tag of a live window in that window's seal cycle. Pins in ``Tseal - 2``
+       and ``Tseal - 1`` carry the tag of the window whose last step is sealed in ``Tseal``, so
+       the start decided in ``Tseal - 1`` must be refused, with WIN_REFUSED clear in an
+       IRQ_STATUS read in ``Tseal`` and set in one three cycles later, and the one decided in
+       ``Tseal`` must open a window. A hit of the old
+       window's last step in ``Tseal - 1`` must be binned, one stamped 0 in ``Tseal`` must be
+       rejected against the old window and one in ``Tseal + 1`` must be binned for the new one.
+       The first case is a two-step window at the reset front end. In the second, a one-step
+       window at HIT_LATENCY 96 follows one at 1023, both at RELEASE_DELAY 1311, so its seal is
+       that of the window before, 831 cycles after its own. WIN_OPENED must read 5, WIN_REFUSED
+       2, BINNED 4 and REJ_TIMESTAMP 2. Full and small size
+   * - reset_meets_last_pins
+     - pins and outputs lost at a reset. A two-step window at TRIG_LATENCY 600 pushes its
+       record while TREADY is low, and a one-cycle reset falls 550 cycles after the window's
+       end, before its trigger is due. ``window_start`` and ``eos`` are sampled in the cycle
+       before the reset. Reads during init must show WIN_REFUSED, WIN_OPENED and IRQ_STATUS at
+       0 and no window open, and TVALID must stay low. The first window after init takes the tag
+       of the lost start and must be accepted as window 0, and its record and trigger must be
+       the only ones after the reset. The loss of the ``eos`` cannot be seen at the pins, because
+       no window can be open in the first cycles after a reset. Full and small size
    * - stuck_clear_queue_limit
      - the four-update limit of the stuck clears. With ``P = 72`` and HIT_LATENCY 1023, port 0
        has a hit on every channel in step 0 and none until cycle 1072 of the window. Hits of
