@@ -102,9 +102,9 @@
     // steps by hits and clears in the cycle of the hit that seals step 1. P = 200 puts the
     // release of step 2 before the seal of step 5, where the restarted runs reach 3.
     task test_stuck_clear_meets_new_stuck();
-      int last_port = (num_ports - 1) * ch_per_port;
+      int last_port_base = (num_ports - 1) * ch_per_port;
       int x_first = 1;
-      int x_second = last_port + 1;
+      int x_second = last_port_base + 1;
       int y_kept = 2;
       int y_late = 3;
       int z_channel = 4;
