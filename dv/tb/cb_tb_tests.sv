@@ -767,6 +767,10 @@ package cb_tb_tests_pkg;
         "review_entry_free_edges": test_review_entry_free_edges();
         "review_param_queue_lag": test_review_param_queue_lag();
         "review_sustained_burst": test_review_sustained_burst();
+        "stuck_clear_meets_new_stuck": test_stuck_clear_meets_new_stuck();
+        "mask_write_meets_seal": test_mask_write_meets_seal();
+        "start_meets_tag_seal": test_start_meets_tag_seal();
+        "reset_meets_last_pins": test_reset_meets_last_pins();
         default: run_review_test();
       endcase
     endtask
@@ -3902,6 +3906,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_review_start.svh"
     `include "cb_tb_review_audit.svh"
     `include "cb_tb_regmap.svh"
+    `include "cb_tb_meet.svh"
   endclass
 
 endpackage
