@@ -114,13 +114,16 @@ pnr-report:
 
 # CROSSING PATHS AFTER LAYOUT
 # LAYOUTS lists finished layouts as <partition>=<flow work directory>, and PORT_DELAYS_<partition>
-# adds port delays to one of them. Every partition is timed in its own OpenSTA run, one at a time.
+# adds port delays to one of them. The connections come from the RTL, and every partition is
+# timed in its own OpenSTA run, one at a time.
 LAYOUTS ?=
 CROSSING_OUT ?= $(BUILD)/crossing
 
 .PHONY: crossing
 crossing:
 	@rm -rf $(CROSSING_OUT) && mkdir -p $(CROSSING_OUT)
+	python3 syn/crossing.py connections --dir $(CROSSING_OUT)/elab \
+	  --connections $(CROSSING_OUT)/connections.txt
 	@for entry in $(LAYOUTS); do \
 	  key=$${entry%%=*}; dir=$${entry#*=}; out=$(CROSSING_OUT)/$$key; \
 	  spefs=($$dir/results/ihp-sg13g2/*/base/6_final.spef); \
@@ -131,15 +134,16 @@ crossing:
 	    echo "missing {no single 6_final.spef with its 6_final.v under $$dir/results}" > $$out.txt; \
 	  else \
 	    echo "timing $$key from $$dir"; delays=PORT_DELAYS_$$key; \
-	    PARTITION=$$key PORT_TIMES=$$out.txt PORT_DELAYS="$${!delays}" SDC=syn/constraint.sdc \
-	      SPEF=$${spefs[0]} NETLIST=$${spefs[0]%.spef}.v \
+	    PARTITION=$$key PORT_TIMES=$$out.txt CONNECTIONS=$(CROSSING_OUT)/connections.txt \
+	      PORT_DELAYS="$${!delays}" SDC=syn/constraint.sdc SPEF=$${spefs[0]} \
+	      NETLIST=$${spefs[0]%.spef}.v \
 	      STA_TOP=$$(awk '$$2 == "DESIGN_NAME" {print $$4}' syn/config_$$key.mk) \
 	      sta -no_init -exit syn/port_paths.tcl > $$out.log 2>&1 || echo "timing of $$key failed"; \
 	  fi; \
 	done
-	set -o pipefail; CROSSING_DIR=$(CROSSING_OUT) \
-	  CROSSING_GIVEN="$(foreach e,$(LAYOUTS),$(firstword $(subst =, ,$(e))))" \
-	  sta -no_init -exit syn/port_paths.tcl 2>&1 | tee $(CROSSING_OUT)/crossing.txt
+	set -o pipefail; python3 syn/crossing.py report --connections $(CROSSING_OUT)/connections.txt \
+	  --dir $(CROSSING_OUT) --given "$(foreach e,$(LAYOUTS),$(firstword $(subst =, ,$(e))))" \
+	  | tee $(CROSSING_OUT)/crossing.txt
 
 area:
 	python3 syn/flow_report.py area $(SYNTH_WORK)/reports/ihp-sg13g2/cb_snn/base/synth_stat.txt
