@@ -264,12 +264,12 @@ The pop path runs through three partitions. The binner has 40% of the period, le
 uncertainty, to bring the descriptor head out, the sequencer keeps its 20% for the pop select,
 and the lane has 40% from its port to the pool macro's address and enable pins.
 
-``syn/port_paths.tcl`` lists every input-to-output pair of a synthesized partition and the worst
-slack between each port and the flip-flops and macros. The slacks below come from the flow's
-synthesis netlists, at the slow corner for setup and the fast corner for hold, without wires, so
-they only indicate what a layout will see. The binner's figures after the change come from the
-netlist with the window timer's new tag lookup (see below). Hold does not depend on the crossing
-times, because the minimum delays are unchanged.
+An earlier version of ``syn/port_paths.tcl`` listed every input-to-output pair of a synthesized
+partition and the worst slack between each port and the flip-flops and macros. The slacks below
+come from the flow's synthesis netlists, at the slow corner for setup and the fast corner for
+hold, without wires, so they only indicate what a layout will see. The binner's figures after the
+change come from the netlist with the window timer's new tag lookup (see below). Hold does not
+depend on the crossing times, because the minimum delays are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -361,59 +361,135 @@ crossing time.
 Crossing paths after layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each layout is timed against the crossing times of its own ports only, and the ingest, sequencer
-and registers keep the 40% budgets. ``make crossing`` times the finished layouts against each other
-at the ports of the crossing table above. Every partition named in ``LAYOUTS`` is timed in its own
-OpenSTA run from its final netlist (``6_final.v``) and extracted parasitics (``6_final.spef``),
-with this revision's ``syn/constraint.sdc`` and propagated clocks. Setup is taken at the slow
-corner and hold at the fast corner. The flow extracts one parasitic corner, and we read it for
-both, as the flow does.
+Each layout is timed against its own port budgets only, and the two sides of a boundary assume
+different things. An output may change from 0.7 ns after the edge and arrive as late as 6.94 ns,
+while an input assumes 1.2 ns and 5.06 ns. ``make crossing`` therefore joins the finished layouts
+at every connection between two partitions, not only at the ports of the crossing table above.
 
 .. code-block:: sh
 
    make crossing LAYOUTS="lane=<flow work directory> binner=<flow work directory> ..."
 
 The partition keys are those of ``syn/units.txt``, and the results are written to
-``$(BUILD)/crossing``. ``syn/sta_load.tcl`` loads synthesized and laid-out netlists alike. It
-reads the SPEF and propagates the clocks when ``SPEF`` is set. ``PORT_DELAYS`` adds maximum port
-delays as pairs of port and crossing fraction, set like the SDC's crossing times, so a layout can
-also be timed against the crossing time that the other side of a port is held to
-(``PORT_DELAYS_<key>`` in ``make crossing``). The final netlist leaves out the antenna diodes,
-which the SPEF still names, and the warnings about them are suppressed.
+``$(BUILD)/crossing``. The check has three steps: ``syn/crossing.py connections`` derives the
+connection list from the RTL, ``syn/port_paths.tcl`` takes the port figures of each layout in
+its own OpenSTA run, and ``syn/crossing.py report`` joins them.
 
-For every port of a crossing pair ``syn/port_paths.tcl`` writes the worst bit of two figures:
+The connection list is derived on every run, so a change of the top level or a wrapper cannot
+drop a connection unseen. Yosys reads the top level and the eight wrappers with ``read_slang``
+and keeps the hierarchy. The partition units of the top level are blackboxed after elaboration,
+because ``read_slang`` cannot blackbox a module with interface ports, and the wiring between them
+(``cb_snn``, ``cb_hit_port``, ``cb_time_binner``) is flattened. Every net of the top level then
+runs from one unit port to others. In each wrapper a unit port is matched to the flat port that
+shares its bits, so ``cfg.pq`` of the registers becomes ``cfg_pq``. A unit output that only
+repeats another output takes that one's flat port, which is how the binner's ``stat.backlog``
+(assigned from ``desc.backlog``) reaches ``desc_backlog``. Arrays are laid out at index 0 and
+stand for every index, so there is one record per driver partition and port and receiver
+partition and port.
 
-- At a driver's output, the latest arrival at the slow corner and the earliest at the fast
-  corner.
-- At a receiver's input, the latest and earliest arrival that still meet every setup and hold
-  check behind the port. The arrival is taken at the SDC's external delay, ahead of the
-  ``sg13g2_buf_2`` driving cell.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 62 24
+
+   * - Record
+     - Meaning
+     - In the report
+   * - ``connection``
+     - A flat output of one partition drives a flat input of another.
+     - timed
+   * - ``pin``
+     - A flat port is wired to a pin of the block (hit ports, APB, AXI4-Stream, trigger,
+       window control, ``clk``, ``rst_n``).
+     - counted only, each layout meets the SDC there
+   * - ``unused``
+     - The receiving wrapper ties the unit port off, and nothing inside the unit reads it.
+     - counted only
+   * - ``unmatched``
+     - A flat input is driven by a unit port that no wrapper brings out.
+     - not timed, the check fails
+
+The derivation stops with an error when a flat port is on no connection and no pin (a port that
+is tied or unloaded at the top level included), when a flat port reaches no unit port, when a
+wrapper ties off a unit input that the unit reads, when the top level holds logic between the
+units, or when a net of the top level has two drivers. It also reads the crossing list of
+``syn/constraint.sdc``. Every port in that list must be on a connection, in the direction given,
+and the two ends of a connection must have the same crossing time where both are listed.
+
+On this revision the list has 126 connections, 38 pins, 20 unused and 3 unmatched records, the
+same at both sizes, and the 27 crossing ports of the SDC lie on the 19 connections of the crossing
+table. The unmatched records are the readout row (``ro_valid``, ``ro_v``, ``ro_spike``) that
+core slice 4 drives into the readout. The core partition is laid out as slice 0, whose wrapper
+brings no readout port out, so no layout carries that driver and ``make crossing`` cannot pass
+while this is so. The unused records are configuration and timer members that wrappers tie off,
+for example ``cfg.glob`` in the binner and the timer's GSN fields in the trigger unit.
+
+Every partition named in ``LAYOUTS`` is timed from its final netlist (``6_final.v``) and
+extracted parasitics (``6_final.spef``), with this revision's ``syn/constraint.sdc`` and
+propagated clocks. The flow extracts one parasitic corner, and we read it for both corners, as the
+flow does. ``syn/sta_load.tcl`` loads synthesized and laid-out netlists alike and propagates the
+clocks when ``SPEF`` is set. ``PORT_DELAYS`` adds maximum port delays as pairs of port and
+crossing fraction, set like the SDC's crossing times, so a layout can also be timed against the
+crossing time that the other side of a port is held to (``PORT_DELAYS_<key>`` in
+``make crossing``). The final netlist leaves out the antenna diodes, which the SPEF still names,
+and the warnings about them are suppressed.
+
+For every connected bus ``syn/port_paths.tcl`` writes the worst bit of these figures, at the slow
+and at the fast corner:
+
+- At an output, the latest and earliest arrival from flip-flops, macros and the inputs that are
+  not on a connection.
+- At an input, the latest and earliest arrival that still meet every setup and hold check behind
+  the port, at flip-flops, macros and the outputs that are not on a connection. The arrival is
+  taken at the SDC's external delay, ahead of the ``sg13g2_buf_2`` driving cell.
+- From every connected input to every connected output, the longest and shortest delay through
+  the partition.
 
 Times count from the clock edge at the partition's clock port and include the partition's own
 clock tree. We assume that the block's tree brings the edge to every partition's clock port at
-the same time, so any skew between two partitions adds directly to their margins. The receiver's
-required time is the period minus its latest arrival. A pair fits when the driver's arrival and
-the receiver's required time add up to no more than the period, and when the driver's earliest
-arrival is no earlier than the earliest the receiver allows. The uncertainty (0.2 ns for setup,
-0.1 ns for hold) is counted once, on the receiver's side. Each side of a bus takes its own worst
-bit, which may not be the same bit, so the sum is an upper bound. The delay of the driving cell
-is counted on top of the driver's output stage into its 0.01 pF load and stands in for the wire
-between the partitions, which neither SPEF contains.
+the same time, so any skew between two partitions adds directly to their margins. The setup
+slack of a connection is the receiver's latest allowed arrival less the driver's latest arrival,
+and the hold slack is the driver's earliest arrival less the receiver's earliest allowed arrival,
+both at each corner. The uncertainty (0.2 ns for setup, 0.1 ns for hold) is counted once, on the
+receiver's side. Each side of a bus takes its own worst bit, which may not be the same bit, so
+the slack is a lower bound. The delay of the driving cell is counted on top of the driver's output
+stage into its 0.01 pF load and stands in for the wire between the partitions, which neither SPEF
+contains.
 
-Some crossing ports reach another crossing port of the same partition in the same cycle, for
-example ``in_data`` to ``in_ready`` in the lane and ``lane_ready`` to ``lane_valid`` in the
-binner. A port's own figure covers only its paths to or from flip-flops, macros and ports outside
-the crossing table. A path through the partition to another crossing port is followed into the
-partner partition with its longest and shortest delay, instead of stopping at the SDC's crossing
-time. The handshake from the binner's ``lane_data`` through the lane's ``in_ready`` and the
-binner's ``lane_valid`` to the lane's flip-flops is therefore checked as one path. The report
-marks figures that came through such a path with ``*``.
+A path that runs through a partition from one connection to another in the same cycle is followed
+into the next partition with its longest and shortest delay, instead of stopping at the SDC's
+port delay. The handshake from the binner's ``lane_data`` through the lane's ``in_ready`` and the
+binner's ``lane_valid`` to the lane's flip-flops is therefore checked as one path, and so is the
+descriptor head through the sequencer to the pool read of the lanes. The report marks slacks that
+came through such a path with ``*`` and stops with an error on a loop through several partitions.
+Where such a path goes back through an input that several partitions drive (``tbl_ack`` of the
+registers), the latest and earliest of their arrivals are taken.
 
-The check runs on any subset of the partitions. A partition that is not given, has no single
-``6_final.spef`` with its ``6_final.v`` under ``results/``, or whose run fails is listed as
-missing. Every pair that depends on it, also through another partition, is then not timed, and
-``make crossing`` fails. It passes only when every pair fits or has no timing path at all (an
-unloaded input or a constant output).
+The report lists every connection with its crossing time from the SDC and its four slacks, and
+then every partition pair with its number of connections and its worst setup and hold slack and
+the bus that gives them. ``make crossing`` fails with ``crossing check FAILED`` on a negative
+slack, on a partition of the connection list that was not given, has no single ``6_final.spef``
+with its ``6_final.v`` under ``results/`` or whose run failed, on an unmatched record, and on a
+line of the connection list or of a figure file that it cannot read. A connection with no path
+on one side at either corner (an input that nothing reads, such as ``ws_refuse`` in the
+registers) is listed and counted as having no timing path. The check passes only when every other
+connection fits.
+
+No layout of this revision has been timed with this check, because none has finished on the machine
+yet. We ran the derivation at both sizes, and on copies of the RTL and the SDC with a top-level
+assignment removed, a wrapper assignment removed, a gate at the top level, a crossing time changed
+on one side, a crossing time on a pin and a tied-off input read by its unit. It stopped with an
+error on each. We ran ``syn/port_paths.tcl`` on two hand-written netlists of IHP cells with
+``syn/constraint.sdc``, one with a small SPEF, and checked several of its figures by hand.
+We ran ``make crossing`` on generated netlists with the real port lists of the registers, the
+binner front end, lane 0 and the sequencer (up to 25,000 cells and 3,479 port bits, 35 s for the
+registers). The report fails, as it should, on hand-made figure files with a negative slack, a
+partition not given, a missing or incomplete figure file, a line it cannot read, a driver that no
+layout carries, two periods and a loop through two partitions, and it passes when every connection
+fits.
+
+The figures below were taken with the earlier version of the check, which timed only the 19 pairs
+of the crossing table, setup at the slow corner and hold at the fast corner, and left only the
+crossing ports out of a port's own figure.
 
 The worst slacks of our runs equal those of the flow's final report (``6_corner_slack.rpt``) for
 both layouts that had finished, readout and output (setup +0.615 ns slow, hold +0.000 ns fast) and

@@ -90,7 +90,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make area` | standard cells, flip-flops and macros per unit from the synthesis statistic |
 | `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
 | `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or a report it cannot read |
-| `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times the ports on a path that crosses partitions from the finished layouts given, pair by pair. It fails while a partition with such a port has no finished layout |
+| `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
 `.ci/run` took 17 minutes on a clean clone of 45b54fc with an empty HOME on an 8-core machine
