@@ -304,7 +304,7 @@ def report(records, directory, given):
     pairs = defaultdict(lambda: {"count": 0, "setup": None, "hold": None})
     print("\nconnections, slack in ns, * through another connection, ? not timed:")
     print(f"  {'driver':<28} {'receiver':<28} {'SDC':>5} " + " ".join(
-        f"{check + ' ' + scene:>11}" for check in ("setup", "hold") for scene in SCENES))
+        f"{check + ' ' + scene:>11}" for check in ("setup", "hold") for scene in SCENES) + "  result")
     for r in (r for r in records if r[0] in ("connection", "unmatched")):
         timing.missing = set()
         texts, slacks = [], []
