@@ -303,8 +303,9 @@ def report(records, directory, given):
     counts = defaultdict(int)
     pairs = defaultdict(lambda: {"count": 0, "setup": None, "hold": None})
     print("\nconnections, slack in ns, * through another connection, ? not timed:")
-    print(f"  {'driver':<28} {'receiver':<28} {'SDC':>5} " + " ".join(
-        f"{check + ' ' + scene:>11}" for check in ("setup", "hold") for scene in SCENES) + "  result")
+    columns = [f"{check} {scene}" for check in ("setup", "hold") for scene in SCENES]
+    print(f"  {'driver':<28} {'receiver':<28} {'SDC':>5} "
+          + " ".join(f"{column:>11}" for column in columns) + "  result")
     for r in (r for r in records if r[0] in ("connection", "unmatched")):
         timing.missing = set()
         texts, slacks = [], []
