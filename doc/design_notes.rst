@@ -381,7 +381,7 @@ connection list from the RTL, ``syn/port_paths.tcl`` takes the port figures of e
 its own OpenSTA run, and ``syn/crossing.py report`` joins them.
 
 The connection list is derived on every run, so a change of the top level or a wrapper cannot
-drop a connection unseen. Yosys reads the top level and the eight wrappers with ``read_slang``
+drop a connection unseen. Yosys reads the top level and the wrappers with ``read_slang``
 and keeps the hierarchy. The partition units of the top level are blackboxed after elaboration,
 because ``read_slang`` cannot blackbox a module with interface ports, and the wiring between them
 (``cb_snn``, ``cb_hit_port``, ``cb_time_binner``) is flattened. Every net of the top level then
@@ -420,13 +420,14 @@ units, or when a net of the top level has two drivers. It also reads the crossin
 ``syn/constraint.sdc``. Every port in that list must be on a connection, in the direction given,
 and the two ends of a connection must have the same crossing time where both are listed.
 
-On this revision the list has 126 connections, 38 pins, 20 unused and 3 unmatched records, the
-same at both sizes, and the 27 crossing ports of the SDC lie on the 19 connections of the crossing
-table. The unmatched records are the readout row (``ro_valid``, ``ro_v``, ``ro_spike``) that
-core slice 4 drives into the readout. The core partition is laid out as slice 0, whose wrapper
-brings no readout port out, so no layout carries that driver and ``make crossing`` cannot pass
-while this is so. The unused records are configuration and timer members that wrappers tie off,
-for example ``cfg.glob`` in the binner and the timer's GSN fields in the trigger unit.
+The list has 157 connections, 40 pins, 21 unused and no unmatched records at full size, and
+the 27 crossing ports of the SDC lie on the 19 connections of the crossing table. Core slice 4
+drives the readout row (``ro_valid``, ``ro_v``, ``ro_spike``) into the readout, and its synapse
+store is shallower than core 0's, so it is a partition of its own (``rocore``) with a wrapper
+that brings the row out. ``syn/units.txt`` lists it ahead of the other cores, and an instance
+belongs to the first line that matches it. The unused records are configuration and timer
+members that wrappers tie off, for example ``cfg.glob`` in the binner and the timer's GSN fields
+in the trigger unit.
 
 Every partition named in ``LAYOUTS`` is timed from its final netlist (``6_final.v``) and
 extracted parasitics (``6_final.spef``), with this revision's ``syn/constraint.sdc`` and

@@ -129,9 +129,10 @@ def derive(partitions, wrapper_modules, top_modules):
     for cell_name, cell in top["cells"].items():
         keys = [(key, match.groups()) for key, pattern in patterns
                 for match in [pattern.match(cell_name)] if match]
-        if len(keys) != 1 or "blackbox" not in top_modules.get(cell["type"], {}).get(
+        # The first line of units.txt that matches takes the instance
+        if not keys or "blackbox" not in top_modules.get(cell["type"], {}).get(
                 "attributes", {}):
-            raise CrossingError(f"{cell_name} ({cell['type']}) of the top level is in no single "
+            raise CrossingError(f"{cell_name} ({cell['type']}) of the top level is in no "
                                 "partition")
         for port, bits in cell["connections"].items():
             name = unit_port(cell, port)

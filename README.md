@@ -88,7 +88,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros, hierarchy kept |
 | `make sta` | post-synthesis timing at the slow and fast corners |
 | `make area` | standard cells, flip-flops and macros per unit from the synthesis statistic |
-| `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
+| `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-rocore`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
 | `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or a report it cannot read |
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
@@ -155,7 +155,7 @@ rerun on the release RTL. Standard-cell area is the Liberty cell area before pla
 ### Layout
 
 The whole design has about a million cells, far more than one flow run handles, so `make pnr`
-lays it out in the eight partitions of `syn/units.txt`. Each partition has a flat-port wrapper
+lays it out in the nine partitions of `syn/units.txt`. Each partition has a flat-port wrapper
 and a `config_<key>.mk` in `syn/`, and all share `syn/common.mk` and `syn/constraint.sdc`. A
 port leaves 40% of the period outside its partition and carries the 0.9 ns tree latency of the
 block, except on a path that crosses a partition in one cycle, where it has a crossing time.
@@ -167,6 +167,7 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 | binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on 18ece7a |
 | pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not yet run on 18ece7a |
 | sequencer | - | - | - | - | - | - | - | `make pnr-seq`, not yet run on 18ece7a |
+| readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
 | core slice 0 | - | - | - | - | - | - | - | `make pnr-core`, in progress on 18ece7a |
 | readout and output | - | - | - | - | - | - | - | `make pnr-out`, not yet run on 18ece7a |
 | registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run on 18ece7a |
