@@ -377,19 +377,11 @@ Top-level tests
 
 The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares against the model.
 
-``make test`` runs them at full size and a small set at the small size (two ports of eight
-channels, two cores of four lanes), with coverage on as described under coverage below. The
-small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
-reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
-pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
-skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
-step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
-scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
-commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, regmap_walk,
-regmap_commit_strobe, random_traffic, random_traffic_reset, random_config,
-stuck_clear_meets_new_stuck, mask_write_meets_seal, start_meets_tag_seal, reset_meets_last_pins,
-gsn_wrap and hold_small_drop. The last two run at the small size only.
-``dv/run_top.py --small`` runs the small set alone.
+``make test`` runs them at full size and the tests of the ``SMALL_TESTS`` list of
+``dv/run_top.py`` at the small size (two ports of eight channels, two cores of four lanes), with
+coverage on as described under coverage below. The tests gsn_wrap and hold_small_drop run at the
+small size only. ``dv/run_top.py --small`` runs the small set alone, and
+``dv/run_top.py --both --list`` prints every test with its seed and size.
 
 .. list-table::
    :header-rows: 1
