@@ -551,6 +551,66 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        neither COMMIT_PENDING nor an entry, and the first start must be refused with no window
        open, PQ_USED 0 and WIN_REFUSED in IRQ_STATUS. After a COMMIT the next start must run,
        and WIN_REFUSED and WIN_OPENED must read 1 each with one record. Full and small size
+   * - start_pairs_and_eos
+     - starts in consecutive cycles and ``eos`` around a start, at LENGTH 3 and ``P = 96``. A pin in
+       the start cycle of the window before must be refused. A pin with the tag of a window that
+       LENGTH has closed before its seal, or whose start cycle meets a PAUSE clear, must be refused,
+       and a pin one cycle later must open a window. An ``eos`` sampled with the pin or in the start
+       cycle, or acting in the last cycle of step 0, must end the window after step 0, and one
+       sampled in that last cycle after step 1. An ``eos`` with a refused pin closes the open
+       window, and one sampled in the last cycle of a window is ignored. WIN_OPENED and WIN_REFUSED
+       are read after each group, and every record must show its window, its last step as decision
+       step and its eos flag. Full and small size
+   * - start_meets_writes
+     - APB writes that complete from one cycle before a pin to two after it. Every parameter entry
+       has a LENGTH of its own, so each record's last step names the entry its window ran on. A
+       COMMIT completing by the pin cycle must be taken by that start, and a later one must stay
+       pending for the next start. A shadow write with a commit pending must leave none pending and
+       read back, and the start runs on the newest entry when the write completes by the pin cycle
+       and on the committed set otherwise. A PAUSE clear completing by the pin cycle lets the start
+       through and a later one does not. PAUSE set in the pin cycle refuses the start, and set in
+       the start cycle it does not. Full and small size
+   * - start_meets_queue_free
+     - a start against a full parameter queue. RELEASE_DELAY 800 keeps entry A of a quiet one-step
+       window allocated while three windows take entries B, C and D. With the shadows changed and no
+       COMMIT, PQ_USED must read 4 and a start must share D. With a COMMIT pending, the start
+       decided in the cycle that pushes A's record must be refused and the one decided a cycle
+       later, when A is freed, must take the COMMIT, after which PQ_USED reads 4 and
+       COMMIT_PENDING 0. A's step must start in ``T_end + 800``, take 18 cycles and push its record in the planned
+       cycle. Full and small size
+   * - start_at_init_end
+     - starts decided in the last init cycle (127) and the first after it (128), with the shadows
+       committed during init. The tables keep their reset values, so every hit of these windows ends
+       MASKED, and each of the first two segments ends in a reset. Pins in consecutive cycles must
+       give a refused start in 127 and a window from 128. A start refused in 127 must leave the
+       commit pending, a shadow write completing in the next pin cycle must then make that start
+       refused with the parameter queue empty, and one completing in the start cycle must not change
+       the set of the window. A start in 128 is then followed by two shower windows with the tables
+       loaded. WIN_OPENED, WIN_REFUSED and the records are checked in every segment. Full and small
+       size
+   * - review_start_edges
+     - the edge cycles of a start and of ``eos``, at LENGTH 3 and ``P = 96``. The same hit word in
+       ``T0`` and ``T0 + 1`` on the first and the last port, with the new window's tag, must raise
+       ACCEPTED by 4, REJ_TIMESTAMP by 2, REJ_DUPLICATE by 0 and BINNED by 2, once with an unused
+       tag and once with the tag of a closed window. Start and ``eos`` pins in ``T_end - 1`` of a
+       window must give the new window its eos flag after step 0. An ``eos`` acting in the last
+       cycle of a window sets its flag and the next window, started in ``T_end``, runs its whole
+       length, while one acting in ``T_end`` with no start is dropped. STATUS read with its first
+       access in ``T0`` or ``T_end`` must show WINDOW_OPEN clear, and in ``T0 + 1`` or ``T_end - 1``
+       set. The records must show each window's last step and eos flag, and WIN_OPENED, WIN_REFUSED
+       and STEPS must match the windows. Full and small size
+   * - review_entry_free_edges
+     - the cycle in which a parameter entry is freed. Set X has ``P = 96`` and one step, set Y
+       ``P = 200`` and two. The probe set is Y with SHED_INPUTS 58, whose cost of 100 exceeds the period
+       of X, so its COMMIT is refused while an entry of X is allocated. Each round runs a quiet
+       window on a new X entry, whose record is pushed in ``p = T0 + 96 + RELEASE_DELAY + 21``, and
+       a window on Y from ``T1``, before ``p`` or 50 cycles after it. With ``T1`` before ``p``, a
+       COMMIT with its setup cycle in ``p`` must be refused and one in ``p + 1`` accepted, and
+       PQ_USED must read 1 in ``T1``, 2 in ``T1 + 1`` and ``p`` and 1 in ``p + 1``. With ``T1``
+       after ``p``, X stays allocated as the newest entry, PQ_USED must read 1 in ``p + 1``, ``T1``
+       and ``T1 + 1``, and a COMMIT with its setup cycle in ``T1 + 1`` after a shadow write in
+       ``T1`` must be accepted. Each X step must start in ``T_end + RELEASE_DELAY``, take 18 cycles
+       and transfer its record in ``p + 1``. Full and small size
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
@@ -609,6 +669,15 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        for its hit of step 15 and is stuck again from the update of step 17 instead of 16. The
        test fails unless the model reports the merge (a LIMIT line), and the model's
        expectation without the limit differs in steps 15 to 17. Full and small size
+   * - settings_queue_limit
+     - the four-update limit of the masking settings. With ``P = 72``, HIT_LATENCY 1023 and
+       RELEASE_DELAY 1500, port 0 hits every channel in step 0 and then nothing until cycle 1071 of
+       the window. Hits of steps 10 to 15 then arrive two cycles apart, so the first seals steps 0
+       to 9 at once and each later one seals one step, and MASK_CFG or RELEASE_STEPS is changed
+       between every two seals. Every sealing hit must be accepted in its planned cycle, and exactly
+       two changes must find four updates certainly held, counted by the testbench from the logged
+       hits and writes. MASK_STATUS and STUCK_STATUS are read in steps 16 to 24, and STUCK_EVENTS
+       and MASKED must be above zero. Full and small size
    * - gsn_wrap
      - 66,038 steps of 72 cycles in one window of 246 steps and 257 windows of 256, so the 16-bit
        GSN wraps at step 10 of window 256 and the window sequence number wraps with the same
