@@ -784,6 +784,48 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        that wait longer are rejected as late. Port 1 must hold ``hit_ready`` low for longer than
        one seal, and every run must stay within ``T_ready`` of its own ``k``. Full and small
        size
+   * - credit_dense_72, credit_dense_72_below, credit_dense_73, credit_dense_73_below,
+       credit_lanes_288, credit_lanes_288_below, credit_long_batch_72, credit_chain_72,
+       credit_chain_72_below, credit_chain_72_margin, credit_lanes_288_margin
+     - the release credit of ``HL_eff`` under dense steps. Windows at HIT_LATENCY 1023 alternate
+       with batches of steps that the timer seals together with the last step of the window before,
+       every window at its ``HL_eff`` minimum plus an offset, until at least 64 dense steps have
+       run. Every port sends ``P - 8`` hits per step, one per cycle, ports 1 and up from the start
+       of the step and port 0 up to its timer seal and none in a batch. The dense, chain and long
+       batch tests map channel ``i`` of every port to input ``i`` of one lane at ``P = 72`` (73 in
+       credit_dense_73*), and the lanes tests give every port its own lane at ``P = 288``. A batch
+       is one window of ``floor(1023 / P)`` steps, at most three at full size except in
+       credit_long_batch_72, and in the chain tests two one-step windows behind windows of 40 steps.
+       The offset is 0, -1 for ``_below``, and -10 and then -11 after a drain for ``_margin``.
+       Except in credit_long_batch_72, every dense step must start from the later of its release and
+       the end of the step before, later only when its queue bound reaches the release and then by
+       the cycle after that bound, and RELEASE_MISS must lie between the late steps and those that
+       may miss. Down to 10 cycles below the minimum no step may miss. At the minimum RELEASE_MISS
+       and POOL_STALL must be 0 and the model must check the whole run, and credit_long_batch_72
+       requires instead that the descriptor queue cannot fill and that no step is late without a
+       pool stall. Every unshed dense step must carry every input event, STEPS must count every
+       dense step after a drain, REJ_TIMESTAMP and WIN_REFUSED must be 0, and every run of
+       ``hit_ready`` low must stay within ``T_ready`` of its own ``k`` at or above the minimum and
+       within ``T_hold`` below it. Two shower windows are then checked in full. Full and small size,
+       credit_long_batch_72 full size only
+   * - seal_rate_early_port
+     - the intake of a port that seals its steps early. At ``P = 72``, HIT_LATENCY 96 and the
+       RELEASE_DELAY minimum, port 0 alone hits every channel and then piles up, one hit per cycle
+       from the start of each step, over two 64-step windows. With ``P - 5`` hits per step its
+       ``hit_ready`` must never fall, and with one hit more it must fall at least once. No other
+       port may drop ``hit_ready``, every run must stay within ``ChPerPort + 8`` cycles and
+       ``T_ready`` of its own ``k``, and REJ_TIMESTAMP must be 0. Full and small size
+   * - dense_port_fifo_at_seal
+     - a release delayed by hits that wait in the ingest FIFO at a seal. At ``P = 96``, HIT_LATENCY
+       96 and the RELEASE_DELAY minimum, port 0 alone sends two windows of eight groups of four
+       steps, with 96, 96, 96 and 40 hits at one per cycle. In the first window each step's hits end
+       one cycle before its timer seal, and RELEASE_MISS must lie between the steps that start late
+       and the steps above ``P - 5`` hits. In the second each group is sent from the start of its
+       first step with five cycles between steps, and no step may start late or miss. Every step
+       must start no earlier than its release and the end of the step before, and no later than
+       ``T_end + 96 + 4 * ChPerPort + 38`` (a full FIFO at its seal) unless one of those two is
+       later. Every run of ``hit_ready`` low must stay within ``ChPerPort + 8`` cycles and
+       ``T_ready`` of its own ``k``. Full and small size
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
@@ -1294,7 +1336,9 @@ three cycles per step in ``HL_eff``. With the registered flush event a dense flu
 cycles at full size, so a lane gains exactly three cycles in each step of 72 cycles and the credit
 has no margin per step left. The only margin is the 12 cycles that the minimum leaves above the
 first step of a timer seal. This is derived from the stage lengths and has not been measured,
-and the tests at the minimum run it only for their own traffic.
+and the tests at the minimum run it only for their own traffic. The credit tests run dense steps
+through timer seals of several steps at the minimum and one, 10 and 11 cycles below it, and all
+but credit_long_batch_72 allow no miss down to 10 cycles below it.
 
 Release misses below the minimum
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
