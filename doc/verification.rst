@@ -377,19 +377,11 @@ Top-level tests
 
 The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares against the model.
 
-``make test`` runs them at full size and a small set at the small size (two ports of eight
-channels, two cores of four lanes), with coverage on as described under coverage below. The
-small set is reg_reset_values, reg_access, reg_pslverr, load_paused_vs_running,
-reset_mid_traffic, reset_after_write_back, stuck_clear_queue_limit, the lane_hold, port_skew,
-pool_read, skew_latency_drop and batch_seal tests, skew_latency_rise_miss,
-skew_quiet_port_longest_latency, reset_queue_one_cycle, irq_set_cycles,
-step_budget_decision_cycle, membrane_flip_windows, membrane_flip_traffic, scrub_walk_bound,
-scrub_multi_core_events, membrane_flip_between_compares, membrane_two_flips_one_step,
-commit_caps_mixed_periods, mask_change_at_hit_seal, start_refused_without_set, regmap_walk,
-regmap_commit_strobe, random_traffic, random_traffic_reset, random_config,
-stuck_clear_meets_new_stuck, mask_write_meets_seal, start_meets_tag_seal, reset_meets_last_pins,
-gsn_wrap and hold_small_drop. The last two run at the small size only.
-``dv/run_top.py --small`` runs the small set alone.
+``make test`` runs them at full size and the tests of the ``SMALL_TESTS`` list of
+``dv/run_top.py`` at the small size (two ports of eight channels, two cores of four lanes), with
+coverage on as described under coverage below. The tests gsn_wrap and hold_small_drop run at the
+small size only. ``dv/run_top.py --small`` runs the small set alone, and
+``dv/run_top.py --both --list`` prints every test with its seed and size.
 
 .. list-table::
    :header-rows: 1
@@ -559,6 +551,66 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
        neither COMMIT_PENDING nor an entry, and the first start must be refused with no window
        open, PQ_USED 0 and WIN_REFUSED in IRQ_STATUS. After a COMMIT the next start must run,
        and WIN_REFUSED and WIN_OPENED must read 1 each with one record. Full and small size
+   * - start_pairs_and_eos
+     - starts in consecutive cycles and ``eos`` around a start, at LENGTH 3 and ``P = 96``. A pin in
+       the start cycle of the window before must be refused. A pin with the tag of a window that
+       LENGTH has closed before its seal, or whose start cycle meets a PAUSE clear, must be refused,
+       and a pin one cycle later must open a window. An ``eos`` sampled with the pin or in the start
+       cycle, or acting in the last cycle of step 0, must end the window after step 0, and one
+       sampled in that last cycle after step 1. An ``eos`` with a refused pin closes the open
+       window, and one sampled in the last cycle of a window is ignored. WIN_OPENED and WIN_REFUSED
+       are read after each group, and every record must show its window, its last step as decision
+       step and its eos flag. Full and small size
+   * - start_meets_writes
+     - APB writes that complete from one cycle before a pin to two after it. Every parameter entry
+       has a LENGTH of its own, so each record's last step names the entry its window ran on. A
+       COMMIT completing by the pin cycle must be taken by that start, and a later one must stay
+       pending for the next start. A shadow write with a commit pending must leave none pending and
+       read back, and the start runs on the newest entry when the write completes by the pin cycle
+       and on the committed set otherwise. A PAUSE clear completing by the pin cycle lets the start
+       through and a later one does not. PAUSE set in the pin cycle refuses the start, and set in
+       the start cycle it does not. Full and small size
+   * - start_meets_queue_free
+     - a start against a full parameter queue. RELEASE_DELAY 800 keeps entry A of a quiet one-step
+       window allocated while three windows take entries B, C and D. With the shadows changed and no
+       COMMIT, PQ_USED must read 4 and a start must share D. With a COMMIT pending, the start
+       decided in the cycle that pushes A's record must be refused and the one decided a cycle
+       later, when A is freed, must take the COMMIT, after which PQ_USED reads 4 and
+       COMMIT_PENDING 0. A's step must start in ``T_end + 800``, take 18 cycles and push its record in the planned
+       cycle. Full and small size
+   * - start_at_init_end
+     - starts decided in the last init cycle (127) and the first after it (128), with the shadows
+       committed during init. The tables keep their reset values, so every hit of these windows ends
+       MASKED, and each of the first two segments ends in a reset. Pins in consecutive cycles must
+       give a refused start in 127 and a window from 128. A start refused in 127 must leave the
+       commit pending, a shadow write completing in the next pin cycle must then make that start
+       refused with the parameter queue empty, and one completing in the start cycle must not change
+       the set of the window. A start in 128 is then followed by two shower windows with the tables
+       loaded. WIN_OPENED, WIN_REFUSED and the records are checked in every segment. Full and small
+       size
+   * - review_start_edges
+     - the edge cycles of a start and of ``eos``, at LENGTH 3 and ``P = 96``. The same hit word in
+       ``T0`` and ``T0 + 1`` on the first and the last port, with the new window's tag, must raise
+       ACCEPTED by 4, REJ_TIMESTAMP by 2, REJ_DUPLICATE by 0 and BINNED by 2, once with an unused
+       tag and once with the tag of a closed window. Start and ``eos`` pins in ``T_end - 1`` of a
+       window must give the new window its eos flag after step 0. An ``eos`` acting in the last
+       cycle of a window sets its flag and the next window, started in ``T_end``, runs its whole
+       length, while one acting in ``T_end`` with no start is dropped. STATUS read with its first
+       access in ``T0`` or ``T_end`` must show WINDOW_OPEN clear, and in ``T0 + 1`` or ``T_end - 1``
+       set. The records must show each window's last step and eos flag, and WIN_OPENED, WIN_REFUSED
+       and STEPS must match the windows. Full and small size
+   * - review_entry_free_edges
+     - the cycle in which a parameter entry is freed. Set X has ``P = 96`` and one step, set Y
+       ``P = 200`` and two. The probe set is Y with SHED_INPUTS 58, whose cost of 100 exceeds the period
+       of X, so its COMMIT is refused while an entry of X is allocated. Each round runs a quiet
+       window on a new X entry, whose record is pushed in ``p = T0 + 96 + RELEASE_DELAY + 21``, and
+       a window on Y from ``T1``, before ``p`` or 50 cycles after it. With ``T1`` before ``p``, a
+       COMMIT with its setup cycle in ``p`` must be refused and one in ``p + 1`` accepted, and
+       PQ_USED must read 1 in ``T1``, 2 in ``T1 + 1`` and ``p`` and 1 in ``p + 1``. With ``T1``
+       after ``p``, X stays allocated as the newest entry, PQ_USED must read 1 in ``p + 1``, ``T1``
+       and ``T1 + 1``, and a COMMIT with its setup cycle in ``T1 + 1`` after a shadow write in
+       ``T1`` must be accepted. Each X step must start in ``T_end + RELEASE_DELAY``, take 18 cycles
+       and transfer its record in ``p + 1``. Full and small size
    * - stuck_clear_meets_seal, mask_on_zero_hot, trigger_chain_short_windows
      - a stuck clear meeting a seal, MASK_ON = 0 under hot channels, undecided first-to-threshold
        windows and triggers in consecutive cycles
@@ -617,6 +669,15 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
        for its hit of step 15 and is stuck again from the update of step 17 instead of 16. The
        test fails unless the model reports the merge (a LIMIT line), and the model's
        expectation without the limit differs in steps 15 to 17. Full and small size
+   * - settings_queue_limit
+     - the four-update limit of the masking settings. With ``P = 72``, HIT_LATENCY 1023 and
+       RELEASE_DELAY 1500, port 0 hits every channel in step 0 and then nothing until cycle 1071 of
+       the window. Hits of steps 10 to 15 then arrive two cycles apart, so the first seals steps 0
+       to 9 at once and each later one seals one step, and MASK_CFG or RELEASE_STEPS is changed
+       between every two seals. Every sealing hit must be accepted in its planned cycle, and exactly
+       two changes must find four updates certainly held, counted by the testbench from the logged
+       hits and writes. MASK_STATUS and STUCK_STATUS are read in steps 16 to 24, and STUCK_EVENTS
+       and MASKED must be above zero. Full and small size
    * - gsn_wrap
      - 66,038 steps of 72 cycles in one window of 246 steps and 257 windows of 256, so the 16-bit
        GSN wraps at step 10 of window 256 and the window sequence number wraps with the same
@@ -723,6 +784,48 @@ gsn_wrap and hold_small_drop. The last two run at the small size only.
        that wait longer are rejected as late. Port 1 must hold ``hit_ready`` low for longer than
        one seal, and every run must stay within ``T_ready`` of its own ``k``. Full and small
        size
+   * - credit_dense_72, credit_dense_72_below, credit_dense_73, credit_dense_73_below,
+       credit_lanes_288, credit_lanes_288_below, credit_long_batch_72, credit_chain_72,
+       credit_chain_72_below, credit_chain_72_margin, credit_lanes_288_margin
+     - the release credit of ``HL_eff`` under dense steps. Windows at HIT_LATENCY 1023 alternate
+       with batches of steps that the timer seals together with the last step of the window before,
+       every window at its ``HL_eff`` minimum plus an offset, until at least 64 dense steps have
+       run. Every port sends ``P - 8`` hits per step, one per cycle, ports 1 and up from the start
+       of the step and port 0 up to its timer seal and none in a batch. The dense, chain and long
+       batch tests map channel ``i`` of every port to input ``i`` of one lane at ``P = 72`` (73 in
+       credit_dense_73*), and the lanes tests give every port its own lane at ``P = 288``. A batch
+       is one window of ``floor(1023 / P)`` steps, at most three at full size except in
+       credit_long_batch_72, and in the chain tests two one-step windows behind windows of 40 steps.
+       The offset is 0, -1 for ``_below``, and -10 and then -11 after a drain for ``_margin``.
+       Except in credit_long_batch_72, every dense step must start from the later of its release and
+       the end of the step before, later only when its queue bound reaches the release and then by
+       the cycle after that bound, and RELEASE_MISS must lie between the late steps and those that
+       may miss. Down to 10 cycles below the minimum no step may miss. At the minimum RELEASE_MISS
+       and POOL_STALL must be 0 and the model must check the whole run, and credit_long_batch_72
+       requires instead that the descriptor queue cannot fill and that no step is late without a
+       pool stall. Every unshed dense step must carry every input event, STEPS must count every
+       dense step after a drain, REJ_TIMESTAMP and WIN_REFUSED must be 0, and every run of
+       ``hit_ready`` low must stay within ``T_ready`` of its own ``k`` at or above the minimum and
+       within ``T_hold`` below it. Two shower windows are then checked in full. Full and small size,
+       credit_long_batch_72 full size only
+   * - seal_rate_early_port
+     - the intake of a port that seals its steps early. At ``P = 72``, HIT_LATENCY 96 and the
+       RELEASE_DELAY minimum, port 0 alone hits every channel and then piles up, one hit per cycle
+       from the start of each step, over two 64-step windows. With ``P - 5`` hits per step its
+       ``hit_ready`` must never fall, and with one hit more it must fall at least once. No other
+       port may drop ``hit_ready``, every run must stay within ``ChPerPort + 8`` cycles and
+       ``T_ready`` of its own ``k``, and REJ_TIMESTAMP must be 0. Full and small size
+   * - dense_port_fifo_at_seal
+     - a release delayed by hits that wait in the ingest FIFO at a seal. At ``P = 96``, HIT_LATENCY
+       96 and the RELEASE_DELAY minimum, port 0 alone sends two windows of eight groups of four
+       steps, with 96, 96, 96 and 40 hits at one per cycle. In the first window each step's hits end
+       one cycle before its timer seal, and RELEASE_MISS must lie between the steps that start late
+       and the steps above ``P - 5`` hits. In the second each group is sent from the start of its
+       first step with five cycles between steps, and no step may start late or miss. Every step
+       must start no earlier than its release and the end of the step before, and no later than
+       ``T_end + 96 + 4 * ChPerPort + 38`` (a full FIFO at its seal) unless one of those two is
+       later. Every run of ``hit_ready`` low must stay within ``ChPerPort + 8`` cycles and
+       ``T_ready`` of its own ``k``. Full and small size
    * - pool_stall_queue_full
      - 16 dense steps at ``P = 187`` and RELEASE_DELAY 4095, then 32 dense steps at ``P = 72``,
        so the pools stall and the sample queues fill. ``hit_ready`` must fall for longer than
@@ -1233,7 +1336,9 @@ three cycles per step in ``HL_eff``. With the registered flush event a dense flu
 cycles at full size, so a lane gains exactly three cycles in each step of 72 cycles and the credit
 has no margin per step left. The only margin is the 12 cycles that the minimum leaves above the
 first step of a timer seal. This is derived from the stage lengths and has not been measured,
-and the tests at the minimum run it only for their own traffic.
+and the tests at the minimum run it only for their own traffic. The credit tests run dense steps
+through timer seals of several steps at the minimum and one, 10 and 11 cycles below it, and all
+but credit_long_batch_72 allow no miss down to 10 cycles below it.
 
 Release misses below the minimum
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
