@@ -1421,6 +1421,10 @@ Requests that meet
        to the window open in ``T0``, which is the new one if it was accepted (a one-step
        window). An ``eos`` sampled in ``T0`` acts in ``T0 + 1``, inside step 0, and closes the
        new window after step 0 as well.
+   * - STATUS read and a window start
+     - A read whose first access cycle is ``T0`` returns PAUSED, WINDOW_OPEN, COMMIT_PENDING and
+       PQ_USED as they were before the start, and a read whose first access cycle is ``T0 + 1``
+       shows the start.
    * - load write and scrub write-back on one row
      - The load write wins, and the pending write-back and the row's event are cancelled.
    * - pop and push at a full record FIFO

@@ -184,8 +184,10 @@ The cycles are:
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
 
-STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is expected
-high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any step.
+STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
+whose first access cycle is the start cycle ``T0``, which sees the state before the start.
+SEQ_BUSY is expected high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away
+from any step.
 IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt table and the
 logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``, and an event set
 in ``w + 1`` survives it. Where the model knows the reference cycle the bit is exact. The
@@ -213,9 +215,6 @@ The values below are not predicted, and each is checked from the specification i
      - the specification names the flag without its edges, and the design reads 0 in ``S + 1``
        of a step that starts as the previous one ends
      - ``drain`` of every test (low at rest), and the exact S and D of every STEP line
-   * - WINDOW_OPEN, COMMIT_PENDING, PAUSED and PQ_USED in the cycle of an accepted start
-     - the start changes them in the cycle in which it is sampled
-     - start_meets_apb_and_eos, param_queue_full_refusal (reads one cycle later)
    * - SEC_CORRECTED, SCRUB_CORRECTED, SCRUB_DED and the DED and SEC bits of IRQ_STATUS while
        CTRL.SCRUB_EN has been set
      - the model does not follow the scrubber's walk

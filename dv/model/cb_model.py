@@ -159,7 +159,6 @@ NEURON_FIELDS = 0x00FF7FFF
 STATUS_SEQ_BUSY = 1 << 2
 BUSY_MARGIN = 3
 STATUS_TIMING = 1 << 0 | 1 << 2 | 0x7 << 16  # PAUSED, SEQ_BUSY, PQ_USED
-STATUS_START = 1 << 0 | 1 << 1 | 1 << 4 | 0x7 << 16  # fields a start changes in its own cycle
 
 # Results of a run with a pool stall that depend on when each step ran
 STALL_DEPENDENT = ("BINNED", "SHED", "RELEASE_MISS", "SHED_STEPS", "SPIKES_DROPPED",
@@ -1671,13 +1670,17 @@ class Engine:
         self.reads.append(read)
 
     def status(self, cycle):
-        value = (int(self.paused(cycle)) | int(self.open_window is not None) << 1
-                 | int(cycle < INIT_CYCLES) << 3
-                 | int(self.commit_pending) << 4 | self.pq_used(cycle) << 16)
-        mask = 0xFFFFFFFF & ~STATUS_BACKLOG
+        window_open = self.open_window is not None
+        pending = self.commit_pending
+
+        # A read with its first access in T0 sees the state before the start. The start took
+        # commit pending exactly when it allocated an entry.
         if self.windows and self.windows[-1].t0 == cycle:
-            mask &= ~STATUS_START
-        return value, mask
+            window_open = False
+            pending = self.windows[-1].entry.alloc_cycle == cycle
+        value = (int(self.paused(cycle)) | int(window_open) << 1 | int(cycle < INIT_CYCLES) << 3
+                 | int(pending) << 4 | self.pq_used(cycle) << 16)
+        return value, 0xFFFFFFFF & ~STATUS_BACKLOG
 
     # ======================================================================
     # REGISTER READS

@@ -1249,6 +1249,30 @@ def test_register_reads():
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
 
 
+def test_status_read_in_start_cycle():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.read(t0 + 1, 0x008, 0)
+    stim.read(t0 + 3, 0x008, 0)
+    stim.window_start(t0 + 200, 1)
+    stim.read(t0 + 201, 0x008, 0)
+    stim.read(t0 + 203, 0x008, 0)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    fields = 1 << 0 | 1 << 1 | 1 << 4 | 0x7 << 16  # PAUSED, WINDOW_OPEN, COMMIT_PENDING, PQ_USED
+
+    # The start that takes the commit, first access in T0 and in T0 + 2
+    assert reads[(t0 + 1, 0x008)][0] & fields == 1 << 4
+    assert reads[(t0 + 3, 0x008)][0] & fields == 1 << 1 | 1 << 16
+
+    # A start that shares the entry
+    assert reads[(t0 + 201, 0x008)][0] & fields == 1 << 16
+    assert reads[(t0 + 203, 0x008)][0] & fields == 1 << 1 | 1 << 16
+    for key in reads:
+        assert reads[key][1] & fields == fields
+
+
 def counter_address(name):
     return COUNTER_BASE + 4 * COUNTERS.index(name)
 

@@ -2486,7 +2486,7 @@ package cb_tb_tests_pkg;
               "read of 0x%03h for cycle %0d completed in cycle %0d", op_addr[i], op_cycle[i],
               vif.cycle_now));
 
-        // The model leaves the start fields out in the start cycle
+        // A read in the start cycle sees the state before the start
         foreach (start_read[j]) begin
           if (op_cycle[i] == start_read[j] && op_addr[i] == RegStatus)
             check(!data[StatWindowOpen], $sformatf(
