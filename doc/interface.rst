@@ -116,7 +116,8 @@ After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES
 ``window_start`` whose start cycle falls in init is refused and counted. ``hit_ready`` stays low through init and in cycle 128,
 the first cycle after it, so the first hit can be accepted in cycle 129. The APB port answers
 from cycle 0, but model and table commands end in PSLVERR until init is done because the engine
-is not paused.
+is not paused. Init writes zero to the membrane rows repeatedly through its 128 cycles, so a
+membrane bit that changes during init may or may not be cleared by it.
 
 Hit word
 --------
@@ -1427,6 +1428,9 @@ Requests that meet
        shows the start.
    * - load write and scrub write-back on one row
      - The load write wins, and the pending write-back and the row's event are cancelled.
+   * - weight bit change and a table write of its row
+     - A bit that changes in the first access cycle of the TBL_CMD, or in a later cycle before
+       the command completes, may or may not be overwritten by the write.
    * - pop and push at a full record FIFO
      - The pop completes and the pushed record is dropped.
    * - hit and timer seal of its step

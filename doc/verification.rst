@@ -53,6 +53,9 @@ A few points of the model need care when reading its results:
   poisons the window of the step and sets PARITY in ``f + 3``. Two flips in one word that leave
   its parity even change the value and report nothing, and two flips of the same bit cancel. The
   model exits with status 6 for a flip during init and for a bit beyond the lanes of the row.
+  It does the same for a weight bit flipped from the first access cycle of a TBL_CMD that writes
+  its row to the cycle before the command completes, because the specification leaves these
+  outcomes free. No test flips a bit in those cycles.
 - Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
   over the windows since reset. From the first window below its minimum, the model checks the
   run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks

@@ -15,6 +15,7 @@ HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
+WEIGHT_WRITE_WAIT = 2  # wait states of an accepted weight write
 PIN_DELAY = 1  # window_start, window_tag and eos act one cycle after their pin cycle
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
 FAST_COUNTER_LAG = 2  # the same for FAST_COUNTERS, registered at the counter bank's port
@@ -496,6 +497,7 @@ class Engine:
         self.running = None
         self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, row, bit)
         self.membrane_undecided = []  # (cycle, core, reason)
+        self.weight_undecided = []  # (cycle, core, row, completion of the TBL_CMD)
         self.membrane_lost = []  # (cycle, core, gsn of the write-back)
         self.reads = []
         self.staging_defined = [0xFFFFFFFF] * 4
@@ -1192,8 +1194,8 @@ class Engine:
             if core not in cores or flip_row != row or cycle >= compare + MEMBRANE_WRITE_BACK:
                 kept.append(flip)
             elif cycle < INIT_CYCLES:
-                self.membrane_undecided.append((cycle, core, "lies in init, which clears the "
-                                                "membranes in cycles that are not specified"))
+                self.membrane_undecided.append((cycle, core, "lies in init, which may or may "
+                                                "not clear it"))
             elif cycle >= compare:
                 self.membrane_lost.append((cycle, core, step.gsn))
             elif bit >= MEMBRANE_WORD * lanes:
@@ -1567,6 +1569,10 @@ class Engine:
             for lane in range(geo.lanes):
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
+            for flipped, flip_core, bit, flip_row in self.stim.flips:
+                if (flip_core, flip_row) == (core, row) and \
+                        cycle - WEIGHT_WRITE_WAIT <= flipped < cycle:
+                    self.weight_undecided.append((flipped, core, row, cycle))
             self.flips.rewrite(core, row, cycle)
             self.weight_written[core, row] = True
         else:
@@ -1975,6 +1981,11 @@ def segment_lines(geometry, text, final):
     for cycle, core, reason in engine.membrane_undecided:
         messages.append("error: the membrane flip of cycle %d in core %d %s, so its compare "
                         "cannot be decided" % (cycle, core, reason))
+        status = 6
+    for cycle, core, row, completion in engine.weight_undecided:
+        messages.append("error: the weight flip of cycle %d in core %d row %d lies between the "
+                        "table write of its row and the TBL_CMD completion in %d, which may or "
+                        "may not overwrite it" % (cycle, core, row, completion))
         status = 6
     for cycle, core, gsn in engine.membrane_lost:
         messages.append("the membrane flip of cycle %d in core %d is overwritten by the "

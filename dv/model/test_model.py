@@ -1273,6 +1273,16 @@ def test_status_read_in_start_cycle():
         assert reads[key][1] & fields == fields
 
 
+@pytest.mark.parametrize("offset,undecided", [(-3, False), (-2, True), (-1, True), (0, False)])
+def test_weight_flip_during_table_write(offset, undecided):
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 5), (ADDR_TBL_DATA, 0x11)])
+    done = stim.write(cycle, ADDR_TBL_CMD, 1) - 2
+    stim.flip(done + offset, 0, 9, 5)
+    engine = run_engine(arith.SMALL, stim.text(done + 400))
+    assert bool(engine.weight_undecided) == undecided
+
+
 def counter_address(name):
     return COUNTER_BASE + 4 * COUNTERS.index(name)
 
