@@ -111,6 +111,10 @@ the registers to the reset values of the register map. Records that have not bee
 triggers that have not been issued are lost. Weights, neuron table entries and the pedestal,
 threshold and input fields of the channel table are not reset.
 
+The ``trigger`` pin is driven by a register that ``rst_n`` does not gate. A trigger whose issue
+cycle ``I`` is the first cycle with ``rst_n`` low therefore still pulses in that cycle, and a
+trigger with a later issue cycle is lost.
+
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
 127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a
 ``window_start`` whose start cycle falls in init is refused and counted. ``hit_ready`` stays low through init and in cycle 128,

@@ -115,18 +115,19 @@ A few points of the model need care when reading its results:
   its segment.
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
   its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
-  transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
-  counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended by
-  ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
+  transferred up to ``r - 1``, the triggers issued up to ``r``, the register reads completed by
+  ``r - 1``, counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended
+  by ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
   specification places is the readout write-back in ``E + 5`` (compare in ``E - 2``, write-back
   seven cycles later), after the record push and the trigger arrival in ``E + 3``, so a step that
   ended by ``r - 6`` is complete in ``r - 1``. The later steps are skipped. The segment has no
   CNT lines, because the reset clears the counters, so a test that wants them reads them before
   the reset. When a pool could fill before the reset, the segment is compared only up to that
-  cycle (a CUT line).
-- The specification gates only ``hit_ready``, ``m_axis_tvalid`` and ``pready`` with ``rst_n``. It
-  does not say whether ``trigger`` pulses in cycle ``r`` when a trigger issues then, so that cycle
-  is left out of the comparison. A record cannot be transferred in it, because TVALID is low.
+  cycle, triggers included. The CUT line gives the last compared cycle and the last cycle whose
+  trigger is compared.
+- The ``trigger`` pin is not gated by ``rst_n``, so a trigger issued in ``r`` still pulses. The
+  pin monitor logs a pulse in ``r`` with the segment before the reset, and one in ``r + 1`` or
+  later is lost. A record cannot be transferred in ``r``, because TVALID is low.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -1377,10 +1378,10 @@ from the same state and drive the same stimulus, and a failure can be rerun exac
 
 The pin monitor checks that ``hit_ready``, ``m_axis_tvalid`` and ``pready`` are low in every
 cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included (reset
-cycle 0). Random initial state found that ``m_axis_tvalid`` followed the record count, which
-clears only at the first edge of the reset, so it was high in reset cycle 0 after power-up and
-when a reset met a pending record. The record output now gates TVALID with ``rst_n``, as the
-APB port gates PREADY, and every test checks it.
+cycle 0), and that ``trigger`` is low from reset cycle 1 on. Random initial state found that
+``m_axis_tvalid`` followed the record count, which clears only at the first edge of the reset, so
+it was high in reset cycle 0 after power-up and when a reset met a pending record. The record
+output now gates TVALID with ``rst_n``, as the APB port gates PREADY, and every test checks it.
 
 Random tests
 ~~~~~~~~~~~~

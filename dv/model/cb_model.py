@@ -1914,11 +1914,11 @@ class Engine:
             lines.append("CNT %s %d" % (name, min(value, 0xFFFFFFFF)))
         return lines + self.read_lines()
 
-    def cut_lines(self, cut):
+    def cut_lines(self, cut, last_trigger):
         """Results of a run that a reset ends after cycle cut, as far as they are complete by
-        then: records transferred, triggers issued, steps whose readout write-back is done and
-        the register reads, counter reads included."""
-        lines = ["CUT %d" % cut]
+        then: records transferred, triggers issued up to last_trigger, steps whose readout
+        write-back is done and the register reads, counter reads included."""
+        lines = ["CUT %d %d" % (cut, last_trigger)]
         done = [step.gsn for step in self.steps
                 if step.end is not None and step.end + STEP_TAIL <= cut]
         first = max(done) + 1 if done else 0
@@ -1927,7 +1927,7 @@ class Engine:
         self.stim.end = cut
         for number, (word, _) in enumerate(self.deliver()):
             lines.append("REC %d %016x" % (number, word))
-        lines += ["TRIG %d" % issue for issue, _ in self.trigger_gsn if issue <= cut]
+        lines += ["TRIG %d" % issue for issue, _ in self.trigger_gsn if issue <= last_trigger]
         lines += self.limit_lines()
         self.reads = [read for read in self.reads if read["cycle"] <= cut]
         return lines + self.read_lines()
@@ -2006,6 +2006,7 @@ def segment_lines(geometry, text, final):
         # A reset ends the run. A pool or a descriptor queue that can fill cuts the compared
         # part at its onset.
         cut = engine.stim.end
+        reset = cut + 1  # first cycle with rst_n low
         onset = engine.hold_onset()
         if onset is not None and onset <= cut:
             cut = onset - 1
@@ -2016,7 +2017,9 @@ def segment_lines(geometry, text, final):
             cut = late["onset"] - 1
             messages.append("a step can be released late before the reset, compared up to "
                             "cycle %d" % cut)
-        lines = engine.cut_lines(cut)
+        # A trigger issued in the first cycle of the reset still pulses. It is compared unless
+        # the compared part ends earlier.
+        lines = engine.cut_lines(cut, reset if cut == reset - 1 else cut)
     else:
         # A pool that can fill stalls its lane, and a full descriptor queue holds every lane.
         # The model predicts neither, so it checks only what they cannot change until a window

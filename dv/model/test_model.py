@@ -443,6 +443,35 @@ def test_reset_segments(tmp_path):
     assert segments[1].count("REC") == 1 and "CNT" in segments[1]
 
 
+def segment_triggers(path, reset):
+    """Triggers that the first of two segments expects when rst_n falls in cycle reset."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.hit(t0 + 5, 0, hit_word(0, 3, 0, 90))
+    later = StimWriter()
+    path.write_text(stim.text(reset - 1) + "RESET\n" + later.text(200))
+    assert main([str(path), str(path.with_suffix(".expect")), "--small"]) == 0
+    lines = path.with_suffix(".expect").read_text().split("SEGMENT 1")[0].splitlines()
+    cut = [line.split() for line in lines if line.startswith("CUT ")]
+    return [int(line.split()[1]) for line in lines if line.startswith("TRIG ")], cut[0][1:]
+
+
+def test_reset_trigger_first_cycle(tmp_path):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.hit(t0 + 5, 0, hit_word(0, 3, 0, 90))
+    _, result = run(stim, t0 + 2000)
+    issue = result["triggers"][0]
+
+    # Issued in the first cycle with rst_n low, then one cycle into the reset
+    assert segment_triggers(tmp_path / "first.log", issue) == ([issue], [str(issue - 1),
+                                                                          str(issue)])
+    assert segment_triggers(tmp_path / "second.log", issue - 1) == ([], [str(issue - 2),
+                                                                          str(issue - 1)])
+
+
 # ==========================================================================
 # WINDOWS, SHEDDING AND OUTPUT
 # ==========================================================================

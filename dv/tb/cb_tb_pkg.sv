@@ -811,6 +811,7 @@ package cb_tb_pkg;
     int compared;
     string label = "";  // segment name in messages
     int cut = -1;  // results after this cycle are not compared
+    int trigger_cut = -1;  // the same for triggers, the first reset cycle when it is compared
     int limits;  // stuck clears the model found at the slot limit
     bit ports_only = $test$plusargs("ports_only");  // netlist run, no hooks
 
@@ -939,8 +940,9 @@ package cb_tb_pkg;
         end else if (tokens[0] == "CNTRANGE" && tokens.size() == 4) begin
           exp_cnt_low[tokens[1]]  = tokens[2].atoi();
           exp_cnt_high[tokens[1]] = tokens[3].atoi();
-        end else if (tokens[0] == "CUT" && tokens.size() == 2) begin
+        end else if (tokens[0] == "CUT" && tokens.size() == 3) begin
           cut = tokens[1].atoi();
+          trigger_cut = tokens[2].atoi();
         end else if (tokens[0] == "LIMIT" && tokens.size() == 5) begin
           limits++;
         end else begin
@@ -1030,7 +1032,8 @@ package cb_tb_pkg;
 
       // Triggers by exact cycle
       foreach (trig[i]) begin
-        if (!trig_skipped(trig[i]) && (cut < 0 || trig[i] <= cut)) seen_trig.push_back(trig[i]);
+        if (!trig_skipped(trig[i]) && (trigger_cut < 0 || trig[i] <= trigger_cut))
+          seen_trig.push_back(trig[i]);
       end
       for (int i = 0; i < exp_trig.size() || i < seen_trig.size(); i++) begin
         compared++;

@@ -73,6 +73,8 @@ module tb_cb_snn;
 
   always @(posedge clk) begin
     if (!pins.rst_n) begin
+      // A trigger issued in the first reset cycle still pulses and belongs to the segment
+      if (segment_live && pins.trigger) obs_trig.push_back(pins.next_cycle);
       if (segment_live) close_segment(pins.cycle_now);
       pins.next_cycle <= 0;
       pins.cycle_now  <= -1;
@@ -89,6 +91,8 @@ module tb_cb_snn;
       check(pins.hit_ready == '0, $sformatf("hit_ready high in reset cycle %0d", reset_cycle));
       check(!pins.m_axis_tvalid, $sformatf("m_axis_tvalid high in reset cycle %0d", reset_cycle));
       check(!pins.pready, $sformatf("pready high in reset cycle %0d", reset_cycle));
+      if (reset_cycle > 0)
+        check(pins.trigger === 1'b0, $sformatf("trigger not low in reset cycle %0d", reset_cycle));
       reset_cycle <= reset_cycle + 1;
     end else begin
       automatic int cycle = pins.next_cycle;

@@ -251,8 +251,7 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   because two APB reads cannot be one cycle apart. `commit_caps_mixed_periods` sheds only the
   tail of one window and the first three steps of the next at an accepted boundary.
 - The reset tests compare a step before a reset only once its write-back is done
-  (`E <= r - 6`). The specification does not say whether `trigger` can pulse in the first cycle
-  of a reset, so that cycle is not compared.
+  (`E <= r - 6`).
 - The fault runner's width cast does not build on an enum target. Only the stick operator meets
   one and it casts its constant, but a later draw could pick one for another operator. Draws
   depend on the slang version, because the target types come from slang's AST.
