@@ -104,16 +104,21 @@ Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tre
 Reset and init
 --------------
 
-While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid`` and ``pready``
-are low. The block has a single clock domain, so a reset always resets the whole block. It clears
-every control state, the counters, the window table, the queues and the channel masks, and it sets
-the registers to the reset values of the register map. Records that have not been transferred and
-triggers that have not been issued are lost. Weights, neuron table entries and the pedestal,
-threshold and input fields of the channel table are not reset.
+While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid``, ``pready``
+and ``pslverr`` are low. The block has a single clock domain, so a reset always resets the whole
+block. It clears every control state, the counters, the window table, the queues and the channel
+masks, and it sets the registers to the reset values of the register map. Records that have not
+been transferred and triggers that have not been issued are lost. Weights, neuron table entries
+and the pedestal, threshold and input fields of the channel table are not reset.
 
 The ``trigger`` pin is driven by a register that ``rst_n`` does not gate. A trigger whose issue
 cycle ``I`` is the first cycle with ``rst_n`` low therefore still pulses in that cycle, and a
 trigger with a later issue cycle is lost.
+
+A register write takes effect only in a cycle that completes it with ``rst_n`` high. An access
+whose completing cycle meets ``rst_n`` low does not complete and changes no register, and the
+host starts it again after reset. A TBL_CMD that is in its wait states when ``rst_n`` falls may or
+may not have written its row, so software repeats the command after reset.
 
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
 127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a

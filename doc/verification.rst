@@ -661,6 +661,14 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        of the lost start and must be accepted as window 0, and its record and trigger must be
        the only ones after the reset. The loss of the ``eos`` cannot be seen at the pins, because
        no window can be open in the first cycles after a reset. Full and small size
+   * - reset_meets_trigger_and_write
+     - the trigger pin and an APB write in the first cycle of a reset. Two windows of two steps run
+       at TRIG_LATENCY 600, and the issue cycle ``I`` of each trigger is taken from its record,
+       which must show a trigger that is not late. A one-cycle reset in ``I`` must leave the
+       pulse in ``I``, and a three-cycle reset from ``I - 1`` must lose it. Each reset meets a
+       write set up in the cycle before it (IRQ_ENABLE, then the TRIG_LATENCY shadow). After init
+       the register must read its reset value, STATUS must read 0x11 and ``irq`` must be low.
+       The model compares both segments and one window after the resets. Full and small size
    * - stuck_clear_queue_limit
      - the four-update limit of the stuck clears. With ``P = 72`` and HIT_LATENCY 1023, port 0
        has a hit on every channel in step 0 and none until cycle 1072 of the window. Hits of
@@ -1376,12 +1384,13 @@ table, as in the unit testbenches. Every flip-flop, memory bit and X assignment 
 from a random value that the seed fixes. Both passes of a test use the same seed, so they start
 from the same state and drive the same stimulus, and a failure can be rerun exactly.
 
-The pin monitor checks that ``hit_ready``, ``m_axis_tvalid`` and ``pready`` are low in every
-cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included (reset
-cycle 0), and that ``trigger`` is low from reset cycle 1 on. Random initial state found that
-``m_axis_tvalid`` followed the record count, which clears only at the first edge of the reset, so
-it was high in reset cycle 0 after power-up and when a reset met a pending record. The record
-output now gates TVALID with ``rst_n``, as the APB port gates PREADY, and every test checks it.
+The pin monitor checks that ``hit_ready``, ``m_axis_tvalid``, ``pready`` and ``pslverr`` are low
+in every cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included
+(reset cycle 0), and that ``trigger`` is low from reset cycle 1 on. Random initial state found
+that ``m_axis_tvalid`` followed the record count, which clears only at the first edge of the
+reset, so it was high in reset cycle 0 after power-up and when a reset met a pending record.
+The record output now gates TVALID with ``rst_n``, as the APB port gates PREADY, and every test
+checks it.
 
 Random tests
 ~~~~~~~~~~~~

@@ -168,6 +168,7 @@ TESTS = [
     ("mask_write_meets_seal", 244, 200000),
     ("start_meets_tag_seal", 245, 200000),
     ("reset_meets_last_pins", 246, 200000),
+    ("reset_meets_trigger_and_write", 247, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]
@@ -205,7 +206,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "credit_chain_72_margin", "credit_lanes_288_margin",
                "dense_port_fifo_at_seal",
                "stuck_clear_meets_new_stuck", "mask_write_meets_seal", "start_meets_tag_seal",
-               "reset_meets_last_pins"]
+               "reset_meets_last_pins", "reset_meets_trigger_and_write"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -771,6 +771,7 @@ package cb_tb_tests_pkg;
         "mask_write_meets_seal": test_mask_write_meets_seal();
         "start_meets_tag_seal": test_start_meets_tag_seal();
         "reset_meets_last_pins": test_reset_meets_last_pins();
+        "reset_meets_trigger_and_write": test_reset_meets_trigger_and_write();
         default: run_review_test();
       endcase
     endtask
@@ -3907,6 +3908,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_review_audit.svh"
     `include "cb_tb_regmap.svh"
     `include "cb_tb_meet.svh"
+    `include "cb_tb_reset_edges.svh"
   endclass
 
 endpackage

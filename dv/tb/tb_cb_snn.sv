@@ -91,6 +91,7 @@ module tb_cb_snn;
       check(pins.hit_ready == '0, $sformatf("hit_ready high in reset cycle %0d", reset_cycle));
       check(!pins.m_axis_tvalid, $sformatf("m_axis_tvalid high in reset cycle %0d", reset_cycle));
       check(!pins.pready, $sformatf("pready high in reset cycle %0d", reset_cycle));
+      check(!pins.pslverr, $sformatf("pslverr high in reset cycle %0d", reset_cycle));
       if (reset_cycle > 0)
         check(pins.trigger === 1'b0, $sformatf("trigger not low in reset cycle %0d", reset_cycle));
       reset_cycle <= reset_cycle + 1;
