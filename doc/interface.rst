@@ -104,19 +104,29 @@ Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tre
 Reset and init
 --------------
 
-While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid`` and ``pready``
-are low. The block has a single clock domain, so a reset always resets the whole block. It clears
-every control state, the counters, the window table, the queues and the channel masks, and it sets
-the registers to the reset values of the register map. Records that have not been transferred and
-triggers that have not been issued are lost. Weights, neuron table entries and the pedestal,
-threshold and input fields of the channel table are not reset.
+While ``rst_n`` is low no port accepts a transfer: ``hit_ready``, ``m_axis_tvalid``, ``pready``
+and ``pslverr`` are low. The block has a single clock domain, so a reset always resets the whole
+block. It clears every control state, the counters, the window table, the queues and the channel
+masks, and it sets the registers to the reset values of the register map. Records that have not
+been transferred and triggers that have not been issued are lost. Weights, neuron table entries
+and the pedestal, threshold and input fields of the channel table are not reset.
+
+The ``trigger`` pin is driven by a register that ``rst_n`` does not gate. A trigger whose issue
+cycle ``I`` is the first cycle with ``rst_n`` low therefore still pulses in that cycle, and a
+trigger with a later issue cycle is lost.
+
+A register write takes effect only in a cycle that completes it with ``rst_n`` high. An access
+whose completing cycle meets ``rst_n`` low does not complete and changes no register, and the
+host starts it again after reset. A TBL_CMD that is in its wait states when ``rst_n`` falls may or
+may not have written its row, so software repeats the command after reset.
 
 After reset the block runs an init sequence of exactly 128 cycles (``INIT_CYCLES``, cycles 0 to
 127) that clears the membranes, the occupancy history and the bin bookkeeping. During init a
 ``window_start`` whose start cycle falls in init is refused and counted. ``hit_ready`` stays low through init and in cycle 128,
 the first cycle after it, so the first hit can be accepted in cycle 129. The APB port answers
 from cycle 0, but model and table commands end in PSLVERR until init is done because the engine
-is not paused.
+is not paused. Init writes zero to the membrane rows repeatedly through its 128 cycles, so a
+membrane bit that changes during init may or may not be cleared by it.
 
 Hit word
 --------
@@ -1421,8 +1431,15 @@ Requests that meet
        to the window open in ``T0``, which is the new one if it was accepted (a one-step
        window). An ``eos`` sampled in ``T0`` acts in ``T0 + 1``, inside step 0, and closes the
        new window after step 0 as well.
+   * - STATUS read and a window start
+     - A read whose first access cycle is ``T0`` returns PAUSED, WINDOW_OPEN, COMMIT_PENDING and
+       PQ_USED as they were before the start, and a read whose first access cycle is ``T0 + 1``
+       shows the start.
    * - load write and scrub write-back on one row
      - The load write wins, and the pending write-back and the row's event are cancelled.
+   * - weight bit change and a table write of its row
+     - A bit that changes in the first access cycle of the TBL_CMD, or in a later cycle before
+       the command completes, may or may not be overwritten by the write.
    * - pop and push at a full record FIFO
      - The pop completes and the pushed record is dropped.
    * - hit and timer seal of its step

@@ -53,6 +53,9 @@ A few points of the model need care when reading its results:
   poisons the window of the step and sets PARITY in ``f + 3``. Two flips in one word that leave
   its parity even change the value and report nothing, and two flips of the same bit cancel. The
   model exits with status 6 for a flip during init and for a bit beyond the lanes of the row.
+  It does the same for a weight bit flipped from the first access cycle of a TBL_CMD that writes
+  its row to the cycle before the command completes, because the specification leaves these
+  outcomes free. No test flips a bit in those cycles.
 - Release is exact only with RELEASE_DELAY at or above its minimum, which follows ``HL_eff``
   over the windows since reset. From the first window below its minimum, the model checks the
   run in part, as for a pool stall. It skips the step, membrane, spike and readout lines, masks
@@ -112,18 +115,19 @@ A few points of the model need care when reading its results:
   its segment.
 - A reset ends a segment of the log (a RESET line), and every segment is modelled from reset on
   its own. With ``r`` the first cycle with ``rst_n`` low, the model writes the records
-  transferred and the triggers issued up to ``r - 1``, the register reads completed by then,
-  counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended by
-  ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
+  transferred up to ``r - 1``, the triggers issued up to ``r``, the register reads completed by
+  ``r - 1``, counter reads included, and the STEP, MEM, SPK and RO lines of the steps that ended
+  by ``r - 6``. The reset takes effect from ``r + 1``. The last result of a step that the
   specification places is the readout write-back in ``E + 5`` (compare in ``E - 2``, write-back
   seven cycles later), after the record push and the trigger arrival in ``E + 3``, so a step that
   ended by ``r - 6`` is complete in ``r - 1``. The later steps are skipped. The segment has no
   CNT lines, because the reset clears the counters, so a test that wants them reads them before
   the reset. When a pool could fill before the reset, the segment is compared only up to that
-  cycle (a CUT line).
-- The specification gates only ``hit_ready``, ``m_axis_tvalid`` and ``pready`` with ``rst_n``. It
-  does not say whether ``trigger`` pulses in cycle ``r`` when a trigger issues then, so that cycle
-  is left out of the comparison. A record cannot be transferred in it, because TVALID is low.
+  cycle, triggers included. The CUT line gives the last compared cycle and the last cycle whose
+  trigger is compared.
+- The ``trigger`` pin is not gated by ``rst_n``, so a trigger issued in ``r`` still pulses. The
+  pin monitor logs a pulse in ``r`` with the segment before the reset, and one in ``r + 1`` or
+  later is lost. A record cannot be transferred in ``r``, because TVALID is low.
 - Counters are compared after the engine has drained, and the test must end late enough for
   every record and trigger it expects.
 
@@ -184,8 +188,10 @@ The cycles are:
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
 
-STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED. SEQ_BUSY is expected
-high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away from any step.
+STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
+whose first access cycle is the start cycle ``T0``, which sees the state before the start.
+SEQ_BUSY is expected high from ``S + 3`` to ``E - 2`` of a step and low three cycles or more away
+from any step.
 IRQ_STATUS is predicted per bit from the set cycles of the specification's interrupt table and the
 logged W1C writes. A W1C completing in cycle ``w`` clears the events set by ``w``, and an event set
 in ``w + 1`` survives it. Where the model knows the reference cycle the bit is exact. The
@@ -213,9 +219,6 @@ The values below are not predicted, and each is checked from the specification i
      - the specification names the flag without its edges, and the design reads 0 in ``S + 1``
        of a step that starts as the previous one ends
      - ``drain`` of every test (low at rest), and the exact S and D of every STEP line
-   * - WINDOW_OPEN, COMMIT_PENDING, PAUSED and PQ_USED in the cycle of an accepted start
-     - the start changes them in the cycle in which it is sampled
-     - start_meets_apb_and_eos, param_queue_full_refusal (reads one cycle later)
    * - SEC_CORRECTED, SCRUB_CORRECTED, SCRUB_DED and the DED and SEC bits of IRQ_STATUS while
        CTRL.SCRUB_EN has been set
      - the model does not follow the scrubber's walk
@@ -658,6 +661,14 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        of the lost start and must be accepted as window 0, and its record and trigger must be
        the only ones after the reset. The loss of the ``eos`` cannot be seen at the pins, because
        no window can be open in the first cycles after a reset. Full and small size
+   * - reset_meets_trigger_and_write
+     - the trigger pin and an APB write in the first cycle of a reset. Two windows of two steps run
+       at TRIG_LATENCY 600, and the issue cycle ``I`` of each trigger is taken from its record,
+       which must show a trigger that is not late. A one-cycle reset in ``I`` must leave the
+       pulse in ``I``, and a three-cycle reset from ``I - 1`` must lose it. Each reset meets a
+       write set up in the cycle before it (IRQ_ENABLE, then the TRIG_LATENCY shadow). After init
+       the register must read its reset value, STATUS must read 0x11 and ``irq`` must be low.
+       The model compares both segments and one window after the resets. Full and small size
    * - stuck_clear_queue_limit
      - the four-update limit of the stuck clears. With ``P = 72`` and HIT_LATENCY 1023, port 0
        has a hit on every channel in step 0 and none until cycle 1072 of the window. Hits of
@@ -1373,12 +1384,13 @@ table, as in the unit testbenches. Every flip-flop, memory bit and X assignment 
 from a random value that the seed fixes. Both passes of a test use the same seed, so they start
 from the same state and drive the same stimulus, and a failure can be rerun exactly.
 
-The pin monitor checks that ``hit_ready``, ``m_axis_tvalid`` and ``pready`` are low in every
-cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included (reset
-cycle 0). Random initial state found that ``m_axis_tvalid`` followed the record count, which
-clears only at the first edge of the reset, so it was high in reset cycle 0 after power-up and
-when a reset met a pending record. The record output now gates TVALID with ``rst_n``, as the
-APB port gates PREADY, and every test checks it.
+The pin monitor checks that ``hit_ready``, ``m_axis_tvalid``, ``pready`` and ``pslverr`` are low
+in every cycle with ``rst_n`` low, the cycle before the first clock edge of the reset included
+(reset cycle 0), and that ``trigger`` is low from reset cycle 1 on. Random initial state found
+that ``m_axis_tvalid`` followed the record count, which clears only at the first edge of the
+reset, so it was high in reset cycle 0 after power-up and when a reset met a pending record.
+The record output now gates TVALID with ``rst_n``, as the APB port gates PREADY, and every test
+checks it.
 
 Random tests
 ~~~~~~~~~~~~

@@ -15,6 +15,7 @@ HIST_STEPS = 64
 SHED_BACKLOG = 8
 TRIG_PATH = 3
 READ_WAIT = 1  # wait states of a register read
+WEIGHT_WRITE_WAIT = 2  # wait states of an accepted weight write
 PIN_DELAY = 1  # window_start, window_tag and eos act one cycle after their pin cycle
 COUNTER_LAG = 3  # a counter shows an event of cycle t from t + 3
 FAST_COUNTER_LAG = 2  # the same for FAST_COUNTERS, registered at the counter bank's port
@@ -159,7 +160,6 @@ NEURON_FIELDS = 0x00FF7FFF
 STATUS_SEQ_BUSY = 1 << 2
 BUSY_MARGIN = 3
 STATUS_TIMING = 1 << 0 | 1 << 2 | 0x7 << 16  # PAUSED, SEQ_BUSY, PQ_USED
-STATUS_START = 1 << 0 | 1 << 1 | 1 << 4 | 0x7 << 16  # fields a start changes in its own cycle
 
 # Results of a run with a pool stall that depend on when each step ran
 STALL_DEPENDENT = ("BINNED", "SHED", "RELEASE_MISS", "SHED_STEPS", "SPIKES_DROPPED",
@@ -497,6 +497,7 @@ class Engine:
         self.running = None
         self.membrane_flips = sorted(stimulus.membrane_flips)  # (cycle, core, row, bit)
         self.membrane_undecided = []  # (cycle, core, reason)
+        self.weight_undecided = []  # (cycle, core, row, completion of the TBL_CMD)
         self.membrane_lost = []  # (cycle, core, gsn of the write-back)
         self.reads = []
         self.staging_defined = [0xFFFFFFFF] * 4
@@ -1193,8 +1194,8 @@ class Engine:
             if core not in cores or flip_row != row or cycle >= compare + MEMBRANE_WRITE_BACK:
                 kept.append(flip)
             elif cycle < INIT_CYCLES:
-                self.membrane_undecided.append((cycle, core, "lies in init, which clears the "
-                                                "membranes in cycles that are not specified"))
+                self.membrane_undecided.append((cycle, core, "lies in init, which may or may "
+                                                "not clear it"))
             elif cycle >= compare:
                 self.membrane_lost.append((cycle, core, step.gsn))
             elif bit >= MEMBRANE_WORD * lanes:
@@ -1568,6 +1569,10 @@ class Engine:
             for lane in range(geo.lanes):
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
+            for flipped, flip_core, bit, flip_row in self.stim.flips:
+                if (flip_core, flip_row) == (core, row) and \
+                        cycle - WEIGHT_WRITE_WAIT <= flipped < cycle:
+                    self.weight_undecided.append((flipped, core, row, cycle))
             self.flips.rewrite(core, row, cycle)
             self.weight_written[core, row] = True
         else:
@@ -1671,13 +1676,17 @@ class Engine:
         self.reads.append(read)
 
     def status(self, cycle):
-        value = (int(self.paused(cycle)) | int(self.open_window is not None) << 1
-                 | int(cycle < INIT_CYCLES) << 3
-                 | int(self.commit_pending) << 4 | self.pq_used(cycle) << 16)
-        mask = 0xFFFFFFFF & ~STATUS_BACKLOG
+        window_open = self.open_window is not None
+        pending = self.commit_pending
+
+        # A read with its first access in T0 sees the state before the start. The start took
+        # commit pending exactly when it allocated an entry.
         if self.windows and self.windows[-1].t0 == cycle:
-            mask &= ~STATUS_START
-        return value, mask
+            window_open = False
+            pending = self.windows[-1].entry.alloc_cycle == cycle
+        value = (int(self.paused(cycle)) | int(window_open) << 1 | int(cycle < INIT_CYCLES) << 3
+                 | int(pending) << 4 | self.pq_used(cycle) << 16)
+        return value, 0xFFFFFFFF & ~STATUS_BACKLOG
 
     # ======================================================================
     # REGISTER READS
@@ -1905,11 +1914,11 @@ class Engine:
             lines.append("CNT %s %d" % (name, min(value, 0xFFFFFFFF)))
         return lines + self.read_lines()
 
-    def cut_lines(self, cut):
+    def cut_lines(self, cut, last_trigger):
         """Results of a run that a reset ends after cycle cut, as far as they are complete by
-        then: records transferred, triggers issued, steps whose readout write-back is done and
-        the register reads, counter reads included."""
-        lines = ["CUT %d" % cut]
+        then: records transferred, triggers issued up to last_trigger, steps whose readout
+        write-back is done and the register reads, counter reads included."""
+        lines = ["CUT %d %d" % (cut, last_trigger)]
         done = [step.gsn for step in self.steps
                 if step.end is not None and step.end + STEP_TAIL <= cut]
         first = max(done) + 1 if done else 0
@@ -1918,7 +1927,7 @@ class Engine:
         self.stim.end = cut
         for number, (word, _) in enumerate(self.deliver()):
             lines.append("REC %d %016x" % (number, word))
-        lines += ["TRIG %d" % issue for issue, _ in self.trigger_gsn if issue <= cut]
+        lines += ["TRIG %d" % issue for issue, _ in self.trigger_gsn if issue <= last_trigger]
         lines += self.limit_lines()
         self.reads = [read for read in self.reads if read["cycle"] <= cut]
         return lines + self.read_lines()
@@ -1973,6 +1982,11 @@ def segment_lines(geometry, text, final):
         messages.append("error: the membrane flip of cycle %d in core %d %s, so its compare "
                         "cannot be decided" % (cycle, core, reason))
         status = 6
+    for cycle, core, row, completion in engine.weight_undecided:
+        messages.append("error: the weight flip of cycle %d in core %d row %d lies between the "
+                        "table write of its row and the TBL_CMD completion in %d, which may or "
+                        "may not overwrite it" % (cycle, core, row, completion))
+        status = 6
     for cycle, core, gsn in engine.membrane_lost:
         messages.append("the membrane flip of cycle %d in core %d is overwritten by the "
                         "write-back of GSN %d" % (cycle, core, gsn))
@@ -1992,6 +2006,7 @@ def segment_lines(geometry, text, final):
         # A reset ends the run. A pool or a descriptor queue that can fill cuts the compared
         # part at its onset.
         cut = engine.stim.end
+        reset = cut + 1  # first cycle with rst_n low
         onset = engine.hold_onset()
         if onset is not None and onset <= cut:
             cut = onset - 1
@@ -2002,7 +2017,9 @@ def segment_lines(geometry, text, final):
             cut = late["onset"] - 1
             messages.append("a step can be released late before the reset, compared up to "
                             "cycle %d" % cut)
-        lines = engine.cut_lines(cut)
+        # A trigger issued in the first cycle of the reset still pulses. It is compared unless
+        # the compared part ends earlier.
+        lines = engine.cut_lines(cut, reset if cut == reset - 1 else cut)
     else:
         # A pool that can fill stalls its lane, and a full descriptor queue holds every lane.
         # The model predicts neither, so it checks only what they cannot change until a window

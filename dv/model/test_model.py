@@ -443,6 +443,35 @@ def test_reset_segments(tmp_path):
     assert segments[1].count("REC") == 1 and "CNT" in segments[1]
 
 
+def segment_triggers(path, reset):
+    """Triggers that the first of two segments expects when rst_n falls in cycle reset."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.hit(t0 + 5, 0, hit_word(0, 3, 0, 90))
+    later = StimWriter()
+    path.write_text(stim.text(reset - 1) + "RESET\n" + later.text(200))
+    assert main([str(path), str(path.with_suffix(".expect")), "--small"]) == 0
+    lines = path.with_suffix(".expect").read_text().split("SEGMENT 1")[0].splitlines()
+    cut = [line.split() for line in lines if line.startswith("CUT ")]
+    return [int(line.split()[1]) for line in lines if line.startswith("TRIG ")], cut[0][1:]
+
+
+def test_reset_trigger_first_cycle(tmp_path):
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.hit(t0 + 5, 0, hit_word(0, 3, 0, 90))
+    _, result = run(stim, t0 + 2000)
+    issue = result["triggers"][0]
+
+    # Issued in the first cycle with rst_n low, then one cycle into the reset
+    assert segment_triggers(tmp_path / "first.log", issue) == ([issue], [str(issue - 1),
+                                                                          str(issue)])
+    assert segment_triggers(tmp_path / "second.log", issue - 1) == ([], [str(issue - 2),
+                                                                          str(issue - 1)])
+
+
 # ==========================================================================
 # WINDOWS, SHEDDING AND OUTPUT
 # ==========================================================================
@@ -1247,6 +1276,40 @@ def test_register_reads():
     value, mask, _ = reads[(t0 + 50, 0x008)]
     assert value & mask == (1 << 1 | 1 << 16) & mask  # WINDOW_OPEN, one entry
     assert reads[(t0 + 60, 0x0FC)][1:] == (0, 1)
+
+
+def test_status_read_in_start_cycle():
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    stim.read(t0 + 1, 0x008, 0)
+    stim.read(t0 + 3, 0x008, 0)
+    stim.window_start(t0 + 200, 1)
+    stim.read(t0 + 201, 0x008, 0)
+    stim.read(t0 + 203, 0x008, 0)
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    fields = 1 << 0 | 1 << 1 | 1 << 4 | 0x7 << 16  # PAUSED, WINDOW_OPEN, COMMIT_PENDING, PQ_USED
+
+    # The start that takes the commit, first access in T0 and in T0 + 2
+    assert reads[(t0 + 1, 0x008)][0] & fields == 1 << 4
+    assert reads[(t0 + 3, 0x008)][0] & fields == 1 << 1 | 1 << 16
+
+    # A start that shares the entry
+    assert reads[(t0 + 201, 0x008)][0] & fields == 1 << 16
+    assert reads[(t0 + 203, 0x008)][0] & fields == 1 << 1 | 1 << 16
+    for key in reads:
+        assert reads[key][1] & fields == fields
+
+
+@pytest.mark.parametrize("offset,undecided", [(-3, False), (-2, True), (-1, True), (0, False)])
+def test_weight_flip_during_table_write(offset, undecided):
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 5), (ADDR_TBL_DATA, 0x11)])
+    done = stim.write(cycle, ADDR_TBL_CMD, 1) - 2
+    stim.flip(done + offset, 0, 9, 5)
+    engine = run_engine(arith.SMALL, stim.text(done + 400))
+    assert bool(engine.weight_undecided) == undecided
 
 
 def counter_address(name):
