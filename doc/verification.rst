@@ -450,6 +450,17 @@ hold_small_drop. The last two run at the small size only.
      - neuron update options and recurrence
    * - eos_early, eos_backlogged, back_to_back_stragglers, one_step_*
      - window closing, stragglers inside HIT_LATENCY, tags, parameter queue sharing and refusal
+   * - review_param_queue_lag
+     - one-step windows behind a lagging sequencer. A dense step in a four-step window puts the
+       sequencer behind, and 12 one-step windows then start back to back on one shared set. None
+       of them may be refused, and at some start at least three windows must be in flight. Then
+       24 one-step windows follow with L1_THR written and COMMIT before every start, the first of
+       them with a dense step. The test rebuilds the allocated entries from the observed starts
+       and record pushes, and every start with a commit pending must be refused exactly when four
+       entries are allocated. At least one start must be refused and a later one opened.
+       WIN_REFUSED and WIN_OPENED must match the starts seen, and there must be one record per
+       opened window in window order. Every result is also compared with the model. Full size
+       only
    * - reject_reasons, pileup, pool_cross_group, pool_one_lane
      - ingest, conditioner and pooling maps that cross groups or load one lane
    * - arrival_jitter_early, arrival_jitter_late
@@ -480,6 +491,17 @@ hold_small_drop. The last two run at the small size only.
        its release. SHED_STEPS must equal the shed steps seen, SPIKES_DROPPED must be above zero,
        RELEASE_MISS and POOL_STALL 0, and every run of ``hit_ready`` low must stay within
        ``T_ready``. Full size only
+   * - review_sustained_burst
+     - 40 dense steps on every channel. With masking off, two 20-step windows hit every channel in
+       every step, each port sending one hit per cycle from the second cycle of the step, and two
+       quiet windows follow. With ``lag = S - R`` of each step, no step may start before its
+       release, and every step must end before ``T_end(g + 8) + RELEASE_DELAY + D_max``. Every
+       shed step must take at most ``18 + caps`` (82) cycles and less than ``P``, the lag must
+       fall after every shed step, both dense windows must have shed steps, and the last step
+       must start at its release. SHED_STEPS must equal the shed steps seen, SHED and
+       SPIKES_DROPPED must be above zero, RELEASE_MISS, POOL_STALL, REJ_TIMESTAMP and MASKED 0,
+       and ``hit_ready`` must never be low after init. There must be one record per window, and
+       every result is also compared with the model. Full size only
    * - stuck_eight_masked, mask_release_burst, saturated_subtract
      - eight stuck channels masked within 64 steps in 12-step windows. mask_release_burst masks
        four hot channels, lets them go quiet and then runs a pile-up burst over channels 30 to
