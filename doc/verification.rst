@@ -282,6 +282,12 @@ Every top-level test runs twice around the model (``dv/run_top.py``):
    in mid-run is compared segment by segment, with the records, triggers, hooks and reads that each
    segment observed.
 
+The digitizers send the hits of a step at random cycles from the first cycle of the step up to
+the test's jitter after its end, in time order on each port. A hit of step 0 is never sent in the
+start cycle ``T0``, because its window takes hits only from ``T0 + 1``. Hits meant to be rejected
+for their timestamp, and the random tests' own arrival patterns, are placed by the tests that
+send them.
+
 Load files in ``dv/tests/cases/`` hold one APB write per line (``W <addr hex> <data hex>``).
 Lines starting with ``#`` are comments, and a generated file names its generator in its first
 line.
@@ -466,7 +472,9 @@ hold_small_drop. The last two run at the small size only.
    * - arrival_jitter_early, arrival_jitter_late
      - identical steps, records and triggers for different arrival times within the allowance.
        The runner compares their STEP, MEM, SPK, RO, REC and TRIG lines with each other. Their
-       showers leave the sequencer idle, so no step of theirs runs in shed mode
+       showers leave the sequencer idle, so no step of theirs runs in shed mode. Each run must
+       end with REJ_TIMESTAMP at 0, because a rejected hit would make the two differ for a
+       reason other than its arrival
    * - arrival_jitter_shed_twins
      - shed decisions that do not depend on arrival. The traffic of shed_cut_equal_nibble runs
        twice over three 16-step windows at HIT_LATENCY 300 and its RELEASE_DELAY minimum (588),

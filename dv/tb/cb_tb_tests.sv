@@ -56,6 +56,7 @@ package cb_tb_tests_pkg;
     bit measure_trigger;
     int flips_logged;
     string expect_nonzero[$];  // counters the scenario must exercise
+    string expect_zero[$];  // counters the scenario must leave at zero
     bit expect_poisoned;  // every record after the first flip carries the poisoned flag
     bit measure_ready;
     int ready_limit = 8;  // longest hit_ready low stretch after init, in cycles
@@ -325,7 +326,9 @@ package cb_tb_tests_pkg;
       if (win_t0.size() > 0) wait_until(win_t0[win_t0.size()-1] + 1);
     endtask
 
-    // Arrival times are drawn per port and sorted, so each port stays in time order
+    // Arrival times are drawn per port and sorted, so each port stays in time order. Start is
+    // the first cycle of the hits' step. A hit of step 0 that draws the start cycle is sent one
+    // cycle later, because its window takes hits only from T0 + 1.
     function void queue_hits(ref hit_t hits[$], input int tag, int start);
       for (int p = 0; p < num_ports; p++) begin
         int offsets[$];
@@ -337,8 +340,10 @@ package cb_tb_tests_pkg;
         foreach (hits[i]) begin
           if (hits[i].port == p) begin
             bit [31:0] word = hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp);
+            int first = (hits[i].step == 0) ? start + 1 : start;
+            int arrival = start + offsets[count];
             if (hits[i].bad_parity) word[31] = ~word[31];
-            dig[p].push(start + offsets[count], word);
+            dig[p].push(arrival < first ? first : arrival, word);
             count++;
           end
         end
@@ -444,6 +449,11 @@ package cb_tb_tests_pkg;
       foreach (expect_nonzero[i]) begin
         check(obs_cnt.exists(expect_nonzero[i]) && obs_cnt[expect_nonzero[i]] != 0, $sformatf(
               "counter %s stayed at zero", expect_nonzero[i]));
+      end
+      foreach (expect_zero[i]) begin
+        string name = expect_zero[i];
+        if (!obs_cnt.exists(name)) tb_error($sformatf("counter %s not read", name));
+        else check(obs_cnt[name] == 0, $sformatf("counter %s at %0d", name, obs_cnt[name]));
       end
       if (expect_poisoned) begin
         check(obs_rec.size() > 0, "no record after the weight error");
@@ -1292,7 +1302,9 @@ package cb_tb_tests_pkg;
       showers(2);
     endtask
 
-    // Same hits, different arrival inside the allowance; the runner compares the outputs
+    // Same hits, different arrival inside the allowance, and the runner compares the outputs of
+    // the two runs. A timestamp rejection in either run would make them differ for a reason
+    // other than the arrival order, so none is allowed.
     task test_arrival_jitter(int late_cycles);
       int hit_seed = 77;
       bring_up(12);
@@ -1318,6 +1330,7 @@ package cb_tb_tests_pkg;
         next_window = t0 + 12 * period;
         stim_end = next_window + hit_latency;
       end
+      expect_zero = '{"REJ_TIMESTAMP"};
     endtask
 
     // ========================================================================
