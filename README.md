@@ -193,9 +193,15 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   not analysed. The conditioner, binner, lane, core and registers repair hold to 0.45 ns with a
   buffer limit of 40%, and the binner, lane and registers keep 0.6 ns of setup slack in that repair.
 - The port constraints carry one tree latency (0.9 ns) at both corners, but a unit's own tree is
-  shorter at the fast corner (0.51 ns in readout and output). Outputs such as the registers'
-  `cfg_pq` therefore need extra hold delay. A latency per corner would need the receivers'
-  minimum input delays changed with it.
+  shorter at the fast corner (0.51 ns in readout and output), and the budgets of the two sides of
+  a boundary do not agree (an output is held to 0.7 ns after the edge, an input assumes 1.2 ns).
+  The layouts are therefore joined by `make crossing`, which times every connection from the
+  finished layouts of both sides. The registers repair their outputs for hold with 0.5 ns more
+  than their flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost that much
+  from global routing to extraction.
+- The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
+  readout row added. They were kept apart so that core slice 0's layout kept its wrapper, and
+  can become one wrapper when core slice 0 is next laid out.
 - Two crossing times rest on the RTL of a partition rather than its constraints. `ing_gsn` must
   leave the ingest within 1.98 ns of the edge (its earlier layout gave 1.94 ns), and the
   registers must take the status bits into flip-flops within 0.84 ns of their port.
