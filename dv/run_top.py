@@ -298,12 +298,21 @@ def select(args, small):
     # With --both, a named test runs at each size that make test runs it at
     if args.test and args.both:
         sized = SMALL_TESTS if small else [t[0] for t in TESTS if t[0] not in SMALL_ONLY]
-        return [t for t in TESTS if t[0] in args.test and t[0] in sized]
-    if args.test:
-        return [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
-    if small:
-        return [t for t in TESTS if t[0] in SMALL_TESTS]
-    return [t for t in TESTS if t[0] not in SMALL_ONLY]
+        chosen = [t for t in TESTS if t[0] in args.test and t[0] in sized]
+    elif args.test:
+        chosen = [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
+    elif small:
+        chosen = [t for t in TESTS if t[0] in SMALL_TESTS]
+    else:
+        chosen = [t for t in TESTS if t[0] not in SMALL_ONLY]
+    if not args.seed:
+        return chosen
+
+    # Every selected test runs once per given seed, with the watchdog of its first entry
+    watchdogs = {}
+    for name, _, watchdog in chosen:
+        watchdogs.setdefault(name, watchdog)
+    return [(name, seed, watchdog) for name, watchdog in watchdogs.items() for seed in args.seed]
 
 
 def main():
@@ -312,6 +321,8 @@ def main():
     parser.add_argument("--small", action="store_true", help="two ports of eight channels")
     parser.add_argument("--both", action="store_true",
                         help="full and small size, built side by side and run in one pool")
+    parser.add_argument("--seed", type=int, action="append",
+                        help="run the selected tests with this seed instead (repeatable)")
     parser.add_argument("--load", help="extra load file of W lines applied after the tables")
     parser.add_argument("--filelist", help="RTL file list (default rtl/cb_snn.f, or "
                         f"{COVERAGE_FILELIST} with --coverage)")
@@ -345,7 +356,8 @@ def main():
         return 0
 
     # The data of a run counts for make coverage only when it covers the whole selection
-    complete = not args.test and not args.load and filelist == COVERAGE_FILELIST
+    complete = (not args.test and not args.seed and not args.load
+                and filelist == COVERAGE_FILELIST)
     digest = source_digest() if args.coverage else None
     folders = {small: os.path.join(ROOT, args.build, "small" if small else "full")
                for small in sizes}
