@@ -162,6 +162,8 @@ TESTS = [
     ("shed_cut_equal_values", 195, 200000),
     ("review_start_edges", 241, 200000),
     ("review_entry_free_edges", 242, 200000),
+    ("eos_meets_backlog", 251, 200000),
+    ("reset_port_first_cycle", 252, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]
@@ -197,7 +199,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
                "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",
                "credit_chain_72_margin", "credit_lanes_288_margin",
-               "dense_port_fifo_at_seal"]
+               "dense_port_fifo_at_seal", "eos_meets_backlog", "reset_port_first_cycle"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

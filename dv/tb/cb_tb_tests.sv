@@ -765,6 +765,8 @@ package cb_tb_tests_pkg;
         "regmap_commit_strobe": test_regmap_commit_strobe();
         "review_start_edges": test_review_start_edges();
         "review_entry_free_edges": test_review_entry_free_edges();
+        "eos_meets_backlog": test_eos_meets_backlog();
+        "reset_port_first_cycle": test_reset_port_first_cycle();
         default: run_review_test();
       endcase
     endtask
@@ -3899,6 +3901,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_review.svh"
     `include "cb_tb_review_start.svh"
     `include "cb_tb_regmap.svh"
+    `include "cb_tb_probe.svh"
   endclass
 
 endpackage
