@@ -877,6 +877,33 @@ hold_small_drop. The last two run at the small size only.
    * - random_config
      - a parameter set drawn per window, with COMMIT refusals and the traffic to match, drawn
        from the seed (see Random configuration). Full and small size
+   * - eos_meets_backlog
+     - an ``eos`` that acts while released steps wait. Window A has four steps at ``P = 100``
+       and RELEASE_DELAY 2000, and window B follows it back to back at the RELEASE_DELAY
+       minimum, so the first steps of B are released in the cycle of the last step of A. The
+       ``eos`` of B acts 30 cycles after that release, in step 20. Window C starts in the cycle
+       B closes, and its ``eos`` acts in the first cycle of its step 1. Window D starts in the
+       cycle C closes. Layer 2 recurrence is on with subtract reset, and the readout counts
+       spikes. Each ``eos`` must meet at least two released steps that have not started, taken
+       from the nominal releases and the sequencer's step starts (16 or more were seen at both
+       sizes with seed 251). The last step of A and the first step of B must run in shed mode.
+       The records must carry the eos flag for B and C only and the last step of every window as
+       decision step. Every membrane row of each window's last step must be written back as zero,
+       no class may count more spikes than its window has had steps, and at least one window
+       must start its first step in the end cycle of the step before. Every step must take
+       ``18 + n_in + n_s1 + n_s2`` cycles and start no earlier than the end of the step before.
+       Everything is also compared with the model. Full and small size
+   * - reset_port_first_cycle
+     - the ports in the first cycles after a reset. After power-up every port presents a hit from
+       cycle 0 for the window that starts in cycle 128 on the shadows that reset leaves
+       committed, and an ``eos`` closes that window after step 1. A shower run follows, and a
+       one-cycle reset falls in its window 4 while the record of window 2 waits on TREADY and its
+       trigger is pending. A hit is presented on every port through that reset, for a window that
+       again starts in cycle 128. After each reset every port must take its hit exactly in cycle
+       129, which also checks ``hit_ready`` in cycle 128, where the pin monitor does not look. The
+       hits end MASKED, because the channel table resets to disabled. ``m_axis_tvalid`` and
+       ``trigger`` must stay low from the end of each reset until the release of the new window's
+       last step. One shower window after a pause is then compared in full. Full and small size
 
 Flip probes
 ~~~~~~~~~~~
