@@ -273,8 +273,10 @@
       int none[$];
       int reset_at;
       probe_waiting_hits(probe_first_window(t0));
-      probe_open_engine();
-      probe_quiet_outputs(t0 + 2 * period + release_delay, "after power-up");
+      fork
+        probe_quiet_outputs(t0 + 2 * period + release_delay, "after power-up");
+        probe_open_engine();
+      join
       wait_records(1);
       probe_first_accept("after power-up");
 
@@ -296,8 +298,10 @@
       check(vif.m_axis_tvalid, "no record waits at the reset");
       probe_reset(1, t0);
       sink.hold_until = 0;
-      probe_open_engine();
-      probe_quiet_outputs(t0 + 2 * period + release_delay, "after the reset");
+      fork
+        probe_quiet_outputs(t0 + 2 * period + release_delay, "after the reset");
+        probe_open_engine();
+      join
       wait_records(1);
       probe_first_accept("after the reset");
 
