@@ -247,7 +247,7 @@
       end
     endfunction
 
-    // TVALID and the trigger stay low from the reset until the first record of the new run
+    // TVALID and the trigger stay low until the last step of the new window is released
     task probe_quiet_outputs(int last, string what);
       while (vif.next_cycle < last && !apb.aborted) begin
         @(negedge vif.clk);
