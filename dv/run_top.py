@@ -169,6 +169,8 @@ TESTS = [
     ("start_meets_tag_seal", 245, 200000),
     ("reset_meets_last_pins", 246, 200000),
     ("reset_meets_trigger_and_write", 247, 200000),
+    ("eos_meets_backlog", 251, 200000),
+    ("reset_port_first_cycle", 252, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]
@@ -206,7 +208,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "credit_chain_72_margin", "credit_lanes_288_margin",
                "dense_port_fifo_at_seal",
                "stuck_clear_meets_new_stuck", "mask_write_meets_seal", "start_meets_tag_seal",
-               "reset_meets_last_pins", "reset_meets_trigger_and_write"]
+               "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
+               "reset_port_first_cycle"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical
@@ -307,12 +310,21 @@ def select(args, small):
     # With --both, a named test runs at each size that make test runs it at
     if args.test and args.both:
         sized = SMALL_TESTS if small else [t[0] for t in TESTS if t[0] not in SMALL_ONLY]
-        return [t for t in TESTS if t[0] in args.test and t[0] in sized]
-    if args.test:
-        return [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
-    if small:
-        return [t for t in TESTS if t[0] in SMALL_TESTS]
-    return [t for t in TESTS if t[0] not in SMALL_ONLY]
+        chosen = [t for t in TESTS if t[0] in args.test and t[0] in sized]
+    elif args.test:
+        chosen = [t for t in TESTS if t[0] in args.test and (small or t[0] not in SMALL_ONLY)]
+    elif small:
+        chosen = [t for t in TESTS if t[0] in SMALL_TESTS]
+    else:
+        chosen = [t for t in TESTS if t[0] not in SMALL_ONLY]
+    if not args.seed:
+        return chosen
+
+    # Every selected test runs once per given seed, with the watchdog of its first entry
+    watchdogs = {}
+    for name, _, watchdog in chosen:
+        watchdogs.setdefault(name, watchdog)
+    return [(name, seed, watchdog) for name, watchdog in watchdogs.items() for seed in args.seed]
 
 
 def main():
@@ -321,6 +333,8 @@ def main():
     parser.add_argument("--small", action="store_true", help="two ports of eight channels")
     parser.add_argument("--both", action="store_true",
                         help="full and small size, built side by side and run in one pool")
+    parser.add_argument("--seed", type=int, action="append",
+                        help="run the selected tests with this seed instead (repeatable)")
     parser.add_argument("--load", help="extra load file of W lines applied after the tables")
     parser.add_argument("--filelist", help="RTL file list (default rtl/cb_snn.f, or "
                         f"{COVERAGE_FILELIST} with --coverage)")
@@ -354,7 +368,8 @@ def main():
         return 0
 
     # The data of a run counts for make coverage only when it covers the whole selection
-    complete = not args.test and not args.load and filelist == COVERAGE_FILELIST
+    complete = (not args.test and not args.seed and not args.load
+                and filelist == COVERAGE_FILELIST)
     digest = source_digest() if args.coverage else None
     folders = {small: os.path.join(ROOT, args.build, "small" if small else "full")
                for small in sizes}

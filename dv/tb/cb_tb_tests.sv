@@ -782,6 +782,8 @@ package cb_tb_tests_pkg;
         "start_meets_tag_seal": test_start_meets_tag_seal();
         "reset_meets_last_pins": test_reset_meets_last_pins();
         "reset_meets_trigger_and_write": test_reset_meets_trigger_and_write();
+        "eos_meets_backlog": test_eos_meets_backlog();
+        "reset_port_first_cycle": test_reset_port_first_cycle();
         default: run_review_test();
       endcase
     endtask
@@ -3922,6 +3924,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_regmap.svh"
     `include "cb_tb_meet.svh"
     `include "cb_tb_reset_edges.svh"
+    `include "cb_tb_probe.svh"
   endclass
 
 endpackage
