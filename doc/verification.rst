@@ -320,7 +320,8 @@ Model tests
      - every ingest reject and its order, the window visible from ``T0 + 1``, step start, timer
        seal, seal by a later hit, last step, unknown tag, duplicate
    * - test_pileup_threshold_and_pooling
-     - pedestal and threshold, pile-up saturation, two channels pooled into one input
+     - pedestal and threshold, pile-up saturation, two channels pooled into one input, the
+       PILEUP lines of the two channels with several survivors
    * - test_layer1_membrane_value
      - one stored membrane through the whole engine
    * - test_stuck_channel_masked, test_auto_mask_onset

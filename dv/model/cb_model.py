@@ -491,6 +491,7 @@ class Engine:
         self.inexact_from = None  # first GSN of a window below its RELEASE_DELAY minimum
         self.late_steps = range(0)  # steps whose release the model does not know
         self.fifo_risks = []  # (GSN, port, hits, covered) of seals with too long a backlog
+        self.pileups = []  # (GSN, channel, hits, sum, first, last) of samples with several hits
         self.trig_last = -1
         self.trig_pending = []
         self.state = None
@@ -742,6 +743,8 @@ class Engine:
         occupied = np.zeros(port.size, dtype=bool)
         had = np.zeros(port.size, dtype=bool)
         first_amp = np.zeros(port.size, dtype=np.int64)
+        taken_first = np.zeros(port.size, dtype=np.int64)
+        taken_last = np.zeros(port.size, dtype=np.int64)
         masked = 0
         pending = port.pending.pop(gsn, [])
         if pending:
@@ -763,10 +766,16 @@ class Engine:
                 elif not over:
                     self.count("REJ_THRESHOLD", when, bound=bound)
                 else:
+                    if not hits[local]:
+                        taken_first[local] = when
+                    taken_last[local] = when
                     total[local] += effective
                     hits[local] += 1
 
         touched = np.nonzero(hits)[0]
+        for local in np.nonzero(hits > 1)[0].tolist():
+            self.pileups.append((gsn, first + local, int(hits[local]), int(total[local]),
+                                 int(taken_first[local]), int(taken_last[local])))
         step.samples[port.index] = (self.ch_input[channels][touched], np.minimum(total[touched], 255),
                                     hits[touched])
         step.masked[port.index] = masked
@@ -1895,6 +1904,7 @@ class Engine:
             if issue <= end:
                 lines.append("TRIG %d" % issue)
         lines += self.limit_lines()
+        lines += self.pileup_lines()
         if region is not None:
             value = sum(amount for name in ("BINNED", "SHED")
                         for cycle, amount, _ in self.counters[name] if cycle <= end)
@@ -1936,6 +1946,11 @@ class Engine:
         # The testbench counts LIMIT lines as merged stuck clears
         return ["LIMIT %d %d %d %d" % (port, cycle, latest, tag)
                 for cycle, kind, port, latest, tag in self.limits if kind == CLEARS]
+
+    def pileup_lines(self):
+        # Unsaturated sums and the acceptance cycles of the first and last survivor, for the
+        # tests that check their own pile-ups
+        return ["PILEUP %d %d %d %d %d %d" % item for item in sorted(self.pileups)]
 
     def step_lines(self, wanted):
         lines = []

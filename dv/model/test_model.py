@@ -230,6 +230,9 @@ def test_pileup_threshold_and_pooling():
     # input 4: 220 + 210 saturates; input 3: 11 + min(255, 300)
     assert list(inputs) == [3, 4] and list(values) == [255, 255] and list(counts) == [3, 2]
     assert result["counters"]["REJ_THRESHOLD"] == 2
+    # Channel 0 keeps one survivor, so only channels 1 and 8 pile up
+    assert [line for line in result["lines"] if line.startswith("PILEUP")] == [
+        "PILEUP 0 1 2 430 %d %d" % (t0 + 7, t0 + 8), "PILEUP 0 8 2 300 %d %d" % (t0 + 5, t0 + 6)]
     assert conserved(result["counters"])
 
 

@@ -945,6 +945,8 @@ package cb_tb_pkg;
           trigger_cut = tokens[2].atoi();
         end else if (tokens[0] == "LIMIT" && tokens.size() == 5) begin
           limits++;
+        end else if (tokens[0] == "PILEUP" && tokens.size() == 7) begin
+          // Pile-up sums are checked by the test that planned them
         end else begin
           fail($sformatf("cannot parse expect line '%s'", line));
         end
