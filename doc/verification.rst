@@ -464,8 +464,25 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
        WIN_REFUSED and WIN_OPENED must match the starts seen, and there must be one record per
        opened window in window order. Every result is also compared with the model. Full size
        only
-   * - reject_reasons, pileup, pool_cross_group, pool_one_lane
+   * - reject_reasons, pool_cross_group, pool_one_lane
      - ingest, conditioner and pooling maps that cross groups or load one lane
+   * - pileup
+     - pile-up sums and their saturation. Two 12-step shower windows carry pile-up groups in
+       steps 3 to 5 on every port, ten per port and step (six at the small size). A group
+       repeats one channel 2 to 16 times, never with the same amplitude twice in a row. At
+       pedestal 8 and threshold 6 the sums run from 15 to 3944 (740 at the small size), with 255
+       and 256 at both sizes, and one group holds a hit below the threshold. The groups of step 3 start in its first cycle,
+       those of step 5 end in the last cycles before its seal, and those of step 4 do both. The
+       other hits of each port take free cycles in between, so nothing queues behind the groups.
+       The model writes a PILEUP line for every channel and step with more than one survivor
+       (GSN, channel, survivors, unsaturated sum and the acceptance cycles of the first and last
+       survivor). There must be exactly one line per group, with the survivors and sum that the
+       specification gives for its amplitudes, the first survivor within 16 cycles after the
+       step start or the last within 16 cycles before the seal as planned, and on every port
+       and in each of the three steps at least two sums up to 255 and two above. The model must
+       check the whole run (no SKIP or CNTRANGE line), REJ_TIMESTAMP, REJ_DUPLICATE and MASKED
+       must stay at 0, and BINNED and REJ_THRESHOLD must not. The sample values reach the layer
+       1 membranes, which are compared with the model. Full and small size
    * - arrival_jitter_early, arrival_jitter_late
      - identical steps, records and triggers for different arrival times within the allowance.
        The runner compares their STEP, MEM, SPK, RO, REC and TRIG lines with each other. Their

@@ -182,7 +182,7 @@ KNOWN_ISSUES = {}
 # full descriptor queue, which needs pools that never fill.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "reset_after_write_back",
-               "random_traffic",
+               "random_traffic", "pileup",
                "random_traffic_reset", "stuck_clear_queue_limit", "settings_queue_limit",
                "lane_hold_late_port", "lane_hold_short_period", "lane_hold_longest_latency",
                "port_skew_quiet", "port_skew_random", "pool_read_back_to_back",

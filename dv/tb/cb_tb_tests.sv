@@ -1278,15 +1278,263 @@ package cb_tb_tests_pkg;
       };
     endtask
 
+    // Pile-ups in steps 3 to 5 of every window on every port, among showers. The groups of step
+    // 3 start in its first cycle, those of step 5 end in the last cycles before its seal, and
+    // those of step 4 do both. A port whose step ends at its seal starts the next step late.
     task test_pileup();
+      shower_e kinds[2] = '{ShowerNarrow, ShowerWide};
       bring_up(12);
-      shower.burst_first = 3;
-      shower.burst_last  = 6;
-      shower.burst_low   = 60;
-      shower.burst_high  = 140;
-      showers(2);
-      expect_nonzero = '{"BINNED"};
+      for (int w = 0; w < 2; w++) begin
+        shower.kind   = kinds[w];
+        shower.centre = 10 + (w * 53 + int'($urandom_range(30))) % 230;
+        shower.peak   = 120 + int'($urandom_range(120));
+        pileup_window();
+      end
+      expect_zero = '{"REJ_TIMESTAMP", "REJ_DUPLICATE", "MASKED"};
+      expect_nonzero = '{"BINNED", "REJ_THRESHOLD"};
+      if (pass == 2) check_pileups();
     endtask
+
+    localparam int PileGroups = 10;  // per port and step, fewer at the small size
+    localparam int PileFirstStep = 3;
+    localparam int PileEdge = 16;  // cycles at the start of a step and before its seal
+    localparam int PileMargin = 4;  // between the other hits of a step and its last groups
+
+    typedef enum int {
+      PileHead,
+      PileSpan,
+      PileTail
+    } pile_role_e;
+
+    typedef struct {
+      int gsn;
+      int channel;
+      int port;
+      pile_role_e role;
+      int hits;
+      int sum;
+      int start;
+      int step_end;
+      int seal;
+    } pile_plan_t;
+
+    pile_plan_t pile_plans[$];
+
+    // Sums 154, 256, 255, 740, 15, 284, 230, 259, 1972 and 3944 at pedestal 8 and threshold 6.
+    // The 12 of group 5 stays below the threshold. A repeated amplitude never follows itself,
+    // because it would be a duplicate.
+    function void pile_amplitudes(int group, ref int amps[$]);
+      amps.delete();
+      case (group)
+        0: amps = '{108, 62};
+        1: amps = '{135, 137};
+        2: amps = '{88, 93, 98};
+        3: amps = '{255, 254, 255};
+        4: amps = '{15, 16};
+        5: amps = '{200, 12, 100};
+        6: amps = '{70, 71, 72, 49};
+        7: amps = '{138, 137};
+        default: for (int i = 0; i < (group == 8 ? 8 : 16); i++) amps.push_back(255 - i % 2);
+      endcase
+    endfunction
+
+    // Hits first to last of each group in rounds of one hit per group. The groups start in the
+    // first round, or end in the last one with align_end.
+    function void pile_rounds(int step, int channels[$], int first, int last, bit align_end,
+                              ref hit_t hits[$]);
+      int amps[$];
+      int count[$];
+      int rounds = 0;
+      foreach (channels[k]) begin
+        pile_amplitudes(k, amps);
+        count.push_back((last < amps.size() ? last + 1 : amps.size()) - first);
+        if (count[k] > rounds) rounds = count[k];
+      end
+      for (int r = 0; r < rounds; r++) begin
+        foreach (channels[k]) begin
+          int i = first + r - (align_end ? rounds - count[k] : 0);
+          pile_amplitudes(k, amps);
+          if (i >= first && i < first + count[k])
+            cb_shower_gen::add_hit(hits, step, channels[k], amps[i]);
+        end
+      end
+    endfunction
+
+    // One hit in every slot of an equal share of first to last, so the hits never queue
+    function void pile_spread(ref hit_t hits[$], input int tag, int first, int last);
+      int span = last - first + 1;
+      foreach (hits[i]) begin
+        int slot = span / hits.size();
+        int arrival = first + i * span / hits.size();
+        if (slot > 1) arrival += int'($urandom_range(slot - 1));
+        dig[hits[i].port].push(arrival, hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp));
+      end
+    endfunction
+
+    function void pile_send(ref hit_t hits[$], input int tag, int first);
+      foreach (hits[i]) begin
+        dig[hits[i].port].push(first, hit_word(tag, hits[i].channel, hits[i].ts, hits[i].amp));
+      end
+    endfunction
+
+    // Opens one window of the programmed LENGTH and queues each port's hits in time order
+    function void pileup_window();
+      int t0 = next_window;
+      int tag;
+      int first_gsn = 0;
+      int groups = (ch_per_port - 2 < PileGroups) ? ch_per_port - 2 : PileGroups;
+      int cursor[NumPortsFull];
+      if (t0 < vif.next_cycle + 4) t0 = vif.next_cycle + 4;
+      tag = timing.start_in(t0);
+      foreach (win_last[w]) first_gsn += win_last[w] + 1;
+      for (int p = 0; p < num_ports; p++) cursor[p] = t0 + 1;
+
+      for (int s = 0; s < length; s++) begin
+        int start = t0 + s * period + (s == 0);
+        int step_end = t0 + (s + 1) * period;
+        int seal = step_end + hit_latency;
+        int role = s - PileFirstStep;
+        hit_t shower_hits[$];
+        shower.step_hits(s, length, shower_hits);
+        for (int p = 0; p < num_ports; p++) begin
+          hit_t head[$];
+          hit_t middle[$];
+          hit_t tail[$];
+          int channels[$];
+          int first = (cursor[p] > start) ? cursor[p] : start;
+          int last;
+
+          // Groups and their plans
+          if (role >= PileHead && role <= PileTail) begin
+            for (int k = 0; k < groups; k++) begin
+              int amps[$];
+              pile_plan_t plan;
+              int base = 5 * win_t0.size() + 2 * role + p;
+              channels.push_back(p * ch_per_port + (base + 3 * k) % ch_per_port);
+              pile_amplitudes(k, amps);
+              plan = '{first_gsn + s, channels[k], p, pile_role_e'(role), 0, 0, first,
+                       step_end, seal};
+              foreach (amps[i]) begin
+                int eff = (amps[i] > 8) ? amps[i] - 8 : 0;
+                if (eff > 6) begin
+                  plan.hits++;
+                  plan.sum += eff;
+                end
+              end
+              pile_plans.push_back(plan);
+            end
+          end
+          case (role)
+            PileHead: pile_rounds(s, channels, 0, 255, 0, head);
+            PileSpan: begin
+              pile_rounds(s, channels, 0, 0, 0, head);
+              pile_rounds(s, channels, 1, 255, 1, tail);
+            end
+            PileTail: pile_rounds(s, channels, 0, 255, 1, tail);
+            default: ;
+          endcase
+          foreach (shower_hits[i]) begin
+            if (shower_hits[i].port == p && !(shower_hits[i].channel inside {channels}))
+              middle.push_back(shower_hits[i]);
+          end
+
+          // Arrival
+          pile_send(head, tag, first);
+          first += head.size();
+          if (tail.size() > 0) last = seal - tail.size() - PileMargin - 1;
+          else last = (step_end - 1 > first + period / 2) ? step_end - 1 : first + period / 2;
+          if (middle.size() > 0) pile_spread(middle, tag, first, last);
+          pile_send(tail, tag, seal - tail.size());
+          cursor[p] = (tail.size() > 0) ? seal : last + 1;
+        end
+      end
+
+      win_t0.push_back(t0);
+      win_period.push_back(period);
+      win_last.push_back(length - 1);
+      next_window = t0 + length * period;
+      if (next_window + hit_latency > stim_end) stim_end = next_window + hit_latency;
+    endfunction
+
+    // Every planned group against the model's PILEUP line of its channel and step, which gives
+    // the survivors, their unsaturated sum and the cycles of the first and last survivor
+    function void check_pileups();
+      int fd;
+      string line;
+      int partial = 0;
+      int found_hits[string];
+      int found_sum[string];
+      int found_first[string];
+      int found_last[string];
+      int below[NumPortsFull][3];
+      int above[NumPortsFull][3];
+      int checked = 0;
+      int saturated = 0;
+      fd = $fopen(expect_path, "r");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot read %s", expect_path));
+        return;
+      end
+      while ($fgets(line, fd) > 0) begin
+        string tokens[$];
+        split(line, tokens);
+        if (tokens.size() == 0) continue;
+        if (tokens[0] inside {"SKIP", "CNTRANGE"}) partial++;
+        if (tokens[0] == "PILEUP" && tokens.size() == 7) begin
+          string key = {tokens[1], " ", tokens[2]};
+          found_hits[key]  = tokens[3].atoi();
+          found_sum[key]   = tokens[4].atoi();
+          found_first[key] = tokens[5].atoi();
+          found_last[key]  = tokens[6].atoi();
+        end
+      end
+      $fclose(fd);
+      check(partial == 0, "the model checks the run only in part");
+      check(found_hits.size() == pile_plans.size(), $sformatf(
+            "the model finds %0d pile-ups, %0d planned", found_hits.size(), pile_plans.size()));
+
+      foreach (pile_plans[i]) begin
+        pile_plan_t plan = pile_plans[i];
+        string key = $sformatf("%0d %0d", plan.gsn, plan.channel);
+        string where = $sformatf("channel %0d in GSN %0d", plan.channel, plan.gsn);
+        bit early;
+        bit late;
+        bit placed;
+        if (!found_hits.exists(key)) begin
+          tb_error($sformatf("no pile-up of %s", where));
+          continue;
+        end
+        checked++;
+        check(found_hits[key] == plan.hits && found_sum[key] == plan.sum, $sformatf(
+              "%s sums %0d hits to %0d, planned %0d to %0d", where, found_hits[key],
+              found_sum[key], plan.hits, plan.sum));
+        early = found_first[key] >= plan.start && found_first[key] < plan.start + PileEdge;
+        late = found_last[key] >= plan.seal - PileEdge && found_last[key] < plan.seal;
+        case (plan.role)
+          PileHead: placed = early && found_last[key] < plan.step_end;
+          PileSpan: placed = early && late;
+          default: placed = late && found_first[key] >= plan.step_end;
+        endcase
+        check(placed, $sformatf("%s taken from cycle %0d to %0d, step from %0d, seal %0d", where,
+                                found_first[key], found_last[key], plan.start, plan.seal));
+        if (found_sum[key] > 255) begin
+          above[plan.port][plan.role]++;
+          saturated++;
+        end else below[plan.port][plan.role]++;
+      end
+
+      // Several channels of each kind on every port at every place in the step
+      for (int p = 0; p < num_ports; p++) begin
+        for (int r = PileHead; r <= PileTail; r++) begin
+          pile_role_e role = pile_role_e'(r);
+          check(below[p][r] >= 2 && above[p][r] >= 2, $sformatf(
+                "port %0d, %s: %0d sums up to 255 and %0d above", p, role.name(), below[p][r],
+                above[p][r]));
+        end
+      end
+      $display("PILE-UP %0d of %0d planned sums found, %0d of them saturated", checked,
+               pile_plans.size(), saturated);
+    endfunction
 
     task test_pool_cross_group();
       for (int ch = 62; ch < 66; ch++) chan_input[ch] = 62;
