@@ -168,7 +168,7 @@ The cycles are:
      - the same cycle, exactly
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
      - the hit's acceptance
-     - the release of the step in progress when the hit was accepted
+     - the release of the first step that the port seals after the hit
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
      - the hit's acceptance, the seal for STUCK_EVENTS
      - the release of the hit's step (its seal token and seal update come before it)
@@ -187,6 +187,14 @@ The cycles are:
 
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
+
+A port checks its hits ahead of its next seal, and a step is released only once every port has
+sealed it, which is all that the specification gives for the ingest rejections. A hit accepted
+in the cycle of a timer seal is taken to follow that seal. While no step is in progress the next
+seal belongs to a window that has not started yet, so a rejection between windows may stay out
+of a read until the first step of the next window is released, or until the final counters when
+no window follows. The seven random runs that exposed this expected such a rejection from
+``t + 3``, while the design shows it from ``t + 5``.
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
 whose first access cycle is the start cycle ``T0``, which sees the state before the start.
@@ -351,6 +359,12 @@ Model tests
    * - test_register_reads
      - STATUS during init and with a window open, IRQ_STATUS set by a refusal and cleared by
        W1C, exact counter ranges, PSLVERR on an unmapped read
+   * - test_rejection_after_the_last_release, test_rejection_without_a_later_step,
+       test_rejection_counted_by_release_of_open_step
+     - REJ_TIMESTAMP and REJ_PARITY reads from ``t + 2`` of a rejection accepted in ``t``. With
+       no step in progress the range stays open up to the first release of the next window, and
+       without a next window up to the end. During a window it closes at the release of the
+       port's open step, which is the step before the one in progress until its timer seal
    * - test_irq_refused_start_set_and_clear, test_irq_overrun_after_end,
        test_irq_record_and_drop_after_push, test_irq_weight_errors_after_bus_cycle,
        test_irq_late_trigger_after_issue, test_irq_parity_after_layer1_compare

@@ -518,9 +518,12 @@ class Engine:
         self.irq_sets[bit].append((first, first if last is None else last, certain))
 
     def release_bound(self, gsn):
-        step = self.steps[gsn] if gsn >= 0 else None
-        return lambda: (UNBOUNDED if step is None or step.release is None
-                        or step.gsn in self.late_steps else step.release)
+        """Release of GSN gsn once the run is over, also for a step that has not begun yet."""
+        def bound():
+            step = self.steps[gsn] if 0 <= gsn < len(self.steps) else None
+            return (UNBOUNDED if step is None or step.release is None
+                    or step.gsn in self.late_steps else step.release)
+        return bound
 
     def end_bound(self, step):
         return lambda: UNBOUNDED if step.end is None else step.end + TRIG_PATH
@@ -668,7 +671,10 @@ class Engine:
         geo = self.geo
         port = self.ports[port_index]
         self.count("ACCEPTED", cycle + COUNTER_LAG - 1)
-        judged = self.release_bound(self.rt_gsn(cycle))
+
+        # A port checks its hits ahead of its next seal, so a rejection is counted by the release
+        # of the open step. With no step in progress that step begins after the hit, if ever.
+        judged = self.release_bound(port.open_step)
         if bin(word).count("1") & 1:
             self.count("REJ_PARITY", cycle, bound=judged)
             return
