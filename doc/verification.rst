@@ -786,19 +786,21 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
    * - port_skew_quiet, port_skew_random
      - ports of different real latencies. port_skew_quiet runs HIT_LATENCY 1023, ``P = 72`` and
        RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to 53
-       while the others carry showers and noise. port_skew_random (seeds 146, 147, 161) draws
+       while the others carry showers and noise. port_skew_random (seeds 146, 147, 161, 2008) draws
        HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with its
        own delay, from prompt to 100 to 164 cycles before the timer seal. In every window port 0
        hits every channel of step 1 (four times at the small size), sends nothing in the next
        ``k - 1`` steps and hits every channel again from the second cycle of step ``1 + k``, so
        that burst waits behind the flush of the full step. ``k`` runs from 2 to 5 over the windows
        of port_skew_quiet. port_skew_random takes the largest ``k`` up to 5 that its HIT_LATENCY
-       and window length allow, which is 5 with all three seeds. Both check every result against
-       the model, POOL_STALL and WIN_REFUSED at 0, every run of ``hit_ready`` low within
-       ``T_ready``, and a run on port 0 longer than one seal. At full size port 0's full steps
-       put the sequencer into shed mode, which the model predicts. SHED is 162 in port_skew_quiet
-       and 404, 1201 and 393 with seeds 146, 147 and 161, against 0, 0, 816 and 44 without the
-       full steps.
+       and window length allow, which is 5 with seeds 146, 147 and 161. Seed 2008 draws LENGTH 4,
+       so its ``k`` is 2 at full size. At the small size a burst behind one empty step fills the
+       FIFO for only two cycles, so there LENGTH 4 is raised to 5 and ``k`` is at least 3. Both
+       check every result against the model, POOL_STALL and WIN_REFUSED at 0, every run of
+       ``hit_ready`` low within ``T_ready``, and a run on port 0 longer than one seal. At full
+       size port 0's full steps put the sequencer into shed mode, which the model predicts.
+       SHED is 162 in port_skew_quiet and 404, 1201 and 393 with seeds 146, 147 and 161, against
+       0, 0, 816 and 44 without the full steps.
        The testbench takes ``k`` as the largest GSN gap among the port's last 24 passing hits, an
        upper bound, because the FIFO head is not visible at the pins. Full and small size
    * - pool_read_back_to_back, pool_read_wrap
@@ -1170,7 +1172,8 @@ not count as a fall. In lane_hold_short_period at the small size port 0's back-t
 the FIFO before the burst, and one seal on the way drops ``hit_ready`` for exactly three cycles.
 
 The figures below are for the burst port with the seeds of the ``TESTS`` table. For
-port_skew_random the three seeds give the same ``k`` and longest run.
+port_skew_random seeds 146, 147 and 161 give the same ``k`` and longest run, and seed 2008 has
+rows of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1242,6 +1245,18 @@ port_skew_random the three seeds give the same ``k`` and longest run.
      - 25
      - 11
      - 8, 8, 10
+   * - port_skew_random seed 2008
+     - full
+     - 2
+     - 72
+     - 65
+     - 21
+   * - port_skew_random seed 2008
+     - small
+     - 3
+     - 19
+     - 5
+     - 10
    * - skew_quiet_port_longest_latency
      - full
      - 5

@@ -103,6 +103,7 @@ TESTS = [
     ("port_skew_random", 146, 300000),
     ("port_skew_random", 147, 300000),
     ("port_skew_random", 161, 300000),
+    ("port_skew_random", 2008, 300000),
     ("pool_read_back_to_back", 151, 200000),
     ("pool_read_wrap", 152, 300000),
     ("random_traffic", 201, 300000),

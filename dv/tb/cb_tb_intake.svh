@@ -120,6 +120,7 @@
     localparam int SkewMargin = 100;  // latest arrival before the timer seal of a late port
     localparam int SkewGapStep = 1;  // port 0's full step before its gap, in every window
     localparam int SkewMaxGap = 5;
+    localparam int SkewSmallLength = 5;  // shortest LENGTH of port_skew_random at small size
 
     int skew_prompt_high[NumPortsFull];  // arrival delay after the hit's own cycle, per port
     int skew_late_percent[NumPortsFull];  // share of hits with a late delay
@@ -227,6 +228,7 @@
       int windows = 6 + int'($urandom_range(4));
       int minimum;
       int gap;
+      int window_length;
       int rule = int'($urandom_range(3));
       bit spike_mode = $urandom_range(1);
       hit_latency = 300 + int'($urandom_range(SkewLatency - 300));
@@ -235,7 +237,15 @@
       while (minimum > 22 * period) period++;
       release_delay = minimum + int'($urandom_range(64));
       if (release_delay > 22 * period) release_delay = 22 * period;
-      short_period_bring_up(4 + int'($urandom_range(12)), period, hit_latency, release_delay);
+
+      // At the small size a burst behind one empty step fills the FIFO for only two cycles, so
+      // LENGTH 4 is raised to 5 there to leave room for two empty steps. The draw stays where
+      // it was, so every other seed keeps its stimulus.
+      window_length = 4 + int'($urandom_range(12));
+      if (ch_per_port < ChPerPortFull && window_length < SkewSmallLength) begin
+        window_length = SkewSmallLength;
+      end
+      short_period_bring_up(window_length, period, hit_latency, release_delay);
       apb.set(RegL1Thr, 500 + int'($urandom_range(1000)));
       apb.set(RegL2Thr, 500 + int'($urandom_range(1000)));
       set_readout(rule, spike_mode, spike_mode ? 1 + int'($urandom_range(3)) :
