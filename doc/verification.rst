@@ -193,8 +193,8 @@ sealed it, which is all that the specification gives for the ingest rejections. 
 in the cycle of a timer seal is taken to follow that seal. While no step is in progress the next
 seal belongs to a window that has not started yet, so a rejection between windows may stay out
 of a read until the first step of the next window is released, or until the final counters when
-no window follows. The seven random runs that exposed this expected such a rejection from
-``t + 3``, while the design shows it from ``t + 5``.
+no window follows. In the random runs the design shows a rejection accepted in ``t`` from
+``t + 5``.
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
 whose first access cycle is the start cycle ``T0``, which sees the state before the start.
@@ -404,7 +404,8 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 ``dv/run_top.py`` at the small size (two ports of eight channels, two cores of four lanes), with
 coverage on as described under coverage below. The tests gsn_wrap and hold_small_drop run at the
 small size only. ``dv/run_top.py --small`` runs the small set alone, and
-``dv/run_top.py --both --list`` prints every test with its seed and size.
+``dv/run_top.py --both --list`` prints every test with its seed and size. With ``--seed N``,
+which can be repeated, each selected test runs once per given seed instead of its listed seeds.
 
 .. list-table::
    :header-rows: 1
@@ -1522,9 +1523,9 @@ reads, the counter reads included) and the traffic after it in full.
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.
 
-On the shared build machine the nine runs of random_traffic and random_traffic_reset took 71 s
-of simulation at full size (both passes, out of 334 s for all 72 tests), so they add about 36 s
-to the top-level run with ``-j 2``. At small size they took 5 s.
+On the shared build machine the nine runs of random_traffic and random_traffic_reset with seeds
+201 to 328 took 71 s of simulation at full size (both passes, out of 334 s for all 72 tests), so
+they add about 36 s to the top-level run with ``-j 2``. At small size they took 5 s.
 
 .. list-table::
    :header-rows: 1
@@ -1534,16 +1535,19 @@ to the top-level run with ``-j 2``. At small size they took 5 s.
      - Seeds
      - Sizes
    * - random_traffic
-     - 201, 202, 203, 309, 316
+     - 201, 202, 203, 309, 316, 2120, 3002
      - full and small
    * - random_traffic_reset
-     - 211, 212, 324, 328
+     - 211, 212, 324, 328, 2135
      - full and small
 
 At full size seeds 309 and 324 drop records, and 316 and 328 hold ``hit_ready`` low for more
 than 50 cycles in a row on a port. They were picked for that from a full-size run of seeds 301
 to 330, in which every seed matched the model and showed no testbench error other than the
-reset-cycle TVALID fault above.
+reset-cycle TVALID fault above. Seeds 3002 at full size and 2120 and 2135 at the small size read
+REJ_TIMESTAMP or REJ_PARITY a few cycles after a rejection between windows, which the model
+expected too early before its bound for ingest rejections was corrected (see Register reads). An
+entry of ``TESTS`` has no size of its own, so they run at both sizes.
 
 Random configuration
 ~~~~~~~~~~~~~~~~~~~~
