@@ -850,7 +850,9 @@ TRIGGERS, TRIG_LATE and TRIG_DROPPED are the exceptions. The binner and the outp
 these events in their own cycle, and the counter bank takes them into a register at its port, so
 these counters show an event of cycle ``t`` from ``t + 2``, in the same cycle as the interrupt
 status bits that the same events set. A read whose first access cycle is ``c`` returns
-ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. SCRUB_CORRECTED
+ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. The ingest checks
+take two cycles, so the same read returns REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE
+with the rejection of every hit accepted up to ``c - 5`` and of none accepted later. SCRUB_CORRECTED
 and SCRUB_DED show a scrubber event from the cycle in which it sets its IRQ_STATUS bit, so a read
 whose first access cycle is ``c`` counts the event exactly when that set cycle is ``c`` or
 earlier. They add one for every core with an event, also when several cores have one in the same

@@ -188,13 +188,8 @@ The cycles are:
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
 
-A port checks its hits ahead of its next seal, and a step is released only once every port has
-sealed it, which is all that the specification gives for the ingest rejections. A hit accepted
-in the cycle of a timer seal is taken to follow that seal. While no step is in progress the next
-seal belongs to a window that has not started yet, so a rejection between windows may stay out
-of a read until the first step of the next window is released, or until the final counters when
-no window follows. In the random runs the design shows a rejection accepted in ``t`` from
-``t + 5``.
+The ingest rejections (REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE) are exact: a read
+whose first access cycle is ``c`` counts the rejections of the hits accepted up to ``c - 5``.
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
 whose first access cycle is the start cycle ``T0``, which sees the state before the start.
@@ -359,12 +354,10 @@ Model tests
    * - test_register_reads
      - STATUS during init and with a window open, IRQ_STATUS set by a refusal and cleared by
        W1C, exact counter ranges, PSLVERR on an unmapped read
-   * - test_rejection_after_the_last_release, test_rejection_without_a_later_step,
-       test_rejection_counted_by_release_of_open_step
-     - REJ_TIMESTAMP and REJ_PARITY reads from ``t + 2`` of a rejection accepted in ``t``. With
-       no step in progress the range stays open up to the first release of the next window, and
-       without a next window up to the end. During a window it closes at the release of the
-       port's open step, which is the step before the one in progress until its timer seal
+   * - test_rejection_two_cycles_after_its_hit
+     - REJ_TIMESTAMP and REJ_PARITY reads of a hit accepted in ``t``: 0 from a first access in
+       ``t + 4``, 1 from ``t + 5``, inside a window and between windows with and without a next
+       window
    * - test_irq_refused_start_set_and_clear, test_irq_overrun_after_end,
        test_irq_record_and_drop_after_push, test_irq_weight_errors_after_bus_cycle,
        test_irq_late_trigger_after_issue, test_irq_parity_after_layer1_compare
@@ -1545,8 +1538,8 @@ At full size seeds 309 and 324 drop records, and 316 and 328 hold ``hit_ready`` 
 than 50 cycles in a row on a port. They were picked for that from a full-size run of seeds 301
 to 330, in which every seed matched the model and showed no testbench error other than the
 reset-cycle TVALID fault above. Seeds 3002 at full size and 2120 and 2135 at the small size read
-REJ_TIMESTAMP or REJ_PARITY a few cycles after a rejection between windows, which the model
-expected too early before its bound for ingest rejections was corrected (see Register reads). An
+REJ_TIMESTAMP or REJ_PARITY a few cycles after a rejection between windows, where the model
+expected the count too early until the specification gave the ingest rejections their cycle. An
 entry of ``TESTS`` has no size of its own, so they run at both sizes.
 
 Random configuration

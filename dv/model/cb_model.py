@@ -30,6 +30,7 @@ SEAL_TOKEN_SLACK = 18  # latest seal token after the timer seal, beyond ChPerPor
 POOL_DEPTH = 1024
 DESC_DEPTH = 32
 FIFO_DEPTH = 16  # ingest FIFO, hits in the ingest checks included
+INGEST_CHECK_CYCLES = 2  # from a hit's acceptance to its rejection event
 FIFO_COVERED = 10  # hits waiting at a seal that the RELEASE_DELAY minimum covers
 INTAKE_LAG = 3  # from acceptance to the conditioner's take with an empty FIFO
 SEAL_CYCLES = 3  # a seal holds the conditioner's intake
@@ -672,35 +673,34 @@ class Engine:
         port = self.ports[port_index]
         self.count("ACCEPTED", cycle + COUNTER_LAG - 1)
 
-        # A port checks its hits ahead of its next seal, so a rejection is counted by the release
-        # of the open step. With no step in progress that step begins after the hit, if ever.
-        judged = self.release_bound(port.open_step)
+        # The ingest checks take two cycles, so a rejection is an event two cycles after its hit
+        judged = cycle + INGEST_CHECK_CYCLES
         if bin(word).count("1") & 1:
-            self.count("REJ_PARITY", cycle, bound=judged)
+            self.count("REJ_PARITY", judged)
             return
         tag = (word >> 26) & 0x1F
         channel = (word >> 18) & 0xFF
         stamp = (word >> 8) & 0x3FF
         amp = word & 0xFF
         if channel >= geo.num_ch or channel // geo.ch_per_port != port_index:
-            self.count("REJ_RANGE", cycle, bound=judged)
+            self.count("REJ_RANGE", judged)
             return
         window = self.tags.get(tag)
         if window is not None and window.t0 >= cycle:
             window = self.previous_with_tag(tag, cycle)
         if window is None or stamp > window.last_step_seen():
-            self.count("REJ_TIMESTAMP", cycle, bound=judged)
+            self.count("REJ_TIMESTAMP", judged)
             return
         gsn = window.base_gsn + stamp
         if gsn > self.rt_gsn(cycle) or gsn < port.open_step:
-            self.count("REJ_TIMESTAMP", cycle, bound=judged)
+            self.count("REJ_TIMESTAMP", judged)
             return
         if port.dup_window is not window:
             port.dup_window = window
             port.dup = {}
         local = channel - port_index * geo.ch_per_port
         if port.dup.get(local) == (stamp, amp):
-            self.count("REJ_DUPLICATE", cycle, bound=judged)
+            self.count("REJ_DUPLICATE", judged)
             return
         port.dup[local] = (stamp, amp)
         if gsn > port.open_step:

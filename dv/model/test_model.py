@@ -1354,57 +1354,31 @@ def test_accepted_three_cycles_late():
     assert counter_at(reads, "ACCEPTED", hit + 3) == (1, 1)
 
 
-@pytest.mark.parametrize("counter", ["REJ_TIMESTAMP", "REJ_PARITY"])
-def test_rejection_after_the_last_release(counter):
-    """With no step in progress, a rejection is counted by the release of the next step."""
-    stim = StimWriter()
-    t0 = configure(stim, frame=(1, PERIOD, 10, 400))
-    stim.window_start(t0, 0)
-    hit = t0 + PERIOD + 400 + 20
-    word = hit_word(5, 1, 0, 100) if counter == "REJ_TIMESTAMP" else hit_word(0, 1, 0, 100, True)
-    stim.hit(hit, 0, word)
-    t1 = hit + 100
-    stim.window_start(t1, 1)
-    released = t1 + PERIOD + 400
-    read_counter(stim, counter, [hit + 2, hit + 3, hit + 4, hit + 5, released + 2, released + 3])
-    _, result = run(stim, t1 + 3000)
-    reads = read_expectations(result["lines"])
-    assert result["counters"][counter] == 1
-    assert counter_at(reads, counter, hit + 2) == (0, 0)
-    for first_access in (hit + 3, hit + 4, hit + 5, released + 2):
-        assert counter_at(reads, counter, first_access) == (0, 1)
-    assert counter_at(reads, counter, released + 3) == (1, 1)
-
-
-def test_rejection_without_a_later_step():
-    stim = StimWriter()
-    t0 = configure(stim, frame=(1, PERIOD, 10, 400))
-    stim.window_start(t0, 0)
-    hit = t0 + PERIOD + 400 + 20
-    stim.hit(hit, 0, hit_word(5, 1, 0, 100))
-    read_counter(stim, "REJ_TIMESTAMP", [hit + 3, hit + 1000])
-    _, result = run(stim, hit + 2000)
-    reads = read_expectations(result["lines"])
-    assert counter_at(reads, "REJ_TIMESTAMP", hit + 3) == (0, 1)
-    assert counter_at(reads, "REJ_TIMESTAMP", hit + 1000) == (0, 1)
-    assert result["counters"]["REJ_TIMESTAMP"] == 1
-
-
-@pytest.mark.parametrize("offset,step", [(5, 0), (20, 1)])
-def test_rejection_counted_by_release_of_open_step(offset, step):
-    """A port seals step 0 at Tseal = T0 + P + 10, after a hit of step 1 at offset 5."""
+@pytest.mark.parametrize("counter,offset,later_window", [
+    ("REJ_TIMESTAMP", PERIOD + 420, True),
+    ("REJ_PARITY", PERIOD + 420, True),
+    ("REJ_TIMESTAMP", PERIOD + 420, False),
+    ("REJ_TIMESTAMP", PERIOD + 5, True),
+    ("REJ_PARITY", 20, False),
+])
+def test_rejection_two_cycles_after_its_hit(counter, offset, later_window):
+    """An ingest rejection of a hit accepted in t is read from a first access in t + 5, inside a
+    window and between windows alike."""
     stim = StimWriter()
     t0 = configure(stim, frame=(2, PERIOD, 10, 400))
     stim.window_start(t0, 0)
-    hit = t0 + PERIOD + offset
-    stim.hit(hit, 0, hit_word(5, 1, 0, 100))
-    released = t0 + (step + 1) * PERIOD + 400
-    read_counter(stim, "REJ_TIMESTAMP", [hit + 3, released + 2, released + 3])
-    _, result = run(stim, t0 + 3000)
+    hit = t0 + offset
+    word = hit_word(5, 1, 0, 100) if counter == "REJ_TIMESTAMP" else hit_word(0, 1, 0, 100, True)
+    stim.hit(hit, 0, word)
+    if later_window:
+        stim.window_start(hit + 100, 1)
+    read_counter(stim, counter, [hit + 3, hit + 4, hit + 5, hit + 1000])
+    _, result = run(stim, hit + 3000)
     reads = read_expectations(result["lines"])
-    assert counter_at(reads, "REJ_TIMESTAMP", hit + 3) == (0, 1)
-    assert counter_at(reads, "REJ_TIMESTAMP", released + 2) == (0, 1)
-    assert counter_at(reads, "REJ_TIMESTAMP", released + 3) == (1, 1)
+    assert result["counters"][counter] == 1
+    assert counter_at(reads, counter, hit + 4) == (0, 0)
+    assert counter_at(reads, counter, hit + 5) == (1, 1)
+    assert counter_at(reads, counter, hit + 1000) == (1, 1)
 
 
 def stalled_stream_stimulus(windows):
