@@ -168,7 +168,7 @@ The cycles are:
      - the same cycle, exactly
    * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
      - the hit's acceptance
-     - the release of the step in progress when the hit was accepted
+     - the release of the first step that the port seals after the hit
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
      - the hit's acceptance, the seal for STUCK_EVENTS
      - the release of the hit's step (its seal token and seal update come before it)
@@ -187,6 +187,9 @@ The cycles are:
 
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
+
+The ingest rejections (REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE) are exact: a read
+whose first access cycle is ``c`` counts the rejections of the hits accepted up to ``c - 5``.
 
 STATUS is exact for PAUSED, WINDOW_OPEN, INIT_BUSY, COMMIT_PENDING and PQ_USED, also for a read
 whose first access cycle is the start cycle ``T0``, which sees the state before the start.
@@ -352,6 +355,10 @@ Model tests
    * - test_register_reads
      - STATUS during init and with a window open, IRQ_STATUS set by a refusal and cleared by
        W1C, exact counter ranges, PSLVERR on an unmapped read
+   * - test_rejection_two_cycles_after_its_hit
+     - REJ_TIMESTAMP and REJ_PARITY reads of a hit accepted in ``t``: 0 from a first access in
+       ``t + 4``, 1 from ``t + 5``, inside a window and between windows with and without a next
+       window
    * - test_irq_refused_start_set_and_clear, test_irq_overrun_after_end,
        test_irq_record_and_drop_after_push, test_irq_weight_errors_after_bus_cycle,
        test_irq_late_trigger_after_issue, test_irq_parity_after_layer1_compare
@@ -391,7 +398,8 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 ``dv/run_top.py`` at the small size (two ports of eight channels, two cores of four lanes), with
 coverage on as described under coverage below. The tests gsn_wrap and hold_small_drop run at the
 small size only. ``dv/run_top.py --small`` runs the small set alone, and
-``dv/run_top.py --both --list`` prints every test with its seed and size.
+``dv/run_top.py --both --list`` prints every test with its seed and size. With ``--seed N``,
+which can be repeated, each selected test runs once per given seed instead of its listed seeds.
 
 .. list-table::
    :header-rows: 1
@@ -790,19 +798,21 @@ small size only. ``dv/run_top.py --small`` runs the small set alone, and
    * - port_skew_quiet, port_skew_random
      - ports of different real latencies. port_skew_quiet runs HIT_LATENCY 1023, ``P = 72`` and
        RELEASE_DELAY 1311 over five 16-step windows, and the last port has no hit from GSN 6 to 53
-       while the others carry showers and noise. port_skew_random (seeds 146, 147, 161) draws
+       while the others carry showers and noise. port_skew_random (seeds 146, 147, 161, 2008) draws
        HIT_LATENCY from 300 to 1023 and P from 72 to 120, and each port delivers its hits with its
        own delay, from prompt to 100 to 164 cycles before the timer seal. In every window port 0
        hits every channel of step 1 (four times at the small size), sends nothing in the next
        ``k - 1`` steps and hits every channel again from the second cycle of step ``1 + k``, so
        that burst waits behind the flush of the full step. ``k`` runs from 2 to 5 over the windows
        of port_skew_quiet. port_skew_random takes the largest ``k`` up to 5 that its HIT_LATENCY
-       and window length allow, which is 5 with all three seeds. Both check every result against
-       the model, POOL_STALL and WIN_REFUSED at 0, every run of ``hit_ready`` low within
-       ``T_ready``, and a run on port 0 longer than one seal. At full size port 0's full steps
-       put the sequencer into shed mode, which the model predicts. SHED is 162 in port_skew_quiet
-       and 404, 1201 and 393 with seeds 146, 147 and 161, against 0, 0, 816 and 44 without the
-       full steps.
+       and window length allow, which is 5 with seeds 146, 147 and 161. Seed 2008 draws LENGTH 4,
+       so its ``k`` is 2 at full size. At the small size a burst behind one empty step fills the
+       FIFO for only two cycles, so there LENGTH 4 is raised to 5 and ``k`` is at least 3. Both
+       check every result against the model, POOL_STALL and WIN_REFUSED at 0, every run of
+       ``hit_ready`` low within ``T_ready``, and a run on port 0 longer than one seal. At full
+       size port 0's full steps put the sequencer into shed mode, which the model predicts.
+       SHED is 162 in port_skew_quiet and 404, 1201 and 393 with seeds 146, 147 and 161, against
+       0, 0, 816 and 44 without the full steps.
        The testbench takes ``k`` as the largest GSN gap among the port's last 24 passing hits, an
        upper bound, because the FIFO head is not visible at the pins. Full and small size
    * - pool_read_back_to_back, pool_read_wrap
@@ -1174,7 +1184,8 @@ not count as a fall. In lane_hold_short_period at the small size port 0's back-t
 the FIFO before the burst, and one seal on the way drops ``hit_ready`` for exactly three cycles.
 
 The figures below are for the burst port with the seeds of the ``TESTS`` table. For
-port_skew_random the three seeds give the same ``k`` and longest run.
+port_skew_random seeds 146, 147 and 161 give the same ``k`` and longest run, and seed 2008 has
+rows of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1246,6 +1257,18 @@ port_skew_random the three seeds give the same ``k`` and longest run.
      - 25
      - 11
      - 8, 8, 10
+   * - port_skew_random seed 2008
+     - full
+     - 2
+     - 72
+     - 65
+     - 21
+   * - port_skew_random seed 2008
+     - small
+     - 3
+     - 19
+     - 5
+     - 10
    * - skew_quiet_port_longest_latency
      - full
      - 5
@@ -1511,9 +1534,9 @@ reads, the counter reads included) and the traffic after it in full.
 Each pass prints its draws on ``RANDOM`` lines. The cycle watchdog is 300000 cycles after the
 last reset, and at full size the sessions end 24000 to 34000 cycles after it.
 
-On the shared build machine the nine runs of random_traffic and random_traffic_reset took 71 s
-of simulation at full size (both passes, out of 334 s for all 72 tests), so they add about 36 s
-to the top-level run with ``-j 2``. At small size they took 5 s.
+On the shared build machine the nine runs of random_traffic and random_traffic_reset with seeds
+201 to 328 took 71 s of simulation at full size (both passes, out of 334 s for all 72 tests), so
+they add about 36 s to the top-level run with ``-j 2``. At small size they took 5 s.
 
 .. list-table::
    :header-rows: 1
@@ -1523,16 +1546,19 @@ to the top-level run with ``-j 2``. At small size they took 5 s.
      - Seeds
      - Sizes
    * - random_traffic
-     - 201, 202, 203, 309, 316
+     - 201, 202, 203, 309, 316, 2120, 3002
      - full and small
    * - random_traffic_reset
-     - 211, 212, 324, 328
+     - 211, 212, 324, 328, 2135
      - full and small
 
 At full size seeds 309 and 324 drop records, and 316 and 328 hold ``hit_ready`` low for more
 than 50 cycles in a row on a port. They were picked for that from a full-size run of seeds 301
 to 330, in which every seed matched the model and showed no testbench error other than the
-reset-cycle TVALID fault above.
+reset-cycle TVALID fault above. Seeds 3002 at full size and 2120 and 2135 at the small size read
+REJ_TIMESTAMP or REJ_PARITY a few cycles after a rejection between windows, where the model
+expected the count too early until the specification gave the ingest rejections their cycle. An
+entry of ``TESTS`` has no size of its own, so they run at both sizes.
 
 Random configuration
 ~~~~~~~~~~~~~~~~~~~~

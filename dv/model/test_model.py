@@ -1357,6 +1357,33 @@ def test_accepted_three_cycles_late():
     assert counter_at(reads, "ACCEPTED", hit + 3) == (1, 1)
 
 
+@pytest.mark.parametrize("counter,offset,later_window", [
+    ("REJ_TIMESTAMP", PERIOD + 420, True),
+    ("REJ_PARITY", PERIOD + 420, True),
+    ("REJ_TIMESTAMP", PERIOD + 420, False),
+    ("REJ_TIMESTAMP", PERIOD + 5, True),
+    ("REJ_PARITY", 20, False),
+])
+def test_rejection_two_cycles_after_its_hit(counter, offset, later_window):
+    """An ingest rejection of a hit accepted in t is read from a first access in t + 5, inside a
+    window and between windows alike."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(2, PERIOD, 10, 400))
+    stim.window_start(t0, 0)
+    hit = t0 + offset
+    word = hit_word(5, 1, 0, 100) if counter == "REJ_TIMESTAMP" else hit_word(0, 1, 0, 100, True)
+    stim.hit(hit, 0, word)
+    if later_window:
+        stim.window_start(hit + 100, 1)
+    read_counter(stim, counter, [hit + 3, hit + 4, hit + 5, hit + 1000])
+    _, result = run(stim, hit + 3000)
+    reads = read_expectations(result["lines"])
+    assert result["counters"][counter] == 1
+    assert counter_at(reads, counter, hit + 4) == (0, 0)
+    assert counter_at(reads, counter, hit + 5) == (1, 1)
+    assert counter_at(reads, counter, hit + 1000) == (1, 1)
+
+
 def stalled_stream_stimulus(windows):
     """One-step windows a shortest period apart with tready low, and the record push cycle of
     each window."""
