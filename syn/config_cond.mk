@@ -24,4 +24,8 @@ export PLACE_PINS_ARGS = -exclude bottom:0-830
 # the lane, with the buffer limit raised for the delay cells of the short flop to flop paths.
 export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+
+# Antenna repair keeps a 30 % ratio margin after global and detailed routing, because one net
+# kept a Metal2 violation through every repair of the first run on this RTL
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/antenna_margin.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PROJ_DIR)/syn/antenna_margin.tcl
