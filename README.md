@@ -93,10 +93,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` passed in 17 minutes on a clean clone of 45b54fc, with an empty HOME on an 8-core
-machine and no layout beside it. It ran 187 model tests, 137 full-size and 72 small-size
+`.ci/run` passed in 25 minutes on a clean clone of 09fa5b2, with an empty HOME and `JOBS=4` on
+an 8-core machine beside two layouts. It ran 198 model tests, 150 full-size and 84 small-size
 top-level tests, 15,134 unit checks, 7 proofs and two cover runs, and 55 planted faults. The
-commits after 45b54fc change documents only.
+commits after 09fa5b2 change documents only.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -108,17 +108,16 @@ Release 1.0 is not declared. It needs every partition of `syn/units.txt` laid ou
 revision, every connection between partitions timed with `make crossing` and met, and
 `make synth`, `make sta` and `make gls` run on the RTL of that revision.
 
-The RTL of 18ece7a is that of 45b54fc, so the CI run above holds for it. Figures marked
-"earlier revision" were recorded before it, and their tests, which check the required limit,
-passed on 45b54fc.
+The RTL has not changed since 18ece7a, the revision of the layouts below. The test figures are
+from the `.ci/run` above.
 
 | Target | Required | Measured | Run |
 |---|---|---|---|
-| Step with 48 inputs, 16 layer 1 and 8 layer 2 spikes | 96 cycles | 90 cycles (earlier revision) | `make test` (`step_budget_nominal`) |
-| Fully dense step (256, 128, 64) | 512 cycles | 466 cycles (earlier revision) | `make test` (`dense_step_no_shed`) |
-| One dense step amid nominal traffic | no shedding | 0 shed steps (earlier revision) | `make test` (`dense_step_no_shed`) |
-| Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off (earlier revision) | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
-| First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles (earlier revision) | `make test` (`trig_latency_zero`) |
+| Step with 48 inputs, 16 layer 1 and 8 layer 2 spikes | 96 cycles | 90 cycles | `make test` (`step_budget_nominal`) |
+| Fully dense step (256, 128, 64) | 512 cycles | 466 cycles | `make test` (`dense_step_no_shed`) |
+| One dense step amid nominal traffic | no shedding | 0 shed steps | `make test` (`dense_step_no_shed`) |
+| Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
+| First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
 | RTL line and branch coverage | 90% each | line 100.0% (1018 of 1018), branch 99.7% (918 of 921) | `make test`, `make coverage` |
 | Test-plan cover points | all | 80 of 80 | `make test`, `make coverage` |
@@ -163,23 +162,23 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
 | hit ingest 0 | - | - | - | - | - | - | - | `make pnr-ingest`, not yet run on 18ece7a |
-| noise conditioner 0 | - | - | - | - | - | - | - | `make pnr-cond`, in progress on 18ece7a |
+| noise conditioner 0 | 86,130 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 1 | `make pnr-cond` on 18ece7a, finished, not met (one antenna net). Its antenna repair settings changed since |
 | binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on 18ece7a |
 | pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not yet run on 18ece7a |
 | sequencer | - | - | - | - | - | - | - | `make pnr-seq`, not yet run on 18ece7a |
 | readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
-| core slice 0 | - | - | - | - | - | - | - | `make pnr-core`, in progress on 18ece7a |
+| core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 18ece7a, finished, met |
 | readout and output | - | - | - | - | - | - | - | `make pnr-out`, not yet run on 18ece7a |
 | registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run on 18ece7a |
 
 ### Boundary timing
 
-`make crossing` times the finished layouts against each other at every port on a path that
-crosses partitions, setup at the slow corner and hold at the fast corner. It fails while a
-partition with such a port has no finished layout. It has not been run on 18ece7a.
-
-The table of every connection between two partitions, with its worst setup and hold slack and
-the revision of the layouts, goes here.
+`make crossing` derives every connection between two partitions from the RTL (157 at full size)
+and times each from the finished layouts of both sides, setup and hold at both corners. A
+connection is met when the driver's latest and earliest arrival at its output fit the latest
+and earliest arrival that the receiver's input allows. The check fails while a partition of
+such a connection has no finished layout, so it cannot pass before every partition is laid
+out. PARTIAL_TABLE
 
 ## Known issues
 
@@ -199,6 +198,11 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   finished layouts of both sides. The registers repair their outputs for hold with 0.5 ns more
   than their flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost that much
   from global routing to extraction.
+- `make crossing` times a layout in OpenSTA from its final netlist and SPEF with
+  `syn/constraint.sdc`, and its worst hold slack at the slow corner is lower than the flow's own
+  final report (core slice 0: +0.13 ns at an SRAM data pin behind `tbl_wdata`, against +0.55 ns).
+  The setup and fast-corner figures agree. The difference was not analysed, and the check keeps
+  the lower figure.
 - The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
   readout row added. They were kept apart so that core slice 0's layout kept its wrapper, and
   can become one wrapper when core slice 0 is next laid out.
