@@ -1668,7 +1668,7 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 111 passed
+     - 198 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
 
@@ -2255,10 +2255,10 @@ arm of an ``if``, ``case`` or conditional operator. Every exclusion in ``dv/cove
 carries its reason, and an exclusion that matches no point is reported. The run fails below 90%
 of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.sv`` is missed.
 
-The figures below come from ``make coverage`` in the run of ``.ci/run`` on d89bc49, with every
+The figures below come from ``make coverage`` in the run of ``.ci/run`` on 09fa5b2, with every
 checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as
-they stand. That run passed 130 top-level tests at full size, 65 at the small size and 15,132
-unit checks, with no known issue, and hit all 59 cover points.
+they stand. That run passed 150 top-level tests at full size, 84 at the small size and 15,134
+unit checks, with no known issue, and hit all 80 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -2268,14 +2268,14 @@ unit checks, with no known issue, and hit all 59 cover points.
      - Lines
      - Branches
    * - bin
-     - 150 of 150 (100.0%)
-     - 175 of 175 (100.0%)
+     - 151 of 151 (100.0%)
+     - 177 of 177 (100.0%)
    * - core
      - 211 of 211 (100.0%)
      - 166 of 166 (100.0%)
    * - hit
-     - 119 of 119 (100.0%)
-     - 156 of 157 (99.4%)
+     - 113 of 113 (100.0%)
+     - 154 of 155 (99.4%)
    * - mem
      - 5 of 5 (100.0%)
      - 10 of 10 (100.0%)
@@ -2283,14 +2283,14 @@ unit checks, with no known issue, and hit all 59 cover points.
      - 113 of 113 (100.0%)
      - 100 of 100 (100.0%)
    * - regs
-     - 328 of 328 (100.0%)
-     - 213 of 215 (99.1%)
+     - 331 of 331 (100.0%)
+     - 215 of 217 (99.1%)
    * - seq
      - 94 of 94 (100.0%)
      - 96 of 96 (100.0%)
    * - total
-     - 1020 of 1020 (100.0%)
-     - 916 of 919 (99.7%)
+     - 1018 of 1018 (100.0%)
+     - 918 of 921 (99.7%)
 
 Verilator 5.052 counts no case arm that leaves a function by ``return``, whoever calls the
 function. We checked this on a small module, where such arms read zero from an ``always_ff``
