@@ -165,7 +165,7 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 | noise conditioner 0 | 86,130 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 1 | `make pnr-cond` on 18ece7a, finished, not met (one antenna net). Its antenna repair settings changed since |
 | binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on 18ece7a |
 | pooling lane 0 | 29,538 | 1.77 mm² | 72.4% | +0.27 / +0.91 ns | +0.41 / +0.05 ns | 0 | 0 | `make pnr-lane` on 18ece7a, finished, met |
-| sequencer | - | - | - | - | - | - | - | `make pnr-seq`, in progress on 18ece7a |
+| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 18ece7a, finished, met |
 | readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
 | core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 18ece7a, finished, met |
 | readout and output | - | - | - | - | - | - | - | `make pnr-out`, in progress on 18ece7a |
