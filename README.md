@@ -125,8 +125,8 @@ from the `.ci/run` above.
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on an earlier RTL (at full size `reset_mid_traffic` only, 138 items compared, no mismatch). Not run on 18ece7a | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
 | Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at flops and outputs, -0.35 ns at SRAM inputs (left to layout), on an earlier RTL. Not run on 18ece7a | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | no partition finished on 18ece7a yet. On earlier revisions the binner front end met (setup +0.05 ns, hold +0.04 ns, 03d78ec) and the registers missed hold by 0.05 ns at the fast corner (b426548) | `make pnr`, `make pnr-report` |
-| Boundary timing between partitions | every connection meets setup and hold | not run on 18ece7a. On the two layouts above, the 5 pairs between the binner and the registers fit (`cfg_ws_accept` setup +1.35 ns, hold +0.68 ns) | `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met yet. On 18ece7a hit ingest 0, pooling lane 0, the sequencer and core slice 0 met. Noise conditioner 0 met timing (worst hold +0.09 ns, fast) with one antenna net left, and its antenna settings changed since. The binner front end, the readout core, readout and output and the registers have no layout of this RTL | `make pnr`, `make pnr-report` |
+| Boundary timing between partitions | every connection meets setup and hold | not met yet. 18 of 157 connections timed and met on 18ece7a (worst setup +2.79 ns, worst hold +0.39 ns), one with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
 
 Per-unit coverage and the formal table are in `doc/verification.rst`, the fault table in
 `dv/mutants/README.rst`, and the memory choices, timing rework and earlier layout runs in
@@ -178,7 +178,24 @@ and times each from the finished layouts of both sides, setup and hold at both c
 connection is met when the driver's latest and earliest arrival at its output fit the latest
 and earliest arrival that the receiver's input allows. The check fails while a partition of
 such a connection has no finished layout, so it cannot pass before every partition is laid
-out. PARTIAL_TABLE
+out.
+
+On the finished layouts of 18ece7a (`make crossing` with hit ingest 0, noise conditioner 0,
+pooling lane 0, the sequencer and core slice 0) 18 connections fit, none fails, one has no timing
+path on either side (`fire_phase` from the sequencer, which the cores do not read) and 138 are
+not timed, because the binner front end, the readout core, readout and output and the
+registers have no layout of this RTL yet, and the descriptor queue's pop path to the lanes runs
+through the binner. The conditioner's layout used the antenna settings before the current
+ones. The worst slack of each partition pair at either corner:
+
+| Driver to receiver | Connections timed | Worst setup | Worst hold |
+|---|---|---|---|
+| hit ingest 0 to noise conditioner 0 | 5 of 5 | +2.95 ns (`ing_valid`) | +0.39 ns (`ing_amp`) |
+| noise conditioner 0 to hit ingest 0 | 1 of 1 | +3.47 ns (`ing_ready`) | +0.86 ns (`ing_ready`) |
+| sequencer to core slice 0 | 8 of 9 | +3.04 ns (`ev_carry`) | +0.56 ns (`fire_last`) |
+| core slice 0 to sequencer | 1 of 1 | +3.01 ns (`spk_bits`) | +0.72 ns (`spk_bits`) |
+| sequencer to pooling lane 0 | 2 of 4 | +3.21 ns (`free_valid`) | +0.57 ns (`free_count`) |
+| pooling lane 0 to sequencer | 1 of 1 | +2.79 ns (`pool_rd_data`) | +0.59 ns (`pool_rd_data`) |
 
 ## Known issues
 
