@@ -283,3 +283,5 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   one and it casts its constant, but a later draw could pick one for another operator. Draws
   depend on the slang version, because the target types come from slang's AST.
 - The sequencer and readout keep internal `mon_` aliases that only the bound monitors read.
+- The event bus carries `fire_phase` to the cores, which do not read it, so that connection has
+  no timing path in `make crossing`.
