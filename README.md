@@ -96,7 +96,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 `.ci/run` passed in 25 minutes on a clean clone of 09fa5b2, with an empty HOME and `JOBS=4` on
 an 8-core machine beside two layouts. It ran 198 model tests, 150 full-size and 84 small-size
 top-level tests, 15,134 unit checks, 7 proofs and two cover runs, and 55 planted faults. The
-commits after 09fa5b2 change documents only.
+commits after 09fa5b2 change documents and flow settings only.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
