@@ -125,8 +125,8 @@ from the `.ci/run` above.
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on an earlier RTL (at full size `reset_mid_traffic` only, 138 items compared, no mismatch). Not run on 18ece7a | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
 | Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at flops and outputs, -0.35 ns at SRAM inputs (left to layout), on an earlier RTL. Not run on 18ece7a | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met yet. On 18ece7a hit ingest 0, pooling lane 0, the sequencer and core slice 0 met. Noise conditioner 0 met timing (worst hold +0.09 ns, fast) with one antenna net left, and its antenna settings changed since. The binner front end, the readout core, readout and output and the registers have no layout of this RTL | `make pnr`, `make pnr-report` |
-| Boundary timing between partitions | every connection meets setup and hold | not met yet. 18 of 157 connections timed and met on 18ece7a (worst setup +2.79 ns, worst hold +0.39 ns), one with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met yet. On 18ece7a hit ingest 0, pooling lane 0, the sequencer, core slice 0 and readout and output met. Noise conditioner 0 met timing (worst hold +0.09 ns, fast) with one antenna net left, and its antenna settings changed since. The binner front end, the readout core and the registers have no layout of this RTL | `make pnr`, `make pnr-report` |
+| Boundary timing between partitions | every connection meets setup and hold | not met yet. 29 of 157 connections timed and met on 18ece7a (worst setup +2.79 ns, worst hold +0.39 ns), one with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
 
 Per-unit coverage and the formal table are in `doc/verification.rst`, the fault table in
 `dv/mutants/README.rst`, and the memory choices, timing rework and earlier layout runs in
@@ -168,7 +168,7 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 | sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 18ece7a, finished, met |
 | readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
 | core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 18ece7a, finished, met |
-| readout and output | - | - | - | - | - | - | - | `make pnr-out`, in progress on 18ece7a |
+| readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 18ece7a, finished, met |
 | registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run on 18ece7a |
 
 ### Boundary timing
@@ -181,9 +181,9 @@ such a connection has no finished layout, so it cannot pass before every partiti
 out.
 
 On the finished layouts of 18ece7a (`make crossing` with hit ingest 0, noise conditioner 0,
-pooling lane 0, the sequencer and core slice 0) 18 connections fit, none fails, one has no timing
-path on either side (`fire_phase` from the sequencer, which the cores do not read) and 138 are
-not timed, because the binner front end, the readout core, readout and output and the
+pooling lane 0, the sequencer, core slice 0 and readout and output) 29 connections fit, none
+fails, one has no timing path on either side (`fire_phase` from the sequencer, which the cores
+do not read) and 127 are not timed, because the binner front end, the readout core and the
 registers have no layout of this RTL yet, and the descriptor queue's pop path to the lanes runs
 through the binner. The conditioner's layout used the antenna settings before the current
 ones. The worst slack of each partition pair at either corner:
@@ -196,6 +196,8 @@ ones. The worst slack of each partition pair at either corner:
 | core slice 0 to sequencer | 1 of 1 | +3.01 ns (`spk_bits`) | +0.72 ns (`spk_bits`) |
 | sequencer to pooling lane 0 | 2 of 4 | +3.21 ns (`free_valid`) | +0.57 ns (`free_count`) |
 | pooling lane 0 to sequencer | 1 of 1 | +2.79 ns (`pool_rd_data`) | +0.59 ns (`pool_rd_data`) |
+| sequencer to readout and output | 9 of 9 | +5.33 ns (`ro_last`) | +0.47 ns (`ro_shed_hits`) |
+| core slice 0 to readout and output | 2 of 2 | +7.19 ns (`parity`) | +0.78 ns (`ded`) |
 
 ## Known issues
 
