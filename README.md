@@ -163,13 +163,13 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 |---|---|---|---|---|---|---|---|---|
 | hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 18ece7a, finished, met |
 | noise conditioner 0 | 86,130 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 1 | `make pnr-cond` on 18ece7a, finished, not met (one antenna net). Its antenna repair settings changed since |
-| binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on 18ece7a |
+| binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on this RTL |
 | pooling lane 0 | 29,538 | 1.77 mm² | 72.4% | +0.27 / +0.91 ns | +0.41 / +0.05 ns | 0 | 0 | `make pnr-lane` on 18ece7a, finished, met |
 | sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 18ece7a, finished, met |
 | readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
 | core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 18ece7a, finished, met |
 | readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 18ece7a, finished, met |
-| registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run on 18ece7a |
+| registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run with its current repair settings |
 
 ### Boundary timing
 
