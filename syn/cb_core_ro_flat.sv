@@ -46,8 +46,8 @@ module cb_core_ro_flat
     output logic [CoreLanes-1:0]           ro_spike,
 
     // STATUS
-    output logic sec,
-    output logic ded,
+    output logic [1:0] sec,
+    output logic [1:0] ded,
     output logic parity,
     output logic scrub_sec,
     output logic scrub_ded

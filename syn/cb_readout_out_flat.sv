@@ -33,7 +33,7 @@ module cb_readout_out_flat
     input logic                           ro_shed_mode,
     input logic [    HitsW-1:0]           ro_shed_hits,
     input logic [    HitsW-1:0]           ro_masked_hits,
-    input logic [ NumCores-1:0]           ded,
+    input logic [ NumCores-1:0][     1:0] ded,
     input logic [ NumCores-1:0]           parity,
 
     // TRIGGER AND RECORDS

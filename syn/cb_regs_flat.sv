@@ -80,8 +80,8 @@ module cb_regs_flat
     input logic             seq_busy,
 
     // CORE STATUS
-    input logic [NumCores-1:0] sec,
-    input logic [NumCores-1:0] ded,
+    input logic [NumCores-1:0][1:0] sec,
+    input logic [NumCores-1:0][1:0] ded,
     input logic [NumCores-1:0] parity,
     input logic [NumCores-1:0] scrub_sec,
     input logic [NumCores-1:0] scrub_ded,

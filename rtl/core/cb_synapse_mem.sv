@@ -31,8 +31,8 @@ module cb_synapse_mem
     cb_wgt_if.mem wgt,
 
     // ERRORS
-    output logic sec,
-    output logic ded,
+    output logic [1:0] sec,  // per half row
+    output logic [1:0] ded,
     output logic scrub_sec,
     output logic scrub_ded
 );
@@ -259,11 +259,11 @@ module cb_synapse_mem
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sec <= 1'b0;
-      ded <= 1'b0;
+      sec <= '0;
+      ded <= '0;
     end else begin
-      sec <= wgt.valid & |half_single;
-      ded <= wgt.valid & |half_double;
+      sec <= {2{wgt.valid}} & half_single;
+      ded <= {2{wgt.valid}} & half_double;
     end
   end
 

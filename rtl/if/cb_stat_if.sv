@@ -38,9 +38,9 @@ interface cb_stat_if #(
   logic [         7:0]                spikes_dropped;
   logic                               seq_busy;
 
-  // CORES AND SYNAPSE MEMORIES, one pulse per event
-  logic [NumCores-1:0]                sec;  // corrected in a datapath read
-  logic [NumCores-1:0]                ded;  // uncorrectable in a datapath read
+  // CORES AND SYNAPSE MEMORIES, one pulse per event. A datapath read flags each half row.
+  logic [NumCores-1:0][         1:0]  sec;  // half row corrected in a datapath read
+  logic [NumCores-1:0][         1:0]  ded;  // half row uncorrectable in a datapath read
   logic [NumCores-1:0]                parity;  // membrane parity error
   logic [NumCores-1:0]                scrub_sec;  // corrected and written back by the scrubber
   logic [NumCores-1:0]                scrub_ded;

@@ -75,8 +75,8 @@ module cb_counters
   logic [   HitsW-1:0] binned_hits_q;
   logic [   HitsW-1:0] shed_hits_q;
   logic [         7:0] spikes_dropped_q;
-  logic [NumCores-1:0] sec_q;
-  logic [NumCores-1:0] ded_q;
+  logic [NumCores-1:0][1:0] sec_q;  // per half row
+  logic [NumCores-1:0][1:0] ded_q;
   logic [NumCores-1:0] parity_q;
   logic [NumCores-1:0] scrub_sec_q;
   logic [NumCores-1:0] scrub_ded_q;
@@ -166,6 +166,13 @@ module cb_counters
     for (int i = 0; i < NumCores; i++) core_ones = core_ones + IncW'(bits[i]);
   endfunction
 
+  function automatic logic [IncW-1:0] half_ones(input logic [NumCores-1:0][1:0] bits);
+    half_ones = '0;
+    for (int i = 0; i < NumCores; i++) begin
+      half_ones = half_ones + IncW'(bits[i][0]) + IncW'(bits[i][1]);
+    end
+  endfunction
+
   // STEP_MAX keeps a maximum, so its increment slot stays unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumCounters-1:0][IncW-1:0] increment;
@@ -194,8 +201,8 @@ module cb_counters
     increment[CntTriggers]       = IncW'(trig_issued_q);
     increment[CntTrigLate]       = IncW'(trig_late_q);
     increment[CntTrigDropped]    = IncW'(trig_dropped_q);
-    increment[CntSecCorrected]   = core_ones(sec_q);
-    increment[CntDed]            = core_ones(ded_q);
+    increment[CntSecCorrected]   = half_ones(sec_q);
+    increment[CntDed]            = half_ones(ded_q);
     increment[CntParityErrors]   = core_ones(parity_q);
     increment[CntScrubCorrected] = core_ones(scrub_sec_q);
     increment[CntScrubDed]       = core_ones(scrub_ded_q);

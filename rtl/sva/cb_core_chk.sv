@@ -39,8 +39,8 @@ module cb_core_chk
     input logic   [    Groups-1:0] mem_slot,
     input logic   [    Groups-1:0] param_slot,
     input logic   [    Groups-1:0] rec_sel,
-    input logic                    sec,
-    input logic                    ded,
+    input logic [             1:0] sec,
+    input logic [             1:0] ded,
     input logic                    parity,
     input logic   [Lanes*17-1:0]   mem_rd_row,
     input logic                    mem_wr_en,
@@ -86,9 +86,11 @@ module cb_core_chk
   // The interrupt set cycles are counted from these pulses, which must follow the weight read
   // by exactly three cycles and the compare by one
   a_sec_from_read :
-  assert property (sec |-> $past(dp_access, 3));
+  assert property (|sec |-> $past(dp_access, 3));
   a_ded_from_read :
-  assert property (ded |-> $past(dp_access, 3));
+  assert property (|ded |-> $past(dp_access, 3));
+  a_sec_ded_one_per_half :
+  assert property (!(|(sec & ded)));
   a_parity_from_compare :
   assert property (parity |-> $past(fire_hosted));
 

@@ -48,8 +48,8 @@ module cb_regs_chk
     input logic init_busy,
 
     // INTERRUPT SOURCES, in the cycle of each unit's event line
-    input logic [NumCores-1:0] sec,
-    input logic [NumCores-1:0] ded,
+    input logic [NumCores-1:0][1:0] sec,
+    input logic [NumCores-1:0][1:0] ded,
     input logic [NumCores-1:0] parity,
     input logic [NumCores-1:0] scrub_sec,
     input logic [NumCores-1:0] scrub_ded,
