@@ -99,6 +99,7 @@ Ports
      - level, high while any enabled interrupt status bit is set
 
 A hit is accepted in cycle ``t`` when ``hit_valid`` and ``hit_ready`` are both high in ``t``.
+Once ``hit_valid`` is high it stays high with stable ``hit_data`` until the hit is accepted.
 Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tready`` is seen.
 
 Reset and init
@@ -280,7 +281,8 @@ is:
 - Auto masks. After the update of step ``g`` a channel that is not masked becomes masked when its
   count is at least MASK_ON. A masked channel is released when its count is at most MASK_OFF and
   at least RELEASE_STEPS steps have passed since the step that masked it
-  (``g - g_mask >= RELEASE_STEPS``). MASK_ON = 0 turns automatic masking off. While it is 0 no
+  (``g - g_mask >= RELEASE_STEPS``). Both rules use the mask state before the update, so one
+  update never both masks and releases a channel. MASK_ON = 0 turns automatic masking off. While it is 0 no
   channel becomes auto-masked, and a channel masked earlier is still released by the rule
   above.
 - Stuck channels. The run of a channel grows by one when it had hits in steps ``g - 1`` and
@@ -295,7 +297,9 @@ Every hit reaching the conditioner counts for occupancy and for stuck detection,
 hits. A write of 1 to a STUCK_STATUS bit in cycle ``t`` takes effect with the first seal update
 of that port in a cycle after ``t``. The seal update of step ``g`` counts as being in the cycle
 in which the port seals ``g`` (the timer seal ``Tseal(g)`` or the acceptance of the hit that
-seals it), although the conditioner applies it a few cycles later. That update clears the stuck
+seals it), although the conditioner applies it a few cycles later. It applies the update before
+the samples of ``g`` leave the port, so MASK_STATUS and STUCK_STATUS show the update of step ``g``
+to a read whose first access cycle is the start of step ``g`` or later. That update clears the stuck
 mask and sets the run to 0 and forgets the previous step, so the run starts again at the next
 step with a hit. MASK_CFG and RELEASE_STEPS are read by every seal update, with the value of the
 update's cycle.
@@ -497,9 +501,9 @@ Overload is handled in three stages, all decided by window timing and event coun
    step always takes fewer than ``P`` cycles of the steps that follow it and the backlog shrinks.
 3. A full event pool makes a lane hold its flush. The lane then keeps its partial tables
    sealed, which fills the ports' sample queues. The stall is counted in POOL_STALL cycles. It
-   shows as a release miss only when it lasts past the held step's release cycle. It needs
-   sustained overload on all channels, with the pools holding the backlog plus the steps that
-   wait for release.
+   shows as a release miss only when it lasts past the held step's release cycle. A lane's pool
+   fills when the events of its steps that wait for release, plus the backlog, pass 1024. One
+   port with every channel firing in every step at a RELEASE_DELAY near ``18 P`` is enough.
 
 A port's queue is held from the first cycle in which a lane stalls its pool or the descriptor
 queue is full until the first later cycle in which the queue is empty while neither holds. The
@@ -846,10 +850,11 @@ access cycle is ``c`` sees the bit when that cycle is ``c`` or earlier.
 Counters are the exception. The units send their counter events to the counter bank through two
 register stages, so that no counting path crosses the block in one cycle, and a counter shows an
 event of cycle ``t`` from cycle ``t + 3``. WIN_OPENED, WIN_REFUSED, RECORDS, RECORDS_DROPPED,
-TRIGGERS, TRIG_LATE and TRIG_DROPPED are the exceptions. The binner and the output unit drive
-these events in their own cycle, and the counter bank takes them into a register at its port, so
-these counters show an event of cycle ``t`` from ``t + 2``, in the same cycle as the interrupt
-status bits that the same events set. A read whose first access cycle is ``c`` returns
+TRIGGERS, TRIG_LATE, TRIG_DROPPED, STEP_OVERRUN and STEP_MAX are the exceptions. The binner, the
+output unit and the sequencer's step-done pulse drive these events in their own cycle, and the
+counter bank takes them into a register at its port, so these counters show an event of cycle
+``t`` from ``t + 2``, in the same cycle as the interrupt status bits that the same events set. The
+event of STEP_OVERRUN and STEP_MAX is the budget check in the step's decision cycle ``E - 1``. A read whose first access cycle is ``c`` returns
 ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. The ingest checks
 take two cycles, so the same read returns REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE
 with the rejection of every hit accepted up to ``c - 5`` and of none accepted later. SCRUB_CORRECTED
@@ -885,7 +890,7 @@ read-modify-write of that row. A weight read is acknowledged three cycles after 
 because the row passes the SRAM and the SECDED decoder. A channel write and a neuron read or
 write therefore take 3 wait states, a weight read 4 and a weight write or channel read 2. An
 access whose setup cycle falls into reset is decoded in its first access cycle and takes one wait
-state more.
+state more. Such a read returns the values of the cycle after its first access cycle.
 
 .. list-table::
    :header-rows: 1
@@ -907,7 +912,9 @@ state more.
      - STATUS
      - RO
      - [0] PAUSED, [1] WINDOW_OPEN, [2] SEQ_BUSY, [3] INIT_BUSY, [4] COMMIT_PENDING,
-       [13:8] BACKLOG, [18:16] PQ_USED. SEQ_BUSY is set while a step runs, and its edges lie
+       [13:8] BACKLOG, [18:16] PQ_USED. BACKLOG is the number of released steps that wait behind
+       the next step to start, the count that the shed rule compares with eight (0 while none is
+       released). SEQ_BUSY is set while a step runs, and its edges lie
        within three cycles of the step's start and end. WINDOW_OPEN is set for a read whose first
        access cycle lies in ``T0 + 1`` to ``T_end(L) - 1``.
    * - 0x00C
@@ -1016,7 +1023,9 @@ state more.
    * - 0x220 + 4k
      - STUCK_STATUS k
      - W1C
-     - stuck-mask state of channels ``32k`` to ``32k + 31``
+     - stuck-mask state of channels ``32k`` to ``32k + 31``. Words of MASK_STATUS and
+       STUCK_STATUS past the last channel (words 1 to 7 at the small size) read 0 and ignore
+       writes.
    * - 0x300
      - TBL_INDEX
      - RW
@@ -1095,7 +1104,7 @@ state more.
      - 0x170
      - STUCK_EVENTS
    * - 0x138
-     - SPIKES_DROPPED
+     - SPIKES_DROPPED (layer 1 and layer 2 spike events dropped by the shed caps)
      -
      -
 
@@ -1275,18 +1284,27 @@ its wait states are given under Registers.
      - DATA0 [7:0] pedestal, [15:8] threshold, [23:16] input, [24] mapped, [25] enable. Mapped
        and enable reset to 0.
    * - 1 weight
-     - ``core*512 + row``
-     - lane ``l`` in bits ``8l+7:8l`` of the 128-bit row. The check bits are computed on write,
-       and a read returns the corrected data.
+     - ``core*512 + row``, in range for a core that exists and a row that the core holds (``N``
+       under Scrubber). Other indexes are refused at decode.
+     - lane ``l`` in bits ``8l+7:8l`` of the 128-bit row. The check bits are computed on write.
+       A read returns the corrected data, and a half row with two flipped bits as stored.
    * - 2 neuron
      - ``layer*256 + neuron``
      - DATA0 [14:0] threshold, [23:16] decay. Layer 0 is L1, 1 is L2 and 2 is the readout.
+
+A read replaces all 128 bits of TBL_DATA. After a channel or neuron read the bits outside the
+fields above, DATA1 to DATA3 included, read 0. A weight read at the small size returns the whole
+stored row, the lanes in DATA0 and the rest of the row, corrected like the lanes, in the bits
+above them. TBL_CMD takes the whole 32-bit word as the command, so a write of 0x101 is refused.
 
 Errors
 ------
 
 Each synapse row holds two (72,64) SECDED codewords. Half row ``h`` holds lanes ``8h`` to
-``8h + 7``, data in bits 63:0 and check bits in 71:64. The datapath reads both halves of a row on
+``8h + 7``, data in bits 63:0 and check bits in 71:64. A row keeps all 128 data bits and both
+codewords at both sizes. The small size has its four lanes in DATA0, and the rest of the row is
+stored, decoded, counted and scrubbed like the lanes, so a double error in half 1 also poisons
+the window. The datapath reads both halves of a row on
 every access and only the rows its events need (Wrec rows only when the carry is loaded).
 
 .. list-table::
@@ -1323,7 +1341,10 @@ every row that the core holds (W1, then W2 and Wrec in cores 0 to 3 or W3 in cor
 ascending order and goes on after the last row with row 0. ``N`` counts these rows, 448 in cores
 0 to 3, 320 in core 4 and 256 in the others at full size, and 28 in core 0 and 20 in core 1 at
 small size. The walk starts at row 0 after reset. When SCRUB_EN is cleared, the row in progress is
-finished, and a later set continues with the next row.
+finished, and a later set continues with the next row. The scrubber decides in each cycle, with
+that cycle's SCRUB_EN, whether to read a row in the next cycle, so a clear completing in ``c`` can
+still let a row be read in ``c + 1``. A read that waits for a free cycle is still made. Either row
+counts as the row in progress.
 
 The datapath read has absolute priority over the scrubber, and a table access comes before it.
 The scrubber therefore reads and writes only in cycles in which neither uses the core's synapse
@@ -1508,8 +1529,8 @@ Changes against the architecture
 - Read wait state. Register reads take one wait state, so the address decode and the read
   multiplexer are in separate cycles at 96 MHz. Writes keep zero wait states.
 - Counter latency. Counter events reach the counter bank through registers, so a counter shows an
-  event three cycles after it, or two for the window start, record and trigger counters, which
-  share the register of their interrupt status bits.
+  event three cycles after it, or two for the window start, record, trigger and step budget
+  counters, which share the register of their interrupt status bits.
 - Trigger queue. The architecture gives no depth for pending triggers. The queue holds 14, the
   most that the parameter limits allow, and its drop path (TRIG_DROPPED, interrupt status
   ``TRIG_DROP``) is a guard that never acts within the limits.

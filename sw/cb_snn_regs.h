@@ -50,8 +50,8 @@
 #define CB_SHED_SPIKES2            0x050u
 
 /* Field ranges. A write whose field value lies outside its range ends in an error and changes
- * nothing. Bits above a field are ignored, so the *_MAX values without a *_MIN are the field
- * maxima and never cause an error. */
+ * nothing. A numeric shadow is checked on the whole written word, so a value above its *_MAX
+ * ends in an error as well. */
 #define CB_WIN_LENGTH_MIN          1u
 #define CB_WIN_LENGTH_MAX          256u
 #define CB_STEP_PERIOD_MIN         72u

@@ -270,9 +270,9 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   value the model skips.
 - `random_config` starts every seed at `RELEASE_DELAY = 22 * P` with dense traffic, where the
   model checks in part, and compares the `irq` pin only at IRQ_STATUS reads and on its falls.
-- Three details of the specification were amended to the design. The window start, record and
-  trigger counters show an event from `t + 2`, not `t + 3`, because they share the port register
-  of their status bits. A numeric shadow write is range-checked on the whole word. A neuron
+- Three details of the specification were amended to the design. The window start, record,
+  trigger and step budget counters show an event from `t + 2`, not `t + 3`, because they share
+  the port register of their status bits. A numeric shadow write is range-checked on the whole word. A neuron
   table access takes three wait states, because its write is a read-modify-write.
 - The binner bench's pool scoreboard reads signals inside `cb_time_binner`, so renaming the
   lane's reservation counter or the done queue handshake breaks the bench.
