@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, and a second
 review of the plan followed. Each case below held for the plan. The table keeps the failing case,
 its severity, the fix now in the design and the test or run that covers it. Test names are those
-of ``dv/run_top.py`` (top level) and ``dv/run_unit.py`` (unit testbenches).
+of ``dv/run_top.py`` (top level) and ``dv/run_unit.py`` (unit testbenches), proof names those of
+``make formal``, and names starting with ``a_`` are assertions of the bound checkers.
 
 First review
 ------------
@@ -34,40 +35,50 @@ First review
      - high
      - window_start is ignored and counted while CTRL.PAUSE is set.
      - ``ws_during_weight_load``, ``start_meets_apb_and_eos`` (PAUSE written in the cycle of a
-       start)
+       start), ``start_meets_writes`` (PAUSE set and cleared from the cycle before the pin to two
+       after it, at both sizes)
    * - Shedding inputs alone does not bound step time when both hidden layers fire densely.
      - high
      - Shed mode caps input events, layer 1 spike events and layer 2 spike events, with caps that
        keep a shed step under one step period.
-     - ``review_sustained_burst`` (40 dense steps on every channel, with the lag, the step
-       bound and ``hit_ready`` checked), ``shed_spikes_without_input``, ``burst_shed_boundary``
+     - ``review_sustained_burst`` (40 dense steps on every channel, in which every hidden neuron
+       fires unless the step is shed, with the lag, the step bound and ``hit_ready`` checked),
+       ``shed_spikes_without_input`` (saturated membranes that keep firing with no input),
+       ``burst_shed_boundary``
    * - Whether a step was shed depended on hit arrival inside HIT_LATENCY, so the model could not
        predict it.
      - high
      - Step s is released at T_end(s) + RELEASE_DELAY and starts at the later of its release and
        the previous step's end.
-     - ``arrival_jitter_early`` and ``arrival_jitter_late`` (compared with each other, no
-       shed step), ``arrival_jitter_shed_twins``
+     - ``arrival_jitter_shed_twins``. ``arrival_jitter_early`` and ``arrival_jitter_late`` are
+       compared with each other but run no shed step, so they cover only the unshed case.
    * - Sorting on value bits 7:4 shed a 63 and kept a 48 of the same class.
      - medium
      - Two-pass stable radix sort on the full 8-bit value, merge by value with ties to the lower
        input index.
-     - ``shed_cut_equal_nibble``, ``shed_cut_equal_values``, binner unit testbench (pool order)
+     - ``shed_cut_equal_nibble``, ``shed_cut_equal_values``, binner unit testbench (every pool
+       read against a stable sort on the full value, ``dense_identity_ties``), sequencer unit
+       testbench (value ties, shed caps cutting the merge)
    * - An input could not pool channels from two front-end groups.
      - medium
-     - Pooling lanes own input ranges behind a 4x4 crossbar.
-     - ``pool_cross_group``, ``pool_one_lane``
+     - Pooling lanes own input ranges behind a 4x4 crossbar. The RELEASE_DELAY minimum covers
+       the worst lane load.
+     - ``pool_cross_group``, ``pool_one_lane``, ``credit_dense_72`` (every channel into one
+       lane with dense steps at the RELEASE_DELAY minimum, no release miss)
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - Not run on this revision. The last ``make sta`` (RTL of 9b6a0f1) left +1.50 ns at the
-       slow corner in the core slices, and ``make pnr-core`` on 82bffa9 met with +0.01 ns.
-       Both are to be rerun on the release RTL.
+     - Not yet run on the current RTL. ``make synth`` and ``make sta`` last ran on the RTL of
+       9b6a0f1 and left +1.50 ns of setup slack at the slow corner in the core slices.
+       ``make pnr-core`` met on 18ece7a with +0.01 ns at the slow corner, and the synapse
+       memory's error outputs have changed since.
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium
      - History indexed by the global step sequence number.
-     - ``occupancy_short_windows``, ``stuck_eight_masked``
+     - ``occupancy_short_windows`` (16-step windows with stuck detection off, masked within 64
+       steps and released after the channels stop). ``stuck_eight_masked`` runs with stuck
+       detection on, so its masks do not depend on the history.
    * - Membrane store as an SRAM macro per core costs area for 816 bits.
      - medium
      - No change. Flip-flop RAM with parity behind the wrapper.
@@ -75,12 +86,14 @@ First review
    * - Subtract reset wraps for a membrane at 32767 and a negative threshold.
      - medium
      - Thresholds are 1 to 32767 and the reset result saturates.
-     - ``saturated_subtract``, ``reg_pslverr`` (threshold 0 refused)
+     - ``saturated_subtract``, ``reg_pslverr`` (threshold 0 refused), ``regmap_walk`` (negative
+       thresholds and 32768 refused on the whole word)
    * - A mask change lands in the middle of a step.
      - medium
      - The conditioner finishes the seal update before it takes the next step's first hit.
        Ingest buffers hits in a small FIFO meanwhile and drops ready only when it fills.
-     - ``mask_change_at_hit_seal``, hit port unit testbench (``release_during_burst``)
+     - ``mask_change_at_hit_seal`` (a release and a new mask at one seal update, met by a burst
+       that does not fill the ingest FIFO), hit port unit testbench (``release_during_burst``)
 
 Second review
 -------------
@@ -184,8 +197,8 @@ covers it.
      - medium
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
-     - core unit testbench. ``make sta`` and ``make pnr-core`` have not been run on this
-       revision (see the row on weight read and SECDED).
+     - core unit testbench. ``make sta`` and ``make pnr-core`` have not yet been run on the
+       current RTL (see the row on weight read and SECDED).
    * - COMMIT compared the shed caps only with the STEP_PERIOD of the same set. A window at
        STEP_PERIOD 1023 with SHED_INPUTS 511, SHED_SPIKES1 255 and SHED_SPIKES2 127 (``18 + caps
        = 911``) was accepted, and so were the windows at STEP_PERIOD 72 that follow it. Each of
@@ -209,7 +222,8 @@ covers it.
      - The summed, saturated event is registered ahead of the histograms and the event list. The
        flush takes ``n + 5`` cycles and the lane pipeline ``3 * ChPerPort + 14``, and the tails of
        ``T_hold`` grow by one cycle. The lane with the register met timing in ``make pnr-lane``
-       on c75c5d1 but has not been through ``make sta`` with the whole design.
+       on 18ece7a, whose lane RTL is current, but ``make synth`` and ``make sta`` have not yet
+       been run on RTL with the register.
      - binner unit testbench, ``a_flush_length`` and the sort pass lengths in the lane checker,
        ``bin_conservation``, ``bin_release``
    * - A load write to the row in flight cancelled the scrubber's write-back but not its DED
