@@ -156,6 +156,8 @@ module tb_core;
   // COUNTERS
   // ==========================================================================
   // The counter bank takes the cores' error pulses, and every other source is held at zero
+  localparam int CntSecCorrected = 22;
+  localparam int CntDed = 23;
   localparam int CntScrubCorrected = 25;
   localparam int CntScrubDed = 26;
 
@@ -352,8 +354,8 @@ module tb_core;
         end
       end
       if (rst_n) begin
-        cnt_sec[c] += int'(stat.sec[c]);
-        cnt_ded[c] += int'(stat.ded[c]);
+        cnt_sec[c] += $countones(stat.sec[c]);
+        cnt_ded[c] += $countones(stat.ded[c]);
         cnt_parity[c] += int'(stat.parity[c]);
         cnt_scrub_sec[c] += int'(stat.scrub_sec[c]);
         cnt_scrub_ded[c] += int'(stat.scrub_ded[c]);
@@ -444,6 +446,91 @@ module tb_core;
     irq_sec_first = -1;
     irq_ded_first = -1;
   endtask
+
+  // ==========================================================================
+  // HALF ROW MONITOR
+  // ==========================================================================
+  // While half_log is set, every layer 1 bus event, every half row flag and dropped lane of
+  // each core, and every step of SEC_CORRECTED and DED is logged with its cycle
+  typedef struct {
+    int cycle;
+    logic [1:0] sec;
+    logic [1:0] ded;
+  } half_flag_t;
+
+  typedef struct {
+    int cycle;
+    spikes_t drop;
+  } lane_drop_t;
+
+  bit          half_log = 1'b0;
+  int          l1_event_cycle[$];
+  int          l1_event_row  [$];
+  half_flag_t  flag_seen     [NumCores][$];
+  lane_drop_t  drop_seen     [NumCores][$];
+  change_t     dp_sec_step   [$];
+  change_t     dp_ded_step   [$];
+  logic [31:0] last_dp_sec = '0;
+  logic [31:0] last_dp_ded = '0;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_half_mon
+    always @(posedge clk) begin
+      if (rst_n && half_log) begin
+        if (stat.sec[c] != '0 || stat.ded[c] != '0)
+          flag_seen[c].push_back('{cyc, stat.sec[c], stat.ded[c]});
+        if (g_core[c].u_core.wgt.valid && g_core[c].u_core.wgt.drop != '0)
+          drop_seen[c].push_back('{cyc, g_core[c].u_core.wgt.drop});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && half_log) begin
+      if (bus.ev_valid && bus.ev_phase == PhaseL1) begin
+        l1_event_cycle.push_back(cyc);
+        l1_event_row.push_back(int'(bus.ev_src));
+      end
+      if (counters[CntSecCorrected] != last_dp_sec)
+        dp_sec_step.push_back('{cyc, int'(counters[CntSecCorrected] - last_dp_sec)});
+      if (counters[CntDed] != last_dp_ded)
+        dp_ded_step.push_back('{cyc, int'(counters[CntDed] - last_dp_ded)});
+    end
+    last_dp_sec <= counters[CntSecCorrected];
+    last_dp_ded <= counters[CntDed];
+  end
+
+  task automatic clear_half_log();
+    l1_event_cycle.delete();
+    l1_event_row.delete();
+    for (int c = 0; c < NumCores; c++) begin
+      flag_seen[c].delete();
+      drop_seen[c].delete();
+    end
+    dp_sec_step.delete();
+    dp_ded_step.delete();
+  endtask
+
+  function automatic string flag_text(input half_flag_t flags[$]);
+    string text;
+    text = "";
+    foreach (flags[i]) text = {text, $sformatf(" %0d:%b/%b", flags[i].cycle, flags[i].sec,
+                                               flags[i].ded)};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  function automatic string drop_text(input lane_drop_t drops[$]);
+    string text;
+    text = "";
+    foreach (drops[i]) text = {text, $sformatf(" %0d:%h", drops[i].cycle, drops[i].drop)};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  function automatic string step_text(input change_t steps[$]);
+    string text;
+    text = "";
+    foreach (steps[i]) text = {text, $sformatf(" %0d:+%0d", steps[i].cycle, steps[i].value)};
+    return (text == "") ? " none" : text;
+  endfunction
 
   // ==========================================================================
   // TABLE ACCESS
@@ -1358,6 +1445,164 @@ module tb_core;
     check_state_zero("SECDED positions");
   endtask
 
+  // ==========================================================================
+  // ERRORS IN BOTH HALVES
+  // ==========================================================================
+  // The last five W1 rows of every core get one of five kinds of damage, rotated by the core
+  // number, so one event finds different kinds in different cores in the same cycle. Two steps
+  // read every row, back to back. A bus event in cycle t must flag each damaged half row of
+  // every core in t + 3, drop its lanes in t + 2 and step SEC_CORRECTED or DED in t + 5 by the
+  // flagged half rows of all cores.
+  localparam int HalfKinds = 5;
+
+  // Flipped bits of half row h for each kind: one in each half, two in each, one and two, two
+  // and one, none
+  function automatic int kind_flips(input int kind, input int half);
+    case (kind)
+      0: return 1;
+      1: return 2;
+      2: return half == 0 ? 1 : 2;
+      3: return half == 0 ? 2 : 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic test_secded_halves();
+    int base;
+    int index[$];
+    int value[$];
+    logic [1:0] row_sec[NumCores][HalfKinds];
+    logic [1:0] row_ded[NumCores][HalfKinds];
+    int before_sec[NumCores];
+    int before_ded[NumCores];
+    int before_scrub[NumCores];
+    int sec_exp[NumCores];
+    int ded_exp[NumCores];
+    int events;
+    half_flag_t flag_exp[NumCores][$];
+    lane_drop_t drop_exp[NumCores][$];
+    change_t sec_step_exp[$];
+    change_t ded_step_exp[$];
+    string what;
+    what = "errors in both halves";
+    base = NumInputs - HalfKinds;
+
+    // Damage
+    paused = 1'b1;
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < NumInputs; r++) damage[c][r] = '0;
+      for (int k = 0; k < HalfKinds; k++) begin
+        int kind;
+        kind = (k + c) % HalfKinds;
+        for (int h = 0; h < 2; h++) begin
+          int flips;
+          int first;
+          int second;
+          flips = kind_flips(kind, h);
+          first = $urandom_range(HalfBits - 1, 0);
+          second = (first + $urandom_range(HalfBits - 1, 1)) % HalfBits;
+          if (flips >= 1) damage[c][base+k][HalfBits*h+first] = 1'b1;
+          if (flips == 2) damage[c][base+k][HalfBits*h+second] = 1'b1;
+          row_sec[c][k][h] = flips == 1;
+          row_ded[c][k][h] = flips == 2;
+          ded_half[c][base+k][h] = flips == 2;
+        end
+      end
+    end
+    ->damage_event;
+    @(posedge clk);
+
+    for (int c = 0; c < NumCores; c++) begin
+      before_sec[c] = cnt_sec[c];
+      before_ded[c] = cnt_ded[c];
+      before_scrub[c] = cnt_scrub_sec[c] + cnt_scrub_ded[c];
+      sec_exp[c] = 0;
+      ded_exp[c] = 0;
+    end
+    clear_half_log();
+    half_log = 1'b1;
+    paused = 1'b0;
+
+    // Every damaged row once in a random order, then once more in the reverse order
+    for (int k = 0; k < HalfKinds; k++) begin
+      index.push_back(base + k);
+      value.push_back($urandom_range(255, 1));
+    end
+    index.shuffle();
+    run_step(0, 1'b0, index, value);
+    index.reverse();
+    run_step(0, 1'b1, index, value);
+    repeat (12) @(posedge clk);
+    half_log = 1'b0;
+
+    // Expected flags, dropped lanes and counter steps from the logged bus events
+    events = 0;
+    foreach (l1_event_cycle[e]) begin
+      int t;
+      int k;
+      int sec_total;
+      int ded_total;
+      t = l1_event_cycle[e];
+      k = l1_event_row[e] - base;
+      if (k < 0 || k >= HalfKinds) continue;
+      events++;
+      sec_total = 0;
+      ded_total = 0;
+      for (int c = 0; c < NumCores; c++) begin
+        spikes_t drop;
+        if (row_sec[c][k] != '0 || row_ded[c][k] != '0)
+          flag_exp[c].push_back('{t + 3, row_sec[c][k], row_ded[c][k]});
+        for (int l = 0; l < CoreLanes; l++) drop[l] = row_ded[c][k][l/HalfLanes];
+        if (drop != '0) drop_exp[c].push_back('{t + 2, drop});
+        sec_exp[c] += $countones(row_sec[c][k]);
+        ded_exp[c] += $countones(row_ded[c][k]);
+        sec_total += $countones(row_sec[c][k]);
+        ded_total += $countones(row_ded[c][k]);
+      end
+      if (sec_total > 0) sec_step_exp.push_back('{t + 5, sec_total});
+      if (ded_total > 0) ded_step_exp.push_back('{t + 5, ded_total});
+    end
+    check(events == 2 * HalfKinds && l1_event_cycle.size() == 2 * HalfKinds, $sformatf(
+          "%s: %0d of %0d layer 1 events on the damaged rows", what, events,
+          l1_event_cycle.size()));
+
+    for (int c = 0; c < NumCores; c++) begin
+      check(flag_text(flag_seen[c]) == flag_text(flag_exp[c]), $sformatf(
+            "%s: core %0d SEC/DED half flags in cycles%s, expected%s", what, c,
+            flag_text(flag_seen[c]), flag_text(flag_exp[c])));
+      check(drop_text(drop_seen[c]) == drop_text(drop_exp[c]), $sformatf(
+            "%s: core %0d dropped lanes in cycles%s, expected%s", what, c,
+            drop_text(drop_seen[c]), drop_text(drop_exp[c])));
+      check(cnt_sec[c] - before_sec[c] == sec_exp[c] && cnt_ded[c] - before_ded[c] == ded_exp[c],
+            $sformatf("%s: core %0d SEC %0d and DED %0d half rows, expected %0d and %0d", what, c,
+                      cnt_sec[c] - before_sec[c], cnt_ded[c] - before_ded[c], sec_exp[c],
+                      ded_exp[c]));
+      check(cnt_scrub_sec[c] + cnt_scrub_ded[c] == before_scrub[c],
+            $sformatf("%s: core %0d scrub events with the scrubber off", what, c));
+    end
+    check(step_text(dp_sec_step) == step_text(sec_step_exp), $sformatf(
+          "%s: SEC_CORRECTED steps%s, expected%s", what, step_text(dp_sec_step),
+          step_text(sec_step_exp)));
+    check(step_text(dp_ded_step) == step_text(ded_step_exp), $sformatf(
+          "%s: DED steps%s, expected%s", what, step_text(dp_ded_step), step_text(ded_step_exp)));
+    check_state_zero(what);
+
+    // Restore
+    paused = 1'b1;
+    ->damage_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < NumInputs; r++) begin
+        damage[c][r] = '0;
+        ded_half[c][r] = '{0, 0};
+      end
+    end
+    verify_rows();
+    for (int c = 0; c < NumCores; c++)
+      check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
+    paused = 1'b0;
+  endtask
+
   // The walk covers the rows above W1 in every core, up to the last row it holds
   task automatic test_scrub_upper_rows();
     int before_sec[NumCores];
@@ -1763,6 +2008,7 @@ module tb_core;
     for (int w = 0; w < 6; w++) run_window(w % 3, $urandom_range(6, 1), 32);
     test_sec_sweep();
     test_secded_positions();
+    test_secded_halves();
     test_scrub_upper_rows();
     test_param_change();
     test_reset();
