@@ -1020,8 +1020,8 @@ module tb_cb_regs;
       stat.binned_hits = 16'($urandom);
       stat.shed_hits = 16'($urandom % 300);
       stat.spikes_dropped = 8'($urandom);
-      stat.sec = NumCores'($urandom);
-      stat.ded = NumCores'($urandom);
+      stat.sec = (2 * NumCores)'($urandom);
+      stat.ded = (2 * NumCores)'($urandom);
       stat.parity = NumCores'($urandom);
       stat.scrub_sec = NumCores'($urandom);
       stat.scrub_ded = NumCores'($urandom);
@@ -1089,6 +1089,27 @@ module tb_cb_regs;
     stat.hit_accepted = 0;
     apb_xfer(0, CounterBase, '0, 4'h0, data, err);
     check_eq(data, exp[CAccepted][31:0] + 2, "event one cycle before the setup counted");
+
+    // Half rows keep the same visible cycles, with both halves of the last core flagged
+    fork
+      apb_xfer(0, CounterBase + 4 * CSecCorrected, '0, 4'h0, data, err);
+      begin
+        stat.sec[NumCores-1] = 2'b11;
+        stat.sec[0][1] = 1'b1;
+        stat.ded[NumCores-1] = 2'b11;
+        @(negedge clk);
+        clear_pulses();
+      end
+    join
+    check_eq(data, exp[CSecCorrected][31:0], "half rows in the setup cycle not yet counted");
+    rd_check(CounterBase + 4 * CSecCorrected, exp[CSecCorrected][31:0] + 3, "half rows counted");
+    rd_check(CounterBase + 4 * CDed, exp[CDed][31:0] + 2, "half rows counted");
+    stat.ded[0] = 2'b10;
+    stat.ded[NumCores-1] = 2'b01;
+    @(negedge clk);
+    clear_pulses();
+    apb_xfer(0, CounterBase + 4 * CDed, '0, 4'h0, data, err);
+    check_eq(data, exp[CDed][31:0] + 4, "half rows one cycle before the setup counted");
     finish_test("counters");
   endtask
 
@@ -1119,7 +1140,7 @@ module tb_cb_regs;
     for (int b = 0; b < IrqW; b++) begin
       check(irq == 1'b0, "irq low before the event");
       case (b)
-        IrqDed: stat.ded[NumCores-1] = 1'b1;
+        IrqDed: stat.ded[NumCores-1][1] = 1'b1;
         IrqParity: stat.parity[0] = 1'b1;
         IrqRecDrop: stat.rec_dropped = 1'b1;
         IrqTrigLate: stat.trig_late = 1'b1;
@@ -1149,7 +1170,7 @@ module tb_cb_regs;
 
     // Scrubber DED and datapath SEC set the same bits
     stat.scrub_ded[0] = 1'b1;
-    stat.sec[NumCores-1] = 1'b1;
+    stat.sec[NumCores-1][1] = 1'b1;
     @(negedge clk);
     clear_pulses();
     idle(1);
