@@ -117,6 +117,7 @@ module cb_out_tb
   params_c pq[PqDepth];
   step_c steps[$];
   bit [1:0] err_at[int];  // {parity, ded}
+  bit [1:0] ded_halves;  // half rows of the next DED pulse, in turn 01, 10, 11
   int tready_mode;  // 0 high, 1 random, 2 low
   int tready_pct;
   bit tready_force[int];
@@ -547,7 +548,10 @@ module cb_out_tb
     err_at.delete(cyc);
     stat.ded    = '0;
     stat.parity = '0;
-    if (err_now[0]) stat.ded[$urandom_range(0, NumCores-1)] = 1'b1;
+    if (err_now[0]) begin
+      ded_halves = (ded_halves == 2'b11) ? 2'b01 : ded_halves + 2'b01;
+      stat.ded[$urandom_range(0, NumCores-1)] = ded_halves;
+    end
     if (err_now[1]) stat.parity[$urandom_range(0, NumCores-1)] = 1'b1;
 
     if (steps.size() > 0 && steps[0].dc == cyc) begin
@@ -1352,6 +1356,7 @@ module cb_out_tb
     timer.now = '0;
     stat.ded = '0;
     stat.parity = '0;
+    ded_halves = 2'b00;
     ro.ro_valid = 1'b0;
     win_seq = 0;
     now_offset = 0;
