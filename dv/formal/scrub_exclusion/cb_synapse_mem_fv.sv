@@ -42,8 +42,8 @@ module cb_synapse_mem_fv
 
   logic                tbl_ack;
   logic [TblDataW-1:0] tbl_rdata;
-  logic                sec;
-  logic                ded;
+  logic [         1:0] sec;  // per half row
+  logic [         1:0] ded;
   logic                scrub_sec;
   logic                scrub_ded;
   logic                dp_access;
@@ -133,6 +133,7 @@ module cb_synapse_mem_fv
   logic [SynAw-1:0] dp_row;
   logic             need_d1;
   logic             need_d2;
+  logic             need_d3;
 
   always_comb begin
     dp_need = 1'b0;
@@ -162,9 +163,11 @@ module cb_synapse_mem_fv
     if (!rst_n) begin
       need_d1 <= 1'b0;
       need_d2 <= 1'b0;
+      need_d3 <= 1'b0;
     end else begin
       need_d1 <= dp_need;
       need_d2 <= need_d1;
+      need_d3 <= need_d2;
     end
   end
 
@@ -205,6 +208,8 @@ module cb_synapse_mem_fv
       assert (!dp_need || (dp_access && u_syn.ram_en && !u_syn.ram_we &&
                                  u_syn.ram_addr == AddrW'(dp_row)));
       a_read_to_weight : assert (wgt.valid == need_d2);
+      a_half_flags_from_read : assert ((sec == '0 && ded == '0) || need_d3);
+      a_half_flag_one_kind : assert ((sec & ded) == '0);
       a_writeback_while_busy :
       assert (!scrub_write || (scrub_busy && window_open && scrub_row == window_row));
       a_cancelled_no_writeback : assert (!scrub_write || !stale);
