@@ -1707,17 +1707,20 @@ ones.
    * - core
      - products and rounding, saturation, both resets, IF mode, recurrence, last-step zeroing,
        every single flip of the 144 stored bits of a row and every pair of flips in one half
-       row (see below), double-bit zeroing, scrubbing and cancelled write-back,
+       row, rows with errors in both halves (see below), double-bit zeroing, scrubbing and
+       cancelled write-back,
        compares on the sequencer's timeline, membrane flips overwritten, read by the next window
        and read by the compares of one step (the stored words against the model and the cycle of
        every parity error), the walk over the rows above W1, rows reloaded in ``t + 1`` to
        ``t + 4`` of their scrub read, and every scrub read, write-back, counter step and
        IRQ_STATUS set of a walk after reset against the walk timing (see Scrubber checks)
    * - out
-     - every rule in both modes, ties, early decisions, flags, exact trigger cycles at latencies 0,
-       1, 50 and 1023, a full trigger queue, random TREADY, a full record FIFO
+     - every rule in both modes, ties, early decisions, flags, poison from DED in either half
+       row, exact trigger cycles at latencies 0, 1, 50 and 1023, a full trigger queue, random
+       TREADY, a full record FIFO
    * - regs
-     - reset values and access types, PSLVERR cases, counters, W1C, commit and queue allocation
+     - reset values and access types, PSLVERR cases, counters (SEC_CORRECTED and DED by half
+       row), W1C, commit and queue allocation
 
 The hit port testbench takes the MASK_CFG and RELEASE_STEPS of each seal update from the
 update's seal cycle and holds changed settings for at most four updates that the conditioner
@@ -1770,6 +1773,14 @@ The core testbench's ``test_secded_positions`` stores bit ``b`` of half ``h`` of
 every W1 row once. Each core must count one SEC per single flip and one DED per pair, with no
 scrubber event, and the step results are compared with the model, which zeroes the half with a
 double error. The rows are restored after each step. It runs at both sizes.
+
+``test_secded_halves`` damages the last five W1 rows of every core with one flipped bit in each
+half, two in each, one in half 0 and two in half 1, the reverse, or none. The kind of a row is
+rotated by the core number, so one event finds different kinds in different cores. Two steps read
+every row back to back. For a bus event in cycle ``t`` each core must flag exactly its damaged
+half rows in ``t + 3``, drop the lanes of its double-error halves in ``t + 2`` (all lanes when
+both halves have two flips), and SEC_CORRECTED and DED of the counter bank must step in ``t + 5``
+by the flagged half rows of all cores. At the small size a core has only the lanes of half 0.
 
 The sample queue depth of 975 entries at full size counts 15 whole steps of ``ChPerPort + 1``
 entries, and no traffic within the specification fills the fifteenth outside a queue hold. While
