@@ -1999,8 +1999,9 @@ registered flush event and the cancelled DED. They were run again on the current
      - unbounded
      - 52 s
    * - scrub_exclusion
-     - the scrubber never uses the RAM in a datapath or table cycle, and a load write to the row
-       in flight cancels its write-back and its DED
+     - the scrubber never uses the RAM in a datapath or table cycle, a load write to the row in
+       flight cancels its write-back and its DED, and a half row is flagged only three cycles
+       after a datapath read and never as both SEC and DED
      - abc pdr
      - unbounded
      - 3 s

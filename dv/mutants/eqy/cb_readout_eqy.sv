@@ -11,7 +11,7 @@ module cb_readout_eqy
     input  logic                                  paused,
     input  glob_cfg_t                             glob,
     input  win_params_t [  PqDepth-1:0]           pq,
-    input  logic        [ NumCores-1:0]           ded,
+    input  logic        [ NumCores-1:0][     1:0] ded,
     input  logic        [ NumCores-1:0]           parity,
     input  logic                                  ro_valid,
     input  logic        [CoreLanes-1:0][MemW-1:0] ro_v,
