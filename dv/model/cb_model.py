@@ -38,6 +38,7 @@ UNBOUNDED = 1 << 62
 SKIP_ALL = 1 << 30  # last GSN of a SKIP range that runs to the end
 MEMBRANE_WRITE_BACK = 7  # a layer's membrane row is written back in f + 7 of its compare
 MEMBRANE_WORD = 17  # membrane and parity bit of one lane
+ROW_LANES = 16  # weight bytes of a synapse row, two half rows of eight, at both sizes
 STEP_TAIL = 5  # readout write-back, the last result of a step: compare E - 2, write-back 7 later
 
 # Longest RELEASE_DELAY that software may set, in step periods of its window. It keeps the
@@ -462,7 +463,7 @@ class Engine:
         self.ch_input = np.zeros(geo.num_ch, dtype=np.int64)
         self.ch_mapped = np.zeros(geo.num_ch, dtype=bool)
         self.ch_enable = np.zeros(geo.num_ch, dtype=bool)
-        self.weights = np.zeros((geo.cores, 512, geo.lanes), dtype=np.int64)
+        self.weights = np.zeros((geo.cores, 512, ROW_LANES), dtype=np.int64)
         self.nrn_thr = np.zeros((3, 256), dtype=np.int64)
         self.nrn_decay = np.zeros((3, 256), dtype=np.int64)
 
@@ -1171,7 +1172,7 @@ class Engine:
         """Weight row of several cores as read by the datapath, with SECDED effects."""
         geo = self.geo
         lanes = geo.lanes
-        data = self.weights[cores, row, :].copy()
+        data = self.weights[cores, row, :lanes].copy()
         for position, core in enumerate(cores):
             errors = self.flips.errors(core, row, cycle)
             for half, flipped in enumerate(errors):
@@ -1542,7 +1543,6 @@ class Engine:
 
     def table_command(self, cycle, command):
         """An accepted TBL_CMD."""
-        geo = self.geo
         selector = self.globals[ADDR_TBL_INDEX]
         index = selector & 0xFFF
         table = selector >> 16 & 3
@@ -1571,17 +1571,16 @@ class Engine:
                     bits = [bit - 72 * half for bit in flipped if 72 * half <= bit < 72 * half + 72]
                     if len(bits) >= 2:
                         for bit in bits:
-                            lane = 8 * half + bit // 8
-                            if bit < 64 and lane < geo.lanes:
-                                lanes[lane] ^= 1 << (bit % 8)
+                            if bit < 64:
+                                lanes[8 * half + bit // 8] ^= 1 << (bit % 8)
                 lanes = [int(lane) & 0xFF for lane in lanes]
                 row_bits = sum(value << (8 * lane) for lane, value in enumerate(lanes))
-                defined = (1 << 8 * geo.lanes) - 1 if self.weight_written[core, row] else 0
+                defined = (1 << 8 * ROW_LANES) - 1 if self.weight_written[core, row] else 0
                 self.load_data([(row_bits >> (32 * k)) & 0xFFFFFFFF for k in range(4)], cycle,
                                [(defined >> (32 * k)) & 0xFFFFFFFF for k in range(4)])
                 return
             row_bits = sum(data[k] << (32 * k) for k in range(4))
-            for lane in range(geo.lanes):
+            for lane in range(ROW_LANES):
                 byte = row_bits >> (8 * lane) & 0xFF
                 self.weights[core, row, lane] = byte - 256 if byte & 0x80 else byte
             for flipped, flip_core, bit, flip_row in self.stim.flips:

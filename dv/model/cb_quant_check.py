@@ -54,7 +54,7 @@ def layer(entry, cfg_addr, thr_addr, size):
 
 def float_network(engine):
     geo = engine.geo
-    weights = engine.weights
+    weights = engine.weights[:, :, :geo.lanes]
     w1 = np.concatenate([weights[core, :geo.num_inputs, :] for core in range(geo.cores)], axis=1)
     w2 = np.concatenate([weights[core, geo.num_inputs:geo.num_inputs + geo.n1, :]
                          for core in range(geo.l2_cores)], axis=1)

@@ -1442,6 +1442,29 @@ def test_unwritten_rows_read_undefined():
     assert masks == [0x03FFFFFF, 0x03000000, 0]
 
 
+@pytest.mark.parametrize("small", [True, False])
+def test_weight_row_keeps_128_bits(small):
+    # Half 1 holds lanes 8 to 15 at both sizes. One flip in it is corrected, two are read as stored.
+    words = [0x03050608, 0x11223344, 0x8899AABB, 0xF0E1D2C3]
+    stim = StimWriter()
+    cycle = stim.writes(START, [(ADDR_TBL_INDEX, 1 << 16 | 5)]
+                        + [(ADDR_TBL_DATA + 4 * k, words[k]) for k in range(4)]
+                        + [(ADDR_TBL_CMD, 1), (ADDR_TBL_CMD, 2)])
+    reads = []
+    for flips in ([], [72 + 9], [72 + 40]):
+        for bit in flips:
+            stim.flip(cycle, 0, bit, 5)
+        cycle = stim.write(cycle + 1, ADDR_TBL_CMD, 2)
+        for k in range(4):
+            reads.append(cycle + 1)
+            cycle = stim.read(cycle + 1, ADDR_TBL_DATA + 4 * k, 0)
+    _, result = run(stim, cycle + 100, small)
+    expected = read_expectations(result["lines"])
+    seen = [expected[(cycle, ADDR_TBL_DATA + 4 * (n % 4))][:2] for n, cycle in enumerate(reads)]
+    stored = words[:2] + [words[2] ^ 1 << 9, words[3] ^ 1 << 8]
+    assert seen == [(word, 0xFFFFFFFF) for word in words * 2 + stored]
+
+
 # ==========================================================================
 # WEIGHT ERRORS, READOUT MODES AND TRIGGER TIMING
 # ==========================================================================
