@@ -1121,6 +1121,61 @@ which can be repeated, each selected test runs once per given seed instead of it
        hits end MASKED, because the channel table resets to disabled. ``m_axis_tvalid`` and
        ``trigger`` must stay low from the end of each reset until the release of the new window's
        last step. One shower window after a pause is then compared in full. Full and small size
+   * - scrub_stop_boundary
+     - the row that the scrubber reads after SCRUB_EN is cleared. After a reset the walk reads row
+       6 of every core in ``t``, and in one core row 7 holds two flipped bits and row 8 one. A
+       write clearing SCRUB_EN completes in ``t``, ``t + 1``, ``t + 2`` or ``t + 3`` with the
+       memory idle. From ``t + 2`` on row 7 must be read in ``t + 3``, with DED set exactly in
+       ``t + 8``, and row 8 must not be read. Earlier, neither may be read. SCRUB_EN is set again
+       by a write completing in ``c = t + 40``, and the walk must go on with the row after the
+       last one read, so SEC must set in ``c + 8`` after row 7 was read, and otherwise DED in
+       ``c + 7`` and SEC in ``c + 11``. IRQ_STATUS is read every three cycles from three cycles
+       before the first of these set cycles. Two further
+       cases run the engine, and a one-step window of four quiet input events reads the synapse
+       memory in ``t + 3`` to ``t + 6`` (its step must start in ``t`` and take 22 cycles). With
+       the clear in ``t + 2`` the waiting read of row 7 must still be made, after ``t + 8``, and
+       with the clear in ``t + 1`` it must not. SCRUB_CORRECTED and SCRUB_DED must end at 1 in
+       every case. Full and small size
+   * - tbl_read_double_half
+     - table reads of a weight row with flipped bits. With the engine paused a row is written
+       and up to three stored bits are flipped before it is read back: two data bits in half 0
+       or in half 1, a data and a check bit, two check bits, two in one half with one in the
+       other, and one in each half. A half with two flipped bits must read as stored and a half
+       with one must read corrected, in all 128 bits. Full and small size
+   * - small_row_upper_half
+     - the half row beyond the lanes of a core. A row of core 0 and of the last core is written
+       with 16 different bytes and must read back whole, with one flipped bit of half 1
+       corrected and two read as stored. Three one-step windows then read input rows with two
+       flipped bits in half 1 of core 0, one in half 1 of the last core, and none. Only the
+       first record may be poisoned, DED and SEC_CORRECTED must read 1 and IRQ_STATUS must show
+       both. After a reset an idle scrubber walk must count the single error of half 1 in
+       SCRUB_CORRECTED and the double one in SCRUB_DED in their set cycles, and a walk after a
+       second reset must find only the double error, because the single one was written back.
+       The model keeps all 128 bits of a weight row at both sizes. Full and small size
+   * - tbl_cmd_whole_word
+     - TBL_CMD decoded on its whole word. For a weight, a channel and a neuron row, a row is
+       written, other values are staged, and the commands 0x101, 0x102, 0x201, 0x10001,
+       0x80000001, 0x80000002, 3, 5, 6, 9, 0 and 0xFFFFFFFF must each end in PSLVERR with no
+       wait state. The staging registers must keep the staged values, and a read (command 2)
+       must return the row as first written. Commands 1 and 2 must take the wait states of their
+       table. Full and small size
+   * - mask_release_same_update
+     - auto masks that use the state before the update. A fresh channel on the first and on the
+       last port has one hit in every step of a ten-step window. With MASK_ON 2, MASK_OFF 8 and
+       RELEASE_STEPS 0 or 1 the channel must be masked for the hits of steps 2, 4, 6, 8 and 9
+       only, so one update never both masks and releases it. With MASK_ON and MASK_OFF both 3 and
+       RELEASE_STEPS 0 it must be masked from step 3 on. MASK_STATUS is read in every step and
+       after the window, and MASKED and the record's masked hits must match. Stuck detection is
+       off. Full and small size
+   * - read_setup_in_reset
+     - accesses whose setup cycle is the last cycle of a reset of one or five cycles. A read must
+       complete in cycle 2 and a write in cycle 1, with PSLVERR for an unmapped and an unaligned
+       read, a write to ID, HIT_LATENCY 1024, a partial PSTRB and a TBL_CMD during init, and none
+       for STATUS, ACCEPTED, IRQ_ENABLE, HIT_LATENCY 200 and CTRL. STATUS must read 0x18 and
+       ACCEPTED 0, and follow-up reads during init must show the effect of each write and none
+       of a refused one. No input or write can change a register in cycle 0 after a reset, so
+       the values of cycle 1 cannot be told from those of cycle 0 at the pins. The model takes
+       every read from the cycle before its completion. Full and small size
 
 Flip probes
 ~~~~~~~~~~~
@@ -1168,6 +1223,8 @@ does not predict these events, and they are checked as follows:
   at the top level at both sizes.
 - scrub_walk_bound checks the idle walk at its exact read and set cycles, also with every row
   of core 0 written back.
+- scrub_stop_boundary checks which row is read last when SCRUB_EN is cleared, with the memory
+  idle and with a read that waits for the datapath, and the row that a later set reads first.
 
 Ingest FIFO runs
 ~~~~~~~~~~~~~~~~

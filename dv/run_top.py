@@ -177,6 +177,12 @@ TESTS = [
     ("reset_port_first_cycle", 252, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
+    ("scrub_stop_boundary", 261, 300000),
+    ("tbl_read_double_half", 262, 50000),
+    ("small_row_upper_half", 263, 300000),
+    ("tbl_cmd_whole_word", 264, 50000),
+    ("mask_release_same_update", 265, 200000),
+    ("read_setup_in_reset", 266, 50000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -213,7 +219,9 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "dense_port_fifo_at_seal",
                "stuck_clear_meets_new_stuck", "mask_write_meets_seal", "start_meets_tag_seal",
                "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
-               "reset_port_first_cycle"]
+               "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
+               "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
+               "read_setup_in_reset"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

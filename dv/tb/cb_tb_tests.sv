@@ -784,6 +784,12 @@ package cb_tb_tests_pkg;
         "reset_meets_trigger_and_write": test_reset_meets_trigger_and_write();
         "eos_meets_backlog": test_eos_meets_backlog();
         "reset_port_first_cycle": test_reset_port_first_cycle();
+        "scrub_stop_boundary": test_scrub_stop_boundary();
+        "tbl_read_double_half": test_tbl_read_double_half();
+        "small_row_upper_half": test_small_row_upper_half();
+        "tbl_cmd_whole_word": test_tbl_cmd_whole_word();
+        "mask_release_same_update": test_mask_release_same_update();
+        "read_setup_in_reset": test_read_setup_in_reset();
         default: run_review_test();
       endcase
     endtask
@@ -4173,6 +4179,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_meet.svh"
     `include "cb_tb_reset_edges.svh"
     `include "cb_tb_probe.svh"
+    `include "cb_tb_spec_gaps.svh"
   endclass
 
 endpackage
