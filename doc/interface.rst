@@ -99,7 +99,8 @@ Ports
      - level, high while any enabled interrupt status bit is set
 
 A hit is accepted in cycle ``t`` when ``hit_valid`` and ``hit_ready`` are both high in ``t``.
-Once ``hit_valid`` is high it stays high with stable ``hit_data`` until the hit is accepted.
+Once ``hit_valid`` is high it stays high with stable ``hit_data`` until the hit is accepted or
+``rst_n`` is low.
 Once ``m_axis_tvalid`` is high it stays high with stable data until ``m_axis_tready`` is seen.
 
 Reset and init
@@ -1287,7 +1288,8 @@ its wait states are given under Registers.
      - ``core*512 + row``, in range for a core that exists and a row that the core holds (``N``
        under Scrubber). Other indexes are refused at decode.
      - lane ``l`` in bits ``8l+7:8l`` of the 128-bit row. The check bits are computed on write.
-       A read returns the corrected data, and a half row with two flipped bits as stored.
+       A read returns the corrected data, and a half row with two flipped bits as stored. It
+       counts in neither SEC_CORRECTED nor DED.
    * - 2 neuron
      - ``layer*256 + neuron``
      - DATA0 [14:0] threshold, [23:16] decay. Layer 0 is L1, 1 is L2 and 2 is the readout.
