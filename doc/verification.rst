@@ -1088,6 +1088,25 @@ which can be repeated, each selected test runs once per given seed instead of it
        two cores in two compares, a membrane bit and the parity bit of one word (no error), one
        read and one lost flip in one core, and one bit flipped twice (no error). Full and small
        size
+   * - weight_halves_counted
+     - datapath weight errors in both halves of a row, counted per half row of every core. Row 37
+       of every core (row 5 at the small size) is loaded with weight 127 in one lane of each half
+       that holds lanes, so one input event reads it in all cores in its bus cycle ``t = S + 3``
+       and fires those lanes. Each case flips stored bits of the row, check bits included, and runs
+       a window of two steps with one such event in each. At full size the cases are one flipped
+       bit in each half of cores 0, 2, 4, 5 and 7 (SEC_CORRECTED +10 per read, where a count per
+       core would give 5), two in each half of cores 1, 3, 4 and 6 (DED +8), one in one half and
+       two in the other in every core (+8 each), and a mix of one and both halves in five cores (+4
+       each). At the small size the two cores take one bit in each half, two in each half, one of
+       each in either order, and two bits in half 1 of core 0 beside one bit in each half of the
+       other core. A small-size row keeps both codewords with its lanes in half 0, so the double
+       error in half 1 must count and poison while every lane fires. After each step SEC_CORRECTED
+       and DED must have moved by exactly one per half row with one and with two flipped bits.
+       IRQ_STATUS must show neither bit in ``t + 2`` and exactly the expected ones in the set cycle
+       ``t + 5``, and ``irq`` must rise there and fall after a W1C. Every lane in a half with two
+       flipped bits must stay silent and every other driven lane must fire, each window with a
+       double error must be poisoned and the others not, and the step times, spikes, membranes and
+       records (decision included) are compared with the model. Full and small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

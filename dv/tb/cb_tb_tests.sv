@@ -769,6 +769,7 @@ package cb_tb_tests_pkg;
         "scrub_multi_core_events": test_scrub_multi_core_events();
         "membrane_flip_between_compares": test_membrane_flip_between_compares();
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
+        "weight_halves_counted": test_weight_halves_counted();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         "random_config": test_config_random();
         "regmap_walk": test_regmap_walk();
@@ -4162,6 +4163,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_hold.svh"
     `include "cb_tb_irq.svh"
     `include "cb_tb_errors.svh"
+    `include "cb_tb_ecc_halves.svh"
     `include "cb_tb_commit.svh"
     `include "cb_tb_winstart.svh"
     `include "cb_tb_config_random.svh"
