@@ -1411,6 +1411,28 @@ def test_record_counters_two_cycles_late():
     assert counter_at(reads, "RECORDS_DROPPED", push[8] + 2) == (1, 1)
 
 
+def test_budget_counters_two_cycles_after_decision():
+    """STEP_OVERRUN and STEP_MAX show the budget check of the decision cycle E - 1 from E + 1,
+    the set cycle of OVERRUN."""
+    stim = StimWriter()
+    t0 = configure(stim, frame=(1, PERIOD, 0, 400), extra=[(ADDR_STEP_BUDGET, 20)])
+    stim.window_start(t0, 0)
+    for k in range(3):
+        stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
+    end = t0 + PERIOD + 400 + 21
+    read_counter(stim, "STEP_OVERRUN", [end, end + 1])
+    read_counter(stim, "STEP_MAX", [end, end + 1])
+    read_irq(stim, [end + 1])
+    _, result = run(stim, t0 + 3000)
+    reads = read_expectations(result["lines"])
+    assert result["steps"][0][3:5] == [end - 21, 21]
+    assert counter_at(reads, "STEP_OVERRUN", end) == (0, 0)
+    assert counter_at(reads, "STEP_OVERRUN", end + 1) == (1, 1)
+    assert counter_at(reads, "STEP_MAX", end) == (0, 0)
+    assert counter_at(reads, "STEP_MAX", end + 1) == (21, 21)
+    assert irq_bit(reads, end + 1, 7) == 1
+
+
 def test_step_counters_from_step_start():
     """STEPS may show a step from its start, because no closer cycle is specified."""
     stim = StimWriter()
