@@ -986,6 +986,24 @@ which can be repeated, each selected test runs once per given seed instead of it
        once in ``S + 20`` (the new value applies). OVERRUN must rise exactly in ``E + 1`` in the
        two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
        STEP_OVERRUN must count the two. Full and small size
+   * - counter_visible_cycles
+     - the first cycle from which each counter with a specified event cycle shows its event.
+       The scenario runs twice, and every counter is read once per run with its first access
+       one cycle before that cycle and then exactly in it. It must show the old count in the
+       first run and the new one in the second. One-step windows on an idle sequencer give
+       ``S = T_end + RELEASE_DELAY`` and ``D = 18 + n_in``, STEP_BUDGET is 20 and TRIG_LATENCY
+       5, so every trigger is late and issues at ``E + 3``. Window A carries one hit of each
+       kind (ACCEPTED from ``t + 3``, REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE
+       from ``t + 5``), its own start (WIN_OPENED from ``T0 + 2``) and a refused start
+       (WIN_REFUSED from ``T0 + 2``). Window B overruns (STEP_OVERRUN from ``E + 1``, RECORDS
+       from ``E + 5``), window C has the largest D so far (STEP_MAX from ``E + 1``, TRIGGERS
+       from ``E + 5``), and window D reads a flipped membrane word in its layer 1 compare
+       ``f = S + 6`` (PARITY_ERRORS from ``f + 3``, TRIG_LATE from ``E + 5``). Nine more windows
+       with TREADY low drop the ninth record (RECORDS_DROPPED from ``E + 5``). Every hit must be
+       taken in its planned cycle, every trigger must pulse in ``E + 3``, and every step must
+       match both the sequencer's report and the model. SCRUB_CORRECTED and SCRUB_DED are pinned
+       by scrub_walk_bound, and the specification gives the datapath SEC_CORRECTED and DED no
+       exact cycle. Full and small size
    * - membrane_flip_windows
      - one stored membrane bit flipped around step 1 of a two-step window F, whose three input
        events fire no neuron, with window N behind it, in 13 cases. With ``f`` the compare of

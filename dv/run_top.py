@@ -175,6 +175,7 @@ TESTS = [
     ("reset_meets_trigger_and_write", 247, 200000),
     ("eos_meets_backlog", 251, 200000),
     ("reset_port_first_cycle", 252, 200000),
+    ("counter_visible_cycles", 253, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
 ]
@@ -213,7 +214,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "dense_port_fifo_at_seal",
                "stuck_clear_meets_new_stuck", "mask_write_meets_seal", "start_meets_tag_seal",
                "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
-               "reset_port_first_cycle"]
+               "reset_port_first_cycle", "counter_visible_cycles"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -784,6 +784,7 @@ package cb_tb_tests_pkg;
         "reset_meets_trigger_and_write": test_reset_meets_trigger_and_write();
         "eos_meets_backlog": test_eos_meets_backlog();
         "reset_port_first_cycle": test_reset_port_first_cycle();
+        "counter_visible_cycles": test_counter_visible_cycles();
         default: run_review_test();
       endcase
     endtask
@@ -4173,6 +4174,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_meet.svh"
     `include "cb_tb_reset_edges.svh"
     `include "cb_tb_probe.svh"
+    `include "cb_tb_counter_cycles.svh"
   endclass
 
 endpackage
