@@ -140,8 +140,9 @@ gives the cycle in which a read completes. The model predicts the read from the 
 first access cycle ``c``, one cycle earlier, and handles it ahead of the other lines of its
 completion cycle. A status change of cycle ``t`` is seen when ``t < c``. An interrupt status
 bit is seen when its set cycle is ``c`` or earlier. A counter shows its event three cycles late,
-so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``, and every other counter
-follows the same rule. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
+so ACCEPTED counts a hit accepted in cycle ``t`` when ``t <= c - 3``. WIN_OPENED, WIN_REFUSED,
+RECORDS, RECORDS_DROPPED, TRIGGERS, TRIG_LATE, TRIG_DROPPED, STEP_OVERRUN and STEP_MAX show it
+two cycles late. Shadows, live registers, the table staging words, ID, COMMIT and TBL_CMD
 are exact. The model decides COMMIT against the shadows and the allocated parameter entries of
 its setup cycle, withdraws a pending commit on a shadow write and refuses a start with nothing
 pending and an empty queue. It decides TBL_CMD against the pause and the tables of its setup
@@ -152,7 +153,8 @@ unaligned addresses, whose read data is not compared.
 
 The specification gives the cycle of a counter update only for some counters, so a counter read
 is compared against a range. The upper end counts the events that the model places by
-``c - 3``, and the lower end those that the specification guarantees to be counted by ``c - 3``.
+``c - 3`` (``c - 2`` for the counters shown two cycles late), and the lower end those that the
+specification guarantees to be counted by then.
 The cycles are:
 
 .. list-table::
@@ -163,12 +165,10 @@ The cycles are:
      - Placed by the model in
      - Counted by
    * - ACCEPTED, WIN_OPENED, WIN_REFUSED, STEP_OVERRUN, STEP_MAX, RECORDS, RECORDS_DROPPED,
-       TRIGGERS, TRIG_DROPPED, PARITY_ERRORS
-     - the event's own cycle (the compare ``f`` for PARITY_ERRORS)
+       TRIGGERS, TRIG_LATE, TRIG_DROPPED, PARITY_ERRORS
+     - the event's own cycle (the compare ``f`` for PARITY_ERRORS, the decision cycle ``E - 1``
+       for STEP_OVERRUN and STEP_MAX, the issue cycle for TRIG_LATE)
      - the same cycle, exactly
-   * - REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE
-     - the hit's acceptance
-     - the release of the first step that the port seals after the hit
    * - REJ_THRESHOLD, MASKED, STUCK_EVENTS
      - the hit's acceptance, the seal for STUCK_EVENTS
      - the release of the hit's step (its seal token and seal update come before it)
@@ -181,9 +181,6 @@ The cycles are:
    * - RELEASE_MISS
      - the scheduled release
      - the actual release
-   * - TRIG_LATE
-     - the trigger's arrival
-     - the issue cycle
 
 The specification places the step counters no closer than the step's run, so a read from
 ``S + 3`` on may already show a step that has not reached its decision cycle.
@@ -986,6 +983,24 @@ which can be repeated, each selected test runs once per given seed instead of it
        once in ``S + 20`` (the new value applies). OVERRUN must rise exactly in ``E + 1`` in the
        two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
        STEP_OVERRUN must count the two. Full and small size
+   * - counter_visible_cycles
+     - the first cycle from which each counter with a specified event cycle shows its event.
+       The scenario runs twice, and every counter is read once per run with its first access
+       one cycle before that cycle and then exactly in it. It must show the old count in the
+       first run and the new one in the second. One-step windows on an idle sequencer give
+       ``S = T_end + RELEASE_DELAY`` and ``D = 18 + n_in``, STEP_BUDGET is 20 and TRIG_LATENCY
+       5, so every trigger is late and issues at ``E + 3``. Window A carries one hit of each
+       kind (ACCEPTED from ``t + 3``, REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE
+       from ``t + 5``), its own start (WIN_OPENED from ``T0 + 2``) and a refused start
+       (WIN_REFUSED from ``T0 + 2``). Window B overruns (STEP_OVERRUN from ``E + 1``, RECORDS
+       from ``E + 5``), window C has the largest D so far (STEP_MAX from ``E + 1``, TRIGGERS
+       from ``E + 5``), and window D reads a flipped membrane word in its layer 1 compare
+       ``f = S + 6`` (PARITY_ERRORS from ``f + 3``, TRIG_LATE from ``E + 5``). Nine more windows
+       with TREADY low drop the ninth record (RECORDS_DROPPED from ``E + 5``). Every hit must be
+       taken in its planned cycle, every trigger must pulse in ``E + 3``, and every step must
+       match both the sequencer's report and the model. SCRUB_CORRECTED and SCRUB_DED are pinned
+       by scrub_walk_bound, and the specification gives the datapath SEC_CORRECTED and DED no
+       exact cycle. Full and small size
    * - membrane_flip_windows
      - one stored membrane bit flipped around step 1 of a two-step window F, whose three input
        events fire no neuron, with window N behind it, in 13 cases. With ``f`` the compare of

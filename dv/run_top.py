@@ -176,6 +176,7 @@ TESTS = [
     ("reset_meets_trigger_and_write", 247, 200000),
     ("eos_meets_backlog", 251, 200000),
     ("reset_port_first_cycle", 252, 200000),
+    ("counter_visible_cycles", 253, 200000),
     ("regmap_walk", 191, 400000),
     ("regmap_commit_strobe", 192, 50000),
     ("scrub_stop_boundary", 261, 300000),
@@ -223,7 +224,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
                "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
-               "read_setup_in_reset"]
+               "read_setup_in_reset", "counter_visible_cycles"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -791,6 +791,7 @@ package cb_tb_tests_pkg;
         "tbl_cmd_whole_word": test_tbl_cmd_whole_word();
         "mask_release_same_update": test_mask_release_same_update();
         "read_setup_in_reset": test_read_setup_in_reset();
+        "counter_visible_cycles": test_counter_visible_cycles();
         default: run_review_test();
       endcase
     endtask
@@ -4182,6 +4183,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_reset_edges.svh"
     `include "cb_tb_probe.svh"
     `include "cb_tb_spec_gaps.svh"
+    `include "cb_tb_counter_cycles.svh"
   endclass
 
 endpackage
