@@ -23,7 +23,10 @@ First review
      - high
      - Window tag in the hit word. Each port closes the old window's open step while the new one
        runs, and a newer-window hit seals it.
-     - ``back_to_back_stragglers``, ``one_step_unchanged_params``, ``three_live_windows``
+     - ``back_to_back_straggler_pairs`` (pairs of 3, 1 and 2 steps, four of them one-step
+       pairs, with stragglers of A accepted after ``T0(B)`` in the cycles of B's step 0 hits and
+       REJ_TIMESTAMP, REJ_DUPLICATE and every step's input events checked),
+       ``back_to_back_stragglers``, ``one_step_unchanged_params``, ``three_live_windows``
    * - Two parameter banks refuse a third short window's start while the sequencer lags after a
        dense step.
      - high
@@ -56,7 +59,8 @@ First review
      - medium
      - Two-pass stable radix sort on the full 8-bit value, merge by value with ties to the lower
        input index.
-     - ``shed_cut_equal_nibble``, ``shed_cut_equal_values``, binner unit testbench (every pool
+     - ``shed_cut_equal_nibble`` (the tied pair feeds two neurons, and every shed step must fire
+       the one of the lower input), ``shed_cut_equal_values``, binner unit testbench (every pool
        read against a stable sort on the full value, ``dense_identity_ties``), sequencer unit
        testbench (value ties, shed caps cutting the merge)
    * - An input could not pool channels from two front-end groups.
@@ -93,7 +97,9 @@ First review
      - The conditioner finishes the seal update before it takes the next step's first hit.
        Ingest buffers hits in a small FIFO meanwhile and drops ready only when it fills.
      - ``mask_change_at_hit_seal`` (a release and a new mask at one seal update, met by a burst
-       that does not fill the ingest FIFO), hit port unit testbench (``release_during_burst``)
+       that does not fill the ingest FIFO), ``mask_change_fifo_full`` (the same update behind a
+       burst that fills the FIFO and drops ``hit_ready``), hit port unit testbench
+       (``release_during_burst``)
 
 Second review
 -------------

@@ -460,7 +460,26 @@ which can be repeated, each selected test runs once per given seed instead of it
    * - reset_subtract, reset_zero, if_mode, per_neuron_params, scalar_params, recurrence_*
      - neuron update options and recurrence
    * - eos_early, eos_backlogged, back_to_back_stragglers, one_step_*
-     - window closing, stragglers inside HIT_LATENCY, tags, parameter queue sharing and refusal
+     - window closing, stragglers inside HIT_LATENCY, tags, parameter queue sharing and refusal.
+       back_to_back_stragglers runs showers in three windows of 8 steps, six of 1 step and three
+       of 3 steps, back to back, with hits up to 79 cycles after their step end, and must end
+       with REJ_TIMESTAMP and REJ_DUPLICATE at 0
+   * - back_to_back_straggler_pairs
+     - stragglers beside the next window's step 0. Seven windows of 3, 3, 1, 1, 1, 1 and 2 steps
+       run back to back at ``P = 96`` and HIT_LATENCY 96, so the six pairs are 3 to 3, 3 to 1,
+       four of 1 to 1 and 1 to 2, with LENGTH and COMMIT written in the window before each
+       change. Every port has two hits early in every step. At each boundary half of the ports
+       (alternating from pair to pair) send three hits of A's last step from ``T0(B) + 1``,
+       ``T0(B) + 30`` or ``T0(B) + 88``, one per cycle, and then three hits of B's step 0 with
+       the same channels and amplitudes. In the pairs of one-step windows these differ from the
+       stragglers only in the tag. The other ports send three hits of B's step 0 in the cycles
+       of the stragglers. Every hit must be accepted in its planned cycle, every straggler after
+       ``T0(B)`` and before the seal of A's last step, and each pair must have stragglers in the
+       same cycles as step 0 hits of B. Every step must run unshed with exactly the input events
+       of its own hits, ACCEPTED and BINNED must equal the planned hits, REJ_TIMESTAMP,
+       REJ_DUPLICATE, REJ_THRESHOLD, MASKED, SHED and WIN_REFUSED must be 0, and there must be
+       seven windows and seven records. Every result is also compared with the model. Full and
+       small size
    * - review_param_queue_lag
      - one-step windows behind a lagging sequencer. A dense step in a four-step window puts the
        sequencer behind, and 12 one-step windows then start back to back on one shared set. None
@@ -553,6 +572,22 @@ which can be repeated, each selected test runs once per given seed instead of it
        64 and 66, ACCEPTED, MASKED and BINNED must equal the counts of the stimulus,
        REJ_THRESHOLD and REJ_TIMESTAMP must be 0, and every run of ``hit_ready`` low must stay
        within ``T_ready``. Full and small size
+   * - mask_change_fifo_full
+     - the mask change of mask_change_at_hit_seal behind a full ingest FIFO. With the same
+       settings and channels at HIT_LATENCY 300, port 0 sends steps 61 to 64 back to back up to
+       the first cycle of step 65 and 40 hits of step 65 right behind them, one per cycle, so
+       every step is sealed by the next one's first hit. Steps 61 to 63 carry a hit on every
+       channel but 5 and 7, and the seal of step 64 waits for the flush of step 63 while the
+       burst fills the FIFO. Step 64 has two hits of channel 5 below its threshold and one of
+       channel 6, and the burst takes channels 5, 6, 7 and 5 in turn with values small enough that
+       no pile-up sum saturates. At least one run of ``hit_ready`` low on port 0 must start
+       after the first hit of the burst and end before its last hit, and every run must stay
+       within ``T_ready``. MASKED must count the two hits of step 64 and every burst hit of channel
+       6, BINNED every other hit, and REJ_THRESHOLD, REJ_TIMESTAMP and REJ_DUPLICATE must be 0.
+       Steps 64 and 65 must have one and two input events, and the record must show the masked
+       hits. MASK_STATUS is read in step 61 and after ``R(64)``. Every result is also compared
+       with the model. Full and small size, where the longest run is 62 and 6 cycles with seed
+       129
    * - weight_flip_ded
      - single and double flipped bits mid-window, poisoned record. Its passes before the probe
        fix had the flips in another core (see Flip probes)
@@ -587,10 +622,18 @@ which can be repeated, each selected test runs once per given seed instead of it
    * - paused_waits_for_record, param_entry_shared_then_freed, param_set_split_by_start
      - PAUSED waits for every record, a shared entry outlives a gap, a start between shadow
        writes keeps the complete old set
-   * - shed_cut_equal_nibble, occupancy_short_windows, membrane_parity_poison
-     - the shed cut among values with equal upper bits, masking across 16-step windows, a
-       flipped membrane bit poisoning its window. The passes of membrane_parity_poison before the
-       probe fix had the flip in another core
+   * - occupancy_short_windows, membrane_parity_poison
+     - masking across 16-step windows, a flipped membrane bit poisoning its window. The passes of
+       membrane_parity_poison before the probe fix had the flip in another core
+   * - shed_cut_equal_nibble
+     - the shed cut among values 48 to 63 of two 16-step windows, after three dense steps. The
+       40-input cut keeps 23 inputs at 192 and 16 at 56 to 63 and then splits the pair of 55s on
+       inputs 14 and 15. These two feed neurons 7 and 20 alone, with weight 80 (1100 in Q6.10,
+       above the threshold of 1024), and layer 1 uses zero reset, so each neuron fires in a step
+       exactly when its input is kept. Every shed step after the dense ones must keep 40 inputs
+       and fire neuron 7 but not neuron 20, because the tie goes to the lower input index, and
+       every unshed step must fire both. Both kinds of step must occur. Every result is also
+       compared with the model. Full size only
    * - shed_cut_equal_values
      - the shed cut inside a tie. Three dense steps put the sequencer into shed mode, and 39
        inputs of every later step rank above the 40-input cut, so the last kept event comes

@@ -708,6 +708,8 @@ package cb_tb_tests_pkg;
         "param_entry_shared_then_freed": test_param_entry_freeing();
         "param_set_split_by_start": test_param_set_split();
         "shed_cut_equal_nibble": test_shed_cut_equal_nibble();
+        "back_to_back_straggler_pairs": test_back_to_back_pairs();
+        "mask_change_fifo_full": test_mask_change_fifo_full();
         "occupancy_short_windows": test_occupancy_short_windows();
         "membrane_parity_poison": test_membrane_parity();
         "start_meets_apb_and_eos": test_start_meets_apb_and_eos();
@@ -1225,6 +1227,7 @@ package cb_tb_tests_pkg;
       set_front_end(3, 96, hit_latency, release_delay);
       commit();
       showers(3);
+      expect_zero = '{"REJ_TIMESTAMP", "REJ_DUPLICATE"};
     endtask
 
     // One dense step puts the sequencer behind, then one-step windows follow back to back
@@ -2220,8 +2223,35 @@ package cb_tb_tests_pkg;
       for (int ch = 200; ch < 223; ch++) cb_shower_gen::add_hit(hits, step, ch, 200);
     endfunction
 
+    // Inputs 14 and 15, the tied pair, feed neurons 7 and 20 alone, each strong enough to fire
+    // its neuron on its own. Zero reset keeps a neuron whose input was shed from firing.
+    localparam int NibbleKept = 7;
+    localparam int NibbleShed = 20;
+    localparam int NibbleWeight = 80;
+
+    task nibble_weights();
+      bit err;
+      bit [31:0] words[4];
+      int neuron[2] = '{NibbleKept, NibbleShed};
+      pause_engine();
+      for (int core = 0; core < 2; core++) begin
+        for (int row = 14; row < 16; row++) begin
+          for (int lane = 0; lane < core_lanes; lane++) begin
+            bit fed = core * core_lanes + lane == neuron[row-14];
+            words[lane/4][8*(lane%4)+:8] = fed ? 8'(NibbleWeight) : 8'(0);
+          end
+          apb.table_write(TblWeight, core * 512 + row, words, 4, err);
+          check(!err, $sformatf("weight row %0d of core %0d refused", row, core));
+        end
+      end
+      run_engine();
+    endtask
+
     task test_shed_cut_equal_nibble();
       bring_up(16);
+      nibble_weights();
+      apb.set(RegL1Cfg, layer_cfg('hC0, 0, 1));
+      commit();
       for (int w = 0; w < 2; w++) begin
         int t0;
         int tag = open_window(t0);
@@ -2233,6 +2263,38 @@ package cb_tb_tests_pkg;
       end
       expect_nonzero = '{"SHED_STEPS", "SHED"};
     endtask
+
+    // Every shed step after the dense ones keeps input 14 of the tie and sheds input 15, and
+    // every unshed step keeps both
+    function void nibble_checks(ref string lines[string]);
+      int cut = 0;
+      int whole = 0;
+      foreach (hooks.step_gsn[i]) begin
+        int g = hooks.step_gsn[i];
+        string key = $sformatf("SPK L1 %0d", g);
+        bit [127:0] spikes = '0;
+        if (g < 3) continue;
+        if (!lines.exists(key)) begin
+          tb_error($sformatf("no layer 1 spikes for step %0d", g));
+          continue;
+        end
+        void'($sscanf(lines[key], "%h", spikes));
+        if (hooks.step_shed[i]) begin
+          cut++;
+          check(hooks.step_counts[i][0] == 40 && spikes[NibbleKept] && !spikes[NibbleShed],
+                $sformatf("shed step %0d kept %0d inputs, spikes %s, input 14 of the tie must be kept and 15 shed",
+                          g, hooks.step_counts[i][0], lines[key]));
+        end else begin
+          whole++;
+          check(spikes[NibbleKept] && spikes[NibbleShed], $sformatf(
+                "unshed step %0d spikes %s, expected neurons %0d and %0d", g, lines[key],
+                NibbleKept, NibbleShed));
+        end
+      end
+      $display("NIBBLE %0d shed steps kept input 14 of the tie and shed 15, %0d unshed steps kept both",
+               cut, whole);
+      check(cut > 0 && whole > 0, "no shed and unshed step after the dense steps to compare");
+    endfunction
 
     // Eight channels fire with a fixed amplitude through four 16-step windows, then stop.
     // Stuck detection is off, so only the occupancy history can mask them.
@@ -3469,6 +3531,7 @@ package cb_tb_tests_pkg;
               cut = 1;
           end
           check(cut, "no shed step cut the value 48 to 63 inputs at 40");
+          nibble_checks(obs_lines);
         end
         "membrane_parity_poison": begin
           bit [31:0] irq_status;
@@ -4169,6 +4232,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_review.svh"
     `include "cb_tb_review_start.svh"
     `include "cb_tb_review_audit.svh"
+    `include "cb_tb_review_more.svh"
     `include "cb_tb_regmap.svh"
     `include "cb_tb_meet.svh"
     `include "cb_tb_reset_edges.svh"
