@@ -855,14 +855,17 @@ TRIGGERS, TRIG_LATE, TRIG_DROPPED, STEP_OVERRUN and STEP_MAX are the exceptions.
 output unit and the sequencer's step-done pulse drive these events in their own cycle, and the
 counter bank takes them into a register at its port, so these counters show an event of cycle
 ``t`` from ``t + 2``, in the same cycle as the interrupt status bits that the same events set. The
-event of STEP_OVERRUN and STEP_MAX is the budget check in the step's decision cycle ``E - 1``. A read whose first access cycle is ``c`` returns
-ACCEPTED with every hit accepted up to cycle ``c - 3`` and none accepted later. The ingest checks
-take two cycles, so the same read returns REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE
-with the rejection of every hit accepted up to ``c - 5`` and of none accepted later. SCRUB_CORRECTED
-and SCRUB_DED show a scrubber event from the cycle in which it sets its IRQ_STATUS bit, so a read
-whose first access cycle is ``c`` counts the event exactly when that set cycle is ``c`` or
-earlier. They add one for every core with an event, also when several cores have one in the same
-cycle. The cycle of the other counters' events is not specified more closely than their sections
+event of STEP_OVERRUN and STEP_MAX is the budget check in the step's decision cycle ``E - 1``.
+
+A read whose first access cycle is ``c`` returns ACCEPTED with every hit accepted up to cycle
+``c - 3`` and none accepted later. The ingest checks take two cycles, so the same read returns
+REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP and REJ_DUPLICATE with the rejection of every hit accepted up
+to ``c - 5`` and of none accepted later. SCRUB_CORRECTED and SCRUB_DED show a scrubber event from
+the cycle in which it sets its IRQ_STATUS bit, so a read whose first access cycle is ``c`` counts
+the event exactly when that set cycle is ``c`` or earlier. They add one for every core with an
+event, also when several cores have one in the same cycle. SEC_CORRECTED and DED show a datapath
+read in the same way, from the set cycle of its SEC or DED bit (``t + 5`` for an event on the bus
+in ``t``). The cycle of the other counters' events is not specified more closely than their sections
 give it.
 The wait states of each kind of access are:
 
