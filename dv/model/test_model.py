@@ -1411,15 +1411,20 @@ def test_record_counters_two_cycles_late():
     assert counter_at(reads, "RECORDS_DROPPED", push[8] + 2) == (1, 1)
 
 
-def test_budget_counters_two_cycles_after_decision():
-    """STEP_OVERRUN and STEP_MAX show the budget check of the decision cycle E - 1 from E + 1,
-    the set cycle of OVERRUN."""
+def overrun_stimulus():
+    """One step of three hits over a budget of 20 cycles, and the cycle E in which it ends."""
     stim = StimWriter()
     t0 = configure(stim, frame=(1, PERIOD, 0, 400), extra=[(ADDR_STEP_BUDGET, 20)])
     stim.window_start(t0, 0)
     for k in range(3):
         stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
-    end = t0 + PERIOD + 400 + 21
+    return stim, t0, t0 + PERIOD + 400 + 21
+
+
+def test_budget_counters_two_cycles_after_decision():
+    """STEP_OVERRUN and STEP_MAX show the budget check of the decision cycle E - 1 from E + 1,
+    the set cycle of OVERRUN."""
+    stim, t0, end = overrun_stimulus()
     read_counter(stim, "STEP_OVERRUN", [end, end + 1])
     read_counter(stim, "STEP_MAX", [end, end + 1])
     read_irq(stim, [end + 1])
@@ -1529,12 +1534,7 @@ def test_irq_refused_start_set_and_clear():
 
 
 def test_irq_overrun_after_end():
-    stim = StimWriter()
-    t0 = configure(stim, frame=(1, PERIOD, 0, 400), extra=[(ADDR_STEP_BUDGET, 20)])
-    stim.window_start(t0, 0)
-    for k in range(3):
-        stim.hit(t0 + 5 + k, 0, hit_word(0, k, 0, 90))
-    end = t0 + PERIOD + 400 + 21
+    stim, t0, end = overrun_stimulus()
     read_irq(stim, [end, end + 1])
     _, result = run(stim, t0 + 3000)
     reads = read_expectations(result["lines"])

@@ -1339,6 +1339,23 @@ module tb_core;
   // Damages the rows by their masks, runs one step over every input and restores the rows.
   // Every row read with one flip counts one SEC and every row read with two flips in a half one
   // DED, and the model zeroes that half's weights.
+  // Damaged W1 rows back to their loaded contents
+  task automatic restore_damage(string what);
+    paused = 1'b1;
+    ->damage_event;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < NumInputs; r++) begin
+        damage[c][r] = '0;
+        ded_half[c][r] = '{0, 0};
+      end
+    end
+    verify_rows();
+    for (int c = 0; c < NumCores; c++)
+      check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
+    paused = 1'b0;
+  endtask
+
   task automatic secded_round(input logic [143:0] masks[$], input string what);
     int before_sec[NumCores];
     int before_ded[NumCores];
@@ -1391,19 +1408,7 @@ module tb_core;
             $sformatf("%s: core %0d scrub events with the scrubber off", what, c));
     end
 
-    paused = 1'b1;
-    ->damage_event;
-    @(posedge clk);
-    for (int c = 0; c < NumCores; c++) begin
-      for (int r = 0; r < NumInputs; r++) begin
-        damage[c][r] = '0;
-        ded_half[c][r] = '{0, 0};
-      end
-    end
-    verify_rows();
-    for (int c = 0; c < NumCores; c++)
-      check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
-    paused = 1'b0;
+    restore_damage(what);
   endtask
 
   task automatic test_secded_positions();
@@ -1587,20 +1592,7 @@ module tb_core;
           "%s: DED steps%s, expected%s", what, step_text(dp_ded_step), step_text(ded_step_exp)));
     check_state_zero(what);
 
-    // Restore
-    paused = 1'b1;
-    ->damage_event;
-    @(posedge clk);
-    for (int c = 0; c < NumCores; c++) begin
-      for (int r = 0; r < NumInputs; r++) begin
-        damage[c][r] = '0;
-        ded_half[c][r] = '{0, 0};
-      end
-    end
-    verify_rows();
-    for (int c = 0; c < NumCores; c++)
-      check(raw_bad[c] == 0, $sformatf("%s: core %0d rows differ after the restore", what, c));
-    paused = 1'b0;
+    restore_damage(what);
   endtask
 
   // The walk covers the rows above W1 in every core, up to the last row it holds
