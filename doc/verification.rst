@@ -176,8 +176,9 @@ The cycles are:
      - the start ``S`` of the step
      - ``E + 3`` of the step
    * - SEC_CORRECTED, DED
-     - the datapath read
-     - ``E + 3`` of the step
+     - the datapath read in bus cycle ``t``, shown from the set cycle ``t + 5`` of its interrupt
+       status bit
+     - the same cycle, exactly
    * - RELEASE_MISS
      - the scheduled release
      - the actual release

@@ -528,9 +528,6 @@ class Engine:
                     or step.gsn in self.late_steps else step.release)
         return bound
 
-    def end_bound(self, step):
-        return lambda: UNBOUNDED if step.end is None else step.end + TRIG_PATH
-
     def global_at(self, addr, cycle):
         """Value of a live register as seen in cycle (writes of that cycle not yet visible)."""
         value = None
@@ -1173,14 +1170,16 @@ class Engine:
         geo = self.geo
         lanes = geo.lanes
         data = self.weights[cores, row, :lanes].copy()
+        # The counters show the read from the set cycle of its interrupt status bit
+        counted = cycle + IRQ_AFTER_BUS_CYCLE - COUNTER_LAG
         for position, core in enumerate(cores):
             errors = self.flips.errors(core, row, cycle)
             for half, flipped in enumerate(errors):
                 if flipped == 1:
-                    self.count("SEC_CORRECTED", cycle, bound=self.end_bound(self.running))
+                    self.count("SEC_CORRECTED", counted)
                     self.irq_set(IRQ_SEC, cycle + IRQ_AFTER_BUS_CYCLE)
                 elif flipped >= 2:
-                    self.count("DED", cycle, bound=self.end_bound(self.running))
+                    self.count("DED", counted)
                     self.irq_set(IRQ_DED, cycle + IRQ_AFTER_BUS_CYCLE)
                     window.poisoned = True
                     data[position, half * 8:min(lanes, half * 8 + 8)] = 0

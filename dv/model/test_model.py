@@ -6,7 +6,7 @@ import pytest
 import cb_arith as arith
 from cb_arith import LayerParams
 from cb_model import (ADDR_CLASS_THR, ADDR_COMMIT, ADDR_CTRL, ADDR_HIT_LATENCY, ADDR_L1_CFG,
-                      ADDR_L1_THR, ADDR_L2_THR, ADDR_MASK_CFG, ADDR_RELEASE_DELAY,
+                      ADDR_L1_THR, ADDR_L2_CFG, ADDR_L2_THR, ADDR_MASK_CFG, ADDR_RELEASE_DELAY,
                       ADDR_RELEASE_STEPS, ADDR_RO_CFG, ADDR_RO_THR, ADDR_SHED_INPUTS,
                       ADDR_SHED_SPIKES1, ADDR_SHED_SPIKES2,
                       ADDR_STEP_BUDGET, ADDR_STEP_PERIOD, ADDR_TBL_CMD, ADDR_STUCK_STATUS,
@@ -1575,6 +1575,35 @@ def test_irq_weight_errors_after_bus_cycle():
     reads = read_expectations(result["lines"])
     for bit in (0, 11):
         assert irq_bit(reads, bus + 4, bit) == 0 and irq_bit(reads, bus + 5, bit) == 1
+
+
+def test_weight_error_counters_from_set_cycle():
+    """SEC_CORRECTED and DED show a datapath read from its set cycle t + 5, one per half row of
+    every core. The readout event of step 0 reads W3 in core 1 and Wrec in core 0 in S + 15."""
+    stim = StimWriter()
+    cycle = chain_weights(stim, START)
+    cycle = configure(stim, frame=(2, PERIOD, 10, 400), cycle=cycle,
+                      extra=[(ADDR_L1_CFG, 0), (ADDR_L2_CFG, 0xC0 | 1 << 12)])
+    flips = [(1, 100, 3), (0, 5, 16), (1, 5, 16), (1, 80, 16), (0, 80, 24), (0, 90, 24)]
+    for number, (core, bit, row) in enumerate(flips):
+        stim.flip(cycle - 10 + number, core, bit, row)
+    stim.window_start(cycle, 0)
+    stim.hit(cycle + 3, 0, hit_word(0, 3, 0, 255))
+    start = cycle + PERIOD + 400
+    sec = {start + 7: 0, start + 8: 1, start + 13: 1, start + 14: 2, start + 19: 2,
+           start + 20: 4}
+    ded = {start + 19: 0, start + 20: 1}
+    read_counter(stim, "SEC_CORRECTED", sec)
+    read_counter(stim, "DED", ded)
+    _, result = run(stim, cycle + 3000)
+    reads = read_expectations(result["lines"])
+    assert result["steps"][0][3:5] == [start, 21]
+    for first_access, value in sec.items():
+        assert counter_at(reads, "SEC_CORRECTED", first_access) == (value, value)
+    for first_access, value in ded.items():
+        assert counter_at(reads, "DED", first_access) == (value, value)
+    assert result["counters"]["SEC_CORRECTED"] == 4 and result["counters"]["DED"] == 1
+    assert record_field(result["records"][0], 61, 1) == 1
 
 
 def test_irq_late_trigger_after_issue():
