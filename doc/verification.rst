@@ -1166,6 +1166,34 @@ which can be repeated, each selected test runs once per given seed instead of it
        flipped bits must stay silent and every other driven lane must fire, each window with a
        double error must be poisoned and the others not, and the step times, spikes, membranes and
        records (decision included) are compared with the model. Full and small size
+   * - weight_halves_all_layers
+     - datapath weight errors in the rows of layer 2, readout and recurrent events, counted per half
+       row of every core. Every layer decays to 0 and layer 2 recurrence is on, so in a window of
+       two steps only the carry links step 0 to step 1. Three chains each start from one input that
+       fires one layer 1 neuron with weight 127. Chain 0 fires one layer 2 lane in each half of
+       every layer 2 core, chain 1 fires two other lanes per core (lanes 1 and 2 at the small size),
+       whose W3 rows drive one class lane per half in spike-count mode, and chain 2 fires one lane
+       of core 0, whose Wrec row drives the chain 0 lanes in step 1 from the carry alone. Every
+       other W3 and Wrec row of these sources is zero. Each window has one input event per chain in
+       step 0 and none in step 1. Four cases per row kind flip one bit in each half, two in each
+       half, one of each, and a mix, spread over the layer 2 cores for W2 and Wrec and over the W3
+       rows of the chain 1 sources, so that a count per core would differ from a count per half. At
+       the small size layer 2 has one core, so its W2 and Wrec cases differ only in the two halves.
+       One window runs the three chains together, with two damaged W1 rows, a damaged W2 row, a
+       damaged W3 row and the chain 2 readout event that reads a damaged W3 row in the readout core
+       and a damaged Wrec row in core 0 in one cycle. The testbench works out from its chains which
+       rows are read in which bus cycle ``t`` (input, layer 2 and readout slots of the step table).
+       SEC_CORRECTED and DED must move by exactly one per flipped half row read, IRQ_STATUS must
+       show neither bit three cycles before the first set cycle ``t + 5`` and exactly the bits set
+       by then in it, ``irq`` must rise there and fall after a W1C, and every window with a double
+       error must be poisoned and the others not. Every lane in a half row with two flipped bits
+       must stay silent, and the layer 1, layer 2 and class spikes of both steps, the step times and
+       the event counts must match both the testbench's expectation and the model. Then a W1, a W2,
+       a W3 and a Wrec row are damaged in both halves (with a third half row in another core for W2
+       and Wrec at full size), once with one flipped bit per half and once with two. Each of these
+       windows runs twice, and SEC_CORRECTED or DED must show the old count to a read whose first
+       access is one cycle before the set cycle and the new count to one in the set cycle. Full and
+       small size
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
