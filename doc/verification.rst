@@ -1043,8 +1043,8 @@ which can be repeated, each selected test runs once per given seed instead of it
        with TREADY low drop the ninth record (RECORDS_DROPPED from ``E + 5``). Every hit must be
        taken in its planned cycle, every trigger must pulse in ``E + 3``, and every step must
        match both the sequencer's report and the model. SCRUB_CORRECTED and SCRUB_DED are pinned
-       by scrub_walk_bound, and the specification gives the datapath SEC_CORRECTED and DED no
-       exact cycle. Full and small size
+       by scrub_walk_bound, and the datapath SEC_CORRECTED and DED by weight_halves_all_layers.
+       Full and small size
    * - membrane_flip_windows
      - one stored membrane bit flipped around step 1 of a two-step window F, whose three input
        events fire no neuron, with window N behind it, in 13 cases. With ``f`` the compare of
