@@ -131,12 +131,23 @@ module cb_synapse_mem
   // ==========================================================================
   // MACROS
   // ==========================================================================
+  // Each source is encoded ahead of the write select. The select follows the table index
+  // decode, and an encoder behind it missed setup at the check macro after layout.
+  logic [2*CheckW-1:0] tbl_check;
+  logic [2*CheckW-1:0] scrub_check;
+
   for (genvar h = 0; h < 2; h++) begin : g_enc
-    cb_secded_enc u_enc (
-        .data (wr_data[h*DataW+:DataW]),
-        .check(wr_check[h*CheckW+:CheckW])
+    cb_secded_enc u_enc_tbl (
+        .data (tbl_wdata[h*DataW+:DataW]),
+        .check(tbl_check[h*CheckW+:CheckW])
+    );
+    cb_secded_enc u_enc_scrub (
+        .data (scrub_wdata[h*DataW+:DataW]),
+        .check(scrub_check[h*CheckW+:CheckW])
     );
   end
+
+  assign wr_check = tbl_go ? tbl_check : scrub_check;
 
   cb_ram_1p #(
       .Depth(Depth),
