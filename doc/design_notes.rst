@@ -436,8 +436,25 @@ flow does. ``syn/sta_load.tcl`` loads synthesized and laid-out netlists alike an
 clocks when ``SPEF`` is set. ``PORT_DELAYS`` adds maximum port delays as pairs of port and
 crossing fraction, set like the SDC's crossing times, so a layout can also be timed against the
 crossing time that the other side of a port is held to (``PORT_DELAYS_<key>`` in
-``make crossing``). The final netlist leaves out the antenna diodes, which the SPEF still names,
-and the warnings about them are suppressed.
+``make crossing``).
+
+The final netlist leaves out the physical-only cells, and with them the antenna diodes, which
+stay on their nets in the SPEF. The router can run a net through a diode pin on its way to
+the sinks, and OpenSTA cuts the RC tree at a node that the netlist does not have, so the pins
+behind it lose their wire and the driver most of its load. ``syn/sta_load.tcl`` therefore puts
+every diode of the SPEF back on its net as an ``sg13g2_antennanp`` before the SPEF is read. It
+stops with an error on any other SPEF instance that the netlist lacks and on a net that is still
+only partly annotated.
+
+On core slice 0 of 7742fd9 the check put back 151 diodes, the number in the flow's cell report,
+and its four worst slacks equal the flow's ``6_corner_slack.rpt`` (setup -0.027 ns and hold
++0.575 ns slow, setup +3.051 ns and hold +0.104 ns fast). Without the diodes, nine drivers were
+partly annotated and the worst hold at the slow corner was +0.571 ns, from ``tbl_wdata[17]`` to
+the data input of an SRAM. The port's input buffer drives a net that runs through a diode to the
+write data multiplexer, and only 0.016 pF of its 0.062 pF was left, so the buffer and the
+multiplexer came out 0.30 ns faster than with the diode (+0.870 ns). The difference on 18ece7a
+(+0.13 ns against the flow's +0.55 ns at an SRAM data pin behind ``tbl_wdata``) has the same
+form, and that layout was not timed again.
 
 For every connected bus ``syn/port_paths.tcl`` writes the worst bit of these figures, at the slow
 and at the fast corner:
@@ -480,12 +497,14 @@ on one side at either corner (an input that nothing reads, such as ``ws_refuse``
 registers) is listed and counted as having no timing path. The check passes only when every other
 connection fits.
 
-No layout of this revision has been timed with this check, because none has finished on the machine
-yet. We ran the derivation at both sizes, and on copies of the RTL and the SDC with a top-level
+We ran the derivation at both sizes, and on copies of the RTL and the SDC with a top-level
 assignment removed, a wrapper assignment removed, a gate at the top level, a crossing time changed
 on one side, a crossing time on a pin and a tied-off input read by its unit. It stopped with an
 error on each. We ran ``syn/port_paths.tcl`` on two hand-written netlists of IHP cells with
-``syn/constraint.sdc``, one with a small SPEF, and checked several of its figures by hand.
+``syn/constraint.sdc``, one with a small SPEF, and checked several of its figures by hand. On a
+hand-written SPEF with a net through a diode pin, the check gives the same slacks with and without
+the diode in the netlist, with and without a name map, and it stops with an error on a missing
+instance that is no diode and on a net cut in the SPEF itself.
 We ran ``make crossing`` on generated netlists with the real port lists of the registers, the
 binner front end, lane 0 and the sequencer (up to 25,000 cells and 3,479 port bits, 35 s for the
 registers). The report fails, as it should, on hand-made figure files with a negative slack, a

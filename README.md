@@ -217,11 +217,11 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   finished layouts of both sides. The registers repair their outputs for hold with 0.5 ns more
   than their flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost that much
   from global routing to extraction.
-- `make crossing` times a layout in OpenSTA from its final netlist and SPEF with
-  `syn/constraint.sdc`, and its worst hold slack at the slow corner is lower than the flow's own
-  final report (core slice 0: +0.13 ns at an SRAM data pin behind `tbl_wdata`, against +0.55 ns).
-  The setup and fast-corner figures agree. The difference was not analysed, and the check keeps
-  the lower figure.
+- The boundary figures of 18ece7a were taken before `make crossing` put the antenna diodes back
+  into the final netlist, so nets that run through a diode pin were cut there and came out too
+  fast. That made core slice 0's worst hold at the slow corner +0.13 ns against the flow's
+  +0.55 ns. Setup figures on such nets can be too high and hold figures too low, and the table
+  above is to be taken again from the next layouts.
 - The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
   readout row added. They were kept apart so that core slice 0's layout kept its wrapper, and
   can become one wrapper when core slice 0 is next laid out.
