@@ -1027,6 +1027,32 @@ final report, the worst setup and hold slack at the slow and fast corners after 
 nets left after detailed routing. It fails on a partition whose run did not finish, whose final
 timing was not extracted, whose clock is not the SDC's, or whose report it cannot parse.
 
+The conditioner's layout of 7742fd9 met timing with no DRC violations but kept one antenna
+violation, on ``net26067``. That net (``place26068`` driving the select pins of four
+``sg13g2_mux2_1`` and four placement buffers) ran on Metal2 for 207 µm from y = 848.6 to
+1043.5 µm, between two Metal3 branches. The only gate on that trunk below Metal3 was the input of
+``place26065`` (``sg13g2_buf_1``, 0.18 µm² of gate), so the cumulative Metal2 ratio was 228.8
+against 200. The repair after detailed routing placed its five diodes next to the upper Via2, up to
+87 µm from the pin, and the router tied each of them to the Metal3 branch with a stub of its own.
+The ratio did not change with any of them, and the 30% ratio margin of
+``syn/antenna_margin.tcl`` does not move a diode either.
+
+``syn/eco_cond_antenna.tcl`` repairs this net on the routed database (``5_2_route.odb``) of that
+run. It places one more diode in a free site under the trunk, routes the net again globally and
+in detail, and then runs the flow's fill and final steps with extraction and
+``syn/corner_slack.tcl``. The net name and the diode site hold for that layout only. The script is
+not part of ``make pnr`` and runs through the flow's ``run`` target:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config_cond.mk NUM_CORES=2 \
+     WORK_HOME=<new flow work directory> ROUTED_DIR=<results folder of the finished run> \
+     RUN_SCRIPT=$PWD/syn/eco_cond_antenna.tcl RUN_LOG_NAME_STEM=eco_cond_antenna run
+
+On that layout the repair left no antenna violation and no DRC violation, with 86,131 cells and
+setup +0.54 / +1.44 ns and hold +0.22 / +0.09 ns at the slow and fast corners after extraction
+(``make pnr-report`` on the repaired work directory).
+
 Timing history
 --------------
 

@@ -74,8 +74,9 @@ First review
      - Macro output registered, correction shares the next stage with the multiply.
      - Not yet run on the current RTL. ``make synth`` and ``make sta`` last ran on the RTL of
        9b6a0f1 and left +1.50 ns of setup slack at the slow corner in the core slices.
-       ``make pnr-core`` met on 18ece7a with +0.01 ns at the slow corner, and the synapse
-       memory's error outputs have changed since.
+       ``make pnr-core`` on 7742fd9 missed setup at the slow corner by 0.027 ns on the table
+       write path into the check bit macro, not on the datapath read. f9c3583 encodes the write
+       data ahead of the write select and has no layout yet.
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium

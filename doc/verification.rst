@@ -2484,11 +2484,12 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 54 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 61 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results. The last run of the whole table, in ``.ci/run`` on d89bc49, covered all 54 rows with
-four jobs beside two layouts and took 206 s, baselines included. Six shared models held 49 rows,
-and m04, m08, m53, m54 and m56 were built on their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
+the results. The last run of the whole table, in ``.ci/run`` on dc80e37, covered all 61 rows with
+four jobs beside two layouts and took 1,287 s, baselines included. Six shared models held 51
+rows, and m04, m08, m53, m54, m56 and the five rows m65 to m69, whose tests are top-level tests,
+were built on their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
 reported, and none on a build error or a time-out. The whole table has not been run with
 ``--separate`` since the rework of the neuron core, the sequencer merge, the binner with its
 sample queues, and the readout and output.

@@ -93,10 +93,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` passed in 25 minutes on a clean clone of 09fa5b2, with an empty HOME and `JOBS=4` on
-an 8-core machine beside two layouts. It ran 198 model tests, 150 full-size and 84 small-size
-top-level tests, 15,134 unit checks, 7 proofs and two cover runs, and 55 planted faults. The
-commits after 09fa5b2 change documents and flow settings only.
+`.ci/run` passed in 48 minutes on a clean clone of dc80e37, with an empty HOME and `JOBS=4` on
+an 8-core machine beside two layouts. It ran 202 model tests, 161 full-size and 95 small-size
+top-level tests, 15,348 unit checks, 7 proofs and two cover runs, and 61 planted faults. The
+commits after dc80e37 change documents and add the conditioner's antenna repair script, which CI does not run.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -108,8 +108,9 @@ Release 1.0 is not declared. It needs every partition of `syn/units.txt` laid ou
 revision, every connection between partitions timed with `make crossing` and met, and
 `make synth`, `make sta` and `make gls` run on the RTL of that revision.
 
-The RTL has not changed since 18ece7a, the revision of the layouts below. The test figures are
-from the `.ci/run` above.
+The layouts below are of 7742fd9 and f9c3583. f9c3583 changed only the synapse memory's write
+encoders, after core slice 0's layout of 7742fd9 missed setup, and the RTL has not changed since.
+The test figures are from the `.ci/run` above.
 
 | Target | Required | Measured | Run |
 |---|---|---|---|
@@ -119,14 +120,14 @@ from the `.ci/run` above.
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line and branch coverage | 90% each | line 100.0% (1018 of 1018), branch 99.7% (918 of 921) | `make test`, `make coverage` |
+| RTL line and branch coverage | 90% each | line 100.0% (1022 of 1022), branch 99.7% (920 of 923) | `make test`, `make coverage` |
 | Test-plan cover points | all | 80 of 80 | `make test`, `make coverage` |
-| Planted faults | 30 rows, at most 2 waived | 54 killed, 1 proved equivalent, 0 waived (55 rows) | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on an earlier RTL (at full size `reset_mid_traffic` only, 138 items compared, no mismatch). Not run on 18ece7a | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| Planted faults | 30 rows, at most 2 waived | 60 killed, 1 proved equivalent, 0 waived (61 rows) | `make mutants` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on an earlier RTL (at full size `reset_mid_traffic` only, 138 items compared, no mismatch). Not run on the current RTL | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
-| Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at flops and outputs, -0.35 ns at SRAM inputs (left to layout), on an earlier RTL. Not run on 18ece7a | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met yet. On 18ece7a hit ingest 0, pooling lane 0, the sequencer, core slice 0 and readout and output met. Noise conditioner 0 met timing (worst hold +0.09 ns, fast) with one antenna net left, and its antenna settings changed since. The binner front end, the readout core and the registers have no layout of this RTL | `make pnr`, `make pnr-report` |
-| Boundary timing between partitions | every connection meets setup and hold | not met yet. 29 of 157 connections timed and met on 18ece7a (worst setup +2.79 ns, worst hold +0.39 ns), one with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
+| Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at flops and outputs, -0.35 ns at SRAM inputs (left to layout), on an earlier RTL. Not run on the current RTL | `make synth`, `make sta` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. The sequencer met on 7742fd9, and noise conditioner 0 after an antenna ECO on one net. The registers missed hold at the fast corner by 0.025 ns after their second attempt. Core slice 0 missed setup by 0.027 ns on 7742fd9, which f9c3583 shortens in the RTL. Five partitions have no layout of this RTL (see Layout) | `make pnr`, `make pnr-report` |
+| Boundary timing between partitions | every connection meets setup and hold | not met. 23 of 157 connections timed and met (worst setup +2.21 ns, worst hold +0.58 ns), two with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
 
 Per-unit coverage and the formal table are in `doc/verification.rst`, the fault table in
 `dv/mutants/README.rst`, and the memory choices, timing rework and earlier layout runs in
@@ -161,15 +162,33 @@ block, except on a path that crosses a partition in one cycle, where it has a cr
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| hit ingest 0 | 11,939 | 0.39 mm² | 60.8% | +2.31 / +4.08 ns | +0.59 / +0.05 ns | 0 | 0 | `make pnr-ingest` on 18ece7a, finished, met |
-| noise conditioner 0 | 86,130 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 1 | `make pnr-cond` on 18ece7a, finished, not met (one antenna net). Its antenna repair settings changed since |
+| hit ingest 0 | - | - | - | - | - | - | - | `make pnr-ingest`, not yet run on this RTL |
+| noise conditioner 0 | 86,131 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 0 | `make pnr-cond` on 7742fd9, finished with one antenna net, met after `syn/eco_cond_antenna.tcl` |
 | binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on this RTL |
-| pooling lane 0 | 29,538 | 1.77 mm² | 72.4% | +0.27 / +0.91 ns | +0.41 / +0.05 ns | 0 | 0 | `make pnr-lane` on 18ece7a, finished, met |
-| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 18ece7a, finished, met |
+| pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not yet run on this RTL |
+| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 7742fd9, finished, met |
 | readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
-| core slice 0 | 69,237 | 2.46 mm² | 51.6% | +0.01 / +3.07 ns | +0.55 / +0.10 ns | 0 | 0 | `make pnr-core` on 18ece7a, finished, met |
-| readout and output | 27,209 | 0.55 mm² | 66.8% | +0.62 / +3.41 ns | +0.51 / +0.00 ns | 0 | 0 | `make pnr-out` on 18ece7a, finished, met |
-| registers | - | - | - | - | - | - | - | `make pnr-regs`, not yet run with its current repair settings |
+| core slice 0 | 68,975 | 2.46 mm² | 51.3% | -0.03 / +3.05 ns | +0.58 / +0.10 ns | 0 | 0 | `make pnr-core` on 7742fd9, finished, not met. A layout of f9c3583 has not finished yet |
+| readout and output | - | - | - | - | - | - | - | `make pnr-out`, not yet run on this RTL |
+| registers | 53,865 | 1.85 mm² | 47.5% | +0.58 / +1.36 ns | +0.70 / -0.03 ns | 0 | 0 | `make pnr-regs` on 7742fd9, finished, not met (hold at `ws_pq_full`) |
+
+The misses:
+
+- Core slice 0 missed setup at the slow corner by 0.027 ns from `tbl_index` through the table
+  request decode and the write select into the SECDED encoder and the check bit macro. The RTL of
+  f9c3583 encodes the table and scrubber data ahead of the select.
+- The registers missed hold at the fast corner by 0.025 ns at the output `ws_pq_full`, a flop
+  and an output buffer with no delay cell, although `syn/repair_outputs.tcl` repairs outputs with
+  0.5 ns more margin. This was their second attempt at output hold. The cause was not analysed.
+- Noise conditioner 0 kept one antenna net after the flow, `net26067`, which drives the select pins of several
+  multiplexers (Metal2 cumulative ratio 228.76 against 200). The flow inserted one diode in each
+  of its five repair passes and the violation stayed, with and without the 30% ratio margin of
+  `syn/antenna_margin.tcl`. Both attempts gave the same figures, so the margin had no effect.
+  `syn/eco_cond_antenna.tcl`, run on the routed database of that layout of 7742fd9, places one
+  diode under the net's Metal2 trunk and routes the net again. It left 0 antenna nets and 0 DRC
+  violations, with setup +0.54 / +1.44 ns and hold +0.22 / +0.09 ns (`make pnr-report` on the
+  repaired layout). The script is not part of `make pnr`, and its net name and diode site hold
+  for that layout only.
 
 ### Boundary timing
 
@@ -180,24 +199,18 @@ and earliest arrival that the receiver's input allows. The check fails while a p
 such a connection has no finished layout, so it cannot pass before every partition is laid
 out.
 
-On the finished layouts of 18ece7a (`make crossing` with hit ingest 0, noise conditioner 0,
-pooling lane 0, the sequencer, core slice 0 and readout and output) 29 connections fit, none
-fails, one has no timing path on either side (`fire_phase` from the sequencer, which the cores
-do not read) and 127 are not timed, because the binner front end, the readout core and the
-registers have no layout of this RTL yet, and the descriptor queue's pop path to the lanes runs
-through the binner. The conditioner's layout used the antenna settings before the current
-ones. The worst slack of each partition pair at either corner:
+On the finished layouts of 7742fd9 (`make crossing` with noise conditioner 0 before its ECO, the
+sequencer and the registers) 23 connections fit, none fails, two have no timing path in the sequencer's layout
+(`cfg_glob` and `cfg_init_busy` from the registers) and 132 are not timed for want of a layout.
+Core slice 0's layout of 7742fd9 was left out, because its RTL has changed since. The worst slack
+of each partition pair at either corner:
 
 | Driver to receiver | Connections timed | Worst setup | Worst hold |
 |---|---|---|---|
-| hit ingest 0 to noise conditioner 0 | 5 of 5 | +2.95 ns (`ing_valid`) | +0.39 ns (`ing_amp`) |
-| noise conditioner 0 to hit ingest 0 | 1 of 1 | +3.47 ns (`ing_ready`) | +0.86 ns (`ing_ready`) |
-| sequencer to core slice 0 | 8 of 9 | +3.04 ns (`ev_carry`) | +0.56 ns (`fire_last`) |
-| core slice 0 to sequencer | 1 of 1 | +3.01 ns (`spk_bits`) | +0.72 ns (`spk_bits`) |
-| sequencer to pooling lane 0 | 2 of 4 | +3.21 ns (`free_valid`) | +0.57 ns (`free_count`) |
-| pooling lane 0 to sequencer | 1 of 1 | +2.79 ns (`pool_rd_data`) | +0.59 ns (`pool_rd_data`) |
-| sequencer to readout and output | 9 of 9 | +5.33 ns (`ro_last`) | +0.47 ns (`ro_shed_hits`) |
-| core slice 0 to readout and output | 2 of 2 | +7.19 ns (`parity`) | +0.78 ns (`ded`) |
+| noise conditioner 0 to registers | 7 of 7 | +3.70 ns (`tbl_ack`) | +0.58 ns (`tbl_rdata`) |
+| registers to noise conditioner 0 | 8 of 8 | +2.21 ns (`tbl_index`) | +0.84 ns (`tbl_wdata`) |
+| registers to sequencer | 2 of 4 | +2.49 ns (`cfg_pq`) | +1.11 ns (`cfg_pq`) |
+| sequencer to registers | 7 of 7 | +4.71 ns (`seq_busy`) | +0.61 ns (`shed_step`) |
 
 ## Known issues
 
@@ -212,19 +225,17 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   buffer limit of 40%, and the binner, lane and registers keep 0.6 ns of setup slack in that repair.
 - The port constraints carry one tree latency (0.9 ns) at both corners, but a unit's own tree is
   shorter at the fast corner (0.51 ns in readout and output), and the budgets of the two sides of
-  a boundary do not agree (an output is held to 0.7 ns after the edge, an input assumes 1.2 ns).
-  The layouts are therefore joined by `make crossing`, which times every connection from the
-  finished layouts of both sides. The registers repair their outputs for hold with 0.5 ns more
+  a boundary do not agree (an output is held to 0.7 ns after the edge, an input assumes 1.2 ns,
+  and each side keeps 60% of the period for itself). The layouts are therefore joined by
+  `make crossing`, which times every connection from the finished layouts of both sides. The
+  release needs budgets that agree, which changes `syn/constraint.sdc` and so every layout. The
+  layouts of 7742fd9 and f9c3583 were made with the present budgets. The registers repair their outputs for hold with 0.5 ns more
   than their flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost that much
   from global routing to extraction.
-- The boundary figures of 18ece7a were taken before `make crossing` put the antenna diodes back
-  into the final netlist, so nets that run through a diode pin were cut there and came out too
-  fast. That made core slice 0's worst hold at the slow corner +0.13 ns against the flow's
-  +0.55 ns. Setup figures on such nets can be too high and hold figures too low, and the table
-  above is to be taken again from the next layouts.
 - The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
-  readout row added. They were kept apart so that core slice 0's layout kept its wrapper, and
-  can become one wrapper when core slice 0 is next laid out.
+  readout row added. One wrapper would tie the readout row off in the other cores, and
+  `make crossing` requires every wrapper port to be on a connection, so merging them needs the
+  check to accept tied outputs as well.
 - Two crossing times rest on the RTL of a partition rather than its constraints. `ing_gsn` must
   leave the ingest within 1.98 ns of the edge (its earlier layout gave 1.94 ns), and the
   registers must take the status bits into flip-flops within 0.84 ns of their port.
@@ -285,5 +296,13 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   one and it casts its constant, but a later draw could pick one for another operator. Draws
   depend on the slang version, because the target types come from slang's AST.
 - The sequencer and readout keep internal `mon_` aliases that only the bound monitors read.
+- `weight_halves_counted` and `weight_halves_all_layers` cannot tell a count per core from a count
+  per half row in every small-size case, because a small core has its four lanes in half 0.
+  `mask_change_fifo_full` shows from the pins only that step `s + 1` hits waited in the ingest
+  FIFO during a seal, not at the small size that the seal was that of step `s`.
+- No planted fault makes STEP_MAX late, because it already reads the registered step report, and
+  m67 turns a TBL_CMD of 0x101 into a read, not a write. `read_setup_in_reset` cannot tell the
+  values of a read's first access cycle from those of the cycle after it, because no write or
+  input can change a register in the first cycle after a reset.
 - The event bus carries `fire_phase` to the cores, which do not read it, so that connection has
   no timing path in `make crossing`.
