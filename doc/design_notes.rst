@@ -1032,9 +1032,9 @@ violation, on ``net26067``. That net (``place26068`` driving the select pins of 
 ``sg13g2_mux2_1`` and four placement buffers) ran on Metal2 for 207 µm from y = 848.6 to
 1043.5 µm, between two Metal3 branches. The only gate on that trunk below Metal3 was the input of
 ``place26065`` (``sg13g2_buf_1``, 0.18 µm² of gate), so the cumulative Metal2 ratio was 228.8
-against 200. The repair after detailed routing placed its five diodes next to the upper Via2, up to
-87 µm from the pin, and the router tied each of them to the Metal3 branch with a stub of its own.
-The ratio did not change with any of them, and the 30% ratio margin of
+against 200. The repair after detailed routing placed its five diodes next to the upper Via2,
+about 87 µm above the pin, and the router tied each of them to the Metal3 branch with a stub of
+its own. The ratio did not change with any of them, and the 30% ratio margin of
 ``syn/antenna_margin.tcl`` does not move a diode either.
 
 ``syn/eco_cond_antenna.tcl`` repairs this net on the routed database (``5_2_route.odb``) of that
@@ -1049,9 +1049,46 @@ not part of ``make pnr`` and runs through the flow's ``run`` target:
      WORK_HOME=<new flow work directory> ROUTED_DIR=<results folder of the finished run> \
      RUN_SCRIPT=$PWD/syn/eco_cond_antenna.tcl RUN_LOG_NAME_STEM=eco_cond_antenna run
 
-On that layout the repair left no antenna violation and no DRC violation, with 86,131 cells and
-setup +0.54 / +1.44 ns and hold +0.22 / +0.09 ns at the slow and fast corners after extraction
-(``make pnr-report`` on the repaired work directory).
+Global routing moved the lower half of the trunk to Metal4 (y = 849 to 958 µm), and the Metal2
+above it carries the new diode. Started on a stored route, the detailed router rips up and
+reroutes the 19 clock nets that have a spacing rule (``CTS_NDR_0`` and ``CTS_NDR_1``), so the
+script takes these rules off for detailed routing and puts them back afterwards. Their widths are
+the defaults and no clock wire lies within 140 µm of the net, so only ``net26067`` changed shape.
+On the conditioner's layout of 7742fd9 the repair gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Flow run
+     - After the repair
+   * - Antenna nets after detailed routing
+     - 1 (Metal2 ratio 228.8 at ``place26065/A``)
+     - 0
+   * - Violations after detailed routing
+     - 0
+     - 0
+   * - Setup slack, slow corner
+     - +0.537 ns
+     - +0.537 ns
+   * - Hold slack, slow corner
+     - +0.218 ns
+     - +0.217 ns
+   * - Setup slack, fast corner
+     - +1.435 ns
+     - +1.435 ns
+   * - Hold slack, fast corner
+     - +0.090 ns
+     - +0.090 ns
+   * - Standard cells
+     - 86,130
+     - 86,131
+
+The slacks come from the script's extraction with the flow's RC rules and ``syn/corner_slack.tcl``,
+and ``make crossing`` on the repaired work directory gives the same four figures.
+``syn/flow_report.py layout`` reads that directory like a flow run, from the logs, metrics and
+reports that the script writes in the flow's places, and reports the layout as met. The script
+writes no GDS and leaves out the flow's IR drop analysis.
 
 Timing history
 --------------

@@ -56,11 +56,26 @@ global_route -end_incremental
 check_placement
 
 # ROUTE
+# Started on a stored route, the detailed router rips up and reroutes every clock net with a
+# spacing rule (CTS_NDR_0 and 1), so the rules are taken off for this step and put back after it.
+# Their widths are the defaults, so the clock wires keep their shapes, and no clock wire lies
+# within 140 um of the net.
 utl::teeFileBegin $::env(LOG_DIR)/5_2_route.log
 utl::open_metrics $::env(LOG_DIR)/5_2_route.json
 utl::set_metrics_stage "detailedroute__{}"
+set clock_rules {}
+foreach other [$block getNets] {
+  set rule [$other getNonDefaultRule]
+  if {$rule ne "NULL"} {
+    lappend clock_rules $other $rule
+    $other setNonDefaultRule NULL
+  }
+}
 detailed_route -output_drc $::env(REPORTS_DIR)/5_route_drc.rpt \
   -output_maze $::env(RESULTS_DIR)/maze.log -droute_end_iter 64 -verbose 1
+foreach {other rule} $clock_rules {
+  $other setNonDefaultRule $rule
+}
 check_antennas -report_file $::env(REPORTS_DIR)/drt_antennas.log
 if {![design_is_routed]} {
   error "Design has unrouted nets."
