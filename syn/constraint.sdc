@@ -13,28 +13,35 @@ set_clock_uncertainty -hold 0.1 [get_clocks core_clock]
 set clk_tree_latency 0.9
 set_clock_latency $clk_tree_latency [get_clocks core_clock]
 
+# BOUNDARY BUDGET
+# A data port meets a port of another partition on the same clock tree, and both sides are
+# timed against the same times at the boundary, counted from the clock edge at the flops, one
+# tree latency after the ideal edge. The driver delivers by 40 percent of the period
+# (port_time) and the receiver has the rest. No data at a boundary changes before port_min
+# after the edge, which the driver is held to with the hold uncertainty on top and the
+# receiver assumes. The top-level pins take the same budget.
+set port_time 0.4
+set port_min 0.1
+
 # INPUTS
-# Ports are registered at the block edge, so 40 percent of the period is left to the
-# surrounding logic. The minimum delay is the shortest launch-to-port time of that logic.
 set rst_port [get_ports rst_n]
 set data_in [delete_from_list [all_inputs] [list $clk_port $rst_port]]
-set_input_delay -max [expr {$clk_tree_latency + $clk_period * 0.4}] -network_latency_included \
-  -clock core_clock $data_in
-set_input_delay -min [expr {$clk_tree_latency + 0.3}] -network_latency_included \
+set_input_delay -max [expr {$clk_tree_latency + $clk_period * $port_time}] \
+  -network_latency_included -clock core_clock $data_in
+set_input_delay -min [expr {$clk_tree_latency + $port_min}] -network_latency_included \
   -clock core_clock $data_in
 
 # rst_n comes from a local reset synchronizer flop and fans out to every flop.
 set_input_delay -max [expr {$clk_tree_latency + 0.5}] -network_latency_included \
   -clock core_clock $rst_port
-set_input_delay -min [expr {$clk_tree_latency + 0.3}] -network_latency_included \
+set_input_delay -min [expr {$clk_tree_latency + $port_min}] -network_latency_included \
   -clock core_clock $rst_port
 
 # OUTPUTS
-# The capturing flop's clock arrives one tree latency after the edge, which the external
-# budget of 40 percent and the 0.3 ns minimum path are measured from.
-set_output_delay -max [expr {$clk_period * 0.4 - $clk_tree_latency}] -network_latency_included \
-  -clock core_clock [all_outputs]
-set_output_delay -min [expr {0.3 - $clk_tree_latency}] -network_latency_included \
+# With the latency included, the required time of an output is the ideal edge less its delay.
+set_output_delay -max [expr {$clk_period * (1 - $port_time) - $clk_tree_latency}] \
+  -network_latency_included -clock core_clock [all_outputs]
+set_output_delay -min [expr {-($clk_tree_latency + $port_min)}] -network_latency_included \
   -clock core_clock [all_outputs]
 
 # DRIVE AND LOAD
@@ -45,42 +52,59 @@ set_load 0.01 [all_outputs]
 # An input that reaches an output in the same cycle would get only the 20 percent between the
 # two budgets above. Such ports are given the time at which the signal crosses them instead, as
 # a fraction of the period after the edge, and both the driver's output delay and the
-# receiver's input delay are taken from it. Minimum delays stay as above.
+# receiver's input delay are taken from it. The last field is the earliest change in ns after
+# the edge, where it is not port_min. An output driven from a flip-flop with a crossing time
+# of 0.2 or less cannot be held to port_min at the fast corner, where the partition's own tree
+# is about 0.4 ns shorter than the tree latency, without delay cells that take more of its short
+# setup budget than the hold repair allows. The receiver takes such an input into long paths
+# or repairs its hold, so these ports change from 0.4 ns before the edge.
 set crossings {
   cb_noise_conditioner_flat {
-    ing_gsn         input  0.19
-    ing_ready       output 0.4
+    ing_gsn         input  0.19  -0.4
+    ing_ready       output 0.4   -
   }
   cb_binner_flat {
-    desc_valid      output 0.4
-    desc_head       output 0.4
-    done_valid      input  0.2
-    done_ready      output 0.7
-    lane_data       output 0.3
-    lane_ready      input  0.45
-    lane_valid      output 0.7
-    lane_stall      input  0.6
-    cfg_ws_pause    input  0.2
-    cfg_ws_pq_full  input  0.2
-    cfg_ws_accept   output 0.45
-    win_opened      output 0.9
-    win_refused     output 0.9
-    release_miss    output 0.9
-    pool_stall      output 0.9
+    desc_valid      output 0.4   -
+    desc_head       output 0.4   -
+    done_valid      input  0.2   -0.4
+    done_ready      output 0.7   -
+    lane_data       output 0.3   -
+    lane_ready      input  0.45  -
+    lane_valid      output 0.7   -
+    lane_stall      input  0.6   -
+    cfg_ws_pause    input  0.2   -0.4
+    cfg_ws_pq_full  input  0.2   -0.4
+    cfg_ws_accept   output 0.45  -
+    win_opened      output 0.9   -
+    win_refused     output 0.9   -
+    release_miss    output 0.9   -
+    pool_stall      output 0.9   -
+  }
+  cb_hit_ingest_flat {
+    ing_gsn         output 0.19  -0.4
+  }
+  cb_step_sequencer_flat {
+    pool_rd_en      output 0.6   -
+    pool_rd_addr    output 0.6   -
   }
   cb_regs_flat {
-    ws_pause        output 0.2
-    ws_pq_full      output 0.2
-    ws_accept       input  0.45
+    ws_pause        output 0.2   -0.4
+    ws_pq_full      output 0.2   -0.4
+    ws_accept       input  0.45  -
+    win_opened      input  0.9   -
+    win_refused     input  0.9   -
+    release_miss    input  0.9   -
+    pool_stall      input  0.9   -
   }
   cb_pool_lane_flat {
-    pool_rd_en      input  0.6
-    pool_rd_addr    input  0.6
-    done_valid      output 0.2
-    done_ready      input  0.7
-    in_data         input  0.3
-    in_ready        output 0.45
-    in_valid        input  0.7
+    pool_rd_en      input  0.6   -
+    pool_rd_addr    input  0.6   -
+    done_valid      output 0.2   -0.4
+    done_ready      input  0.7   -
+    in_data         input  0.3   -
+    in_ready        output 0.45  -
+    in_valid        input  0.7   -
+    pool_stall      output 0.6   -
   }
 }
 
@@ -92,7 +116,7 @@ set crossings {
 # budget and has no receiver to time against.
 set partition [current_design]
 if {[dict exists $crossings $partition]} {
-  foreach {name direction fraction} [dict get $crossings $partition] {
+  foreach {name direction fraction earliest} [dict get $crossings $partition] {
     set ports [get_ports -quiet -filter "direction == $direction" $name]
     if {[llength $ports] == 0} {
       error "constraint.sdc: $partition has no $direction port $name"
@@ -102,6 +126,13 @@ if {[dict exists $crossings $partition]} {
         -network_latency_included -clock core_clock $ports
     } else {
       set_output_delay -max [expr {$clk_period * (1 - $fraction) - $clk_tree_latency}] \
+        -network_latency_included -clock core_clock $ports
+    }
+    if {$earliest ne "-" && $direction eq "input"} {
+      set_input_delay -min [expr {$clk_tree_latency + $earliest}] -network_latency_included \
+        -clock core_clock $ports
+    } elseif {$earliest ne "-"} {
+      set_output_delay -min [expr {-($clk_tree_latency + $earliest)}] \
         -network_latency_included -clock core_clock $ports
     }
   }

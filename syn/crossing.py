@@ -170,25 +170,37 @@ def derive(partitions, wrapper_modules, top_modules):
     for key, port in sorted({(k, port) for k in partitions for port in directions[k]} - covered):
         raise CrossingError(f"port {port} of {key} is on no connection and no pin")
 
-    # Every crossing port of the SDC must be on a connection, with one time at both ends
+    # Both ends of every connection must have the same time in the SDC, a crossing time or the
+    # port time, and every crossing port of the SDC must be on a connection
     with open(os.path.join(SYN, "constraint.sdc")) as handle:
-        block = re.search(r"^set crossings \{(.*?)^\}", handle.read(), re.S | re.M)
+        sdc = handle.read()
+    block = re.search(r"^set crossings \{(.*?)^\}", sdc, re.S | re.M)
+    port_time = re.findall(r"^set port_time (\S+)$", sdc, re.M)
+    if len(port_time) != 1:
+        raise CrossingError("constraint.sdc sets no single port_time")
     keys = {design: key for key, (design, _) in partitions.items()}
     times = {}
     for design, body in re.findall(r"(\S+)\s*\{([^{}]*)\}", block.group(1) if block else ""):
         fields = body.split()
-        for port, direction, fraction in zip(fields[::3], fields[1::3], fields[2::3]):
+        if len(fields) % 4:
+            raise CrossingError(f"constraint.sdc: {design} has an entry without four fields")
+        for port, direction, fraction, earliest in zip(*[iter(fields)] * 4):
             if design not in keys or directions[keys[design]].get(port) != direction:
                 raise CrossingError(f"constraint.sdc: {design} has no {direction} port {port}")
-            times[(keys[design], port)] = fraction
-    result = []
+            times[(keys[design], port)] = (float(fraction), earliest)
+    result, mismatches = [], []
     for record in sorted(records):
         if record[0] == "connection":
+            default = (float(port_time[0]), "-")
             ends = [times.get((record[1], record[2])), times.get((record[3], record[4]))]
-            if None not in ends and float(ends[0]) != float(ends[1]):
-                raise CrossingError(f"{' '.join(record[1:])} crosses at {ends} in the SDC")
-            record += (ends[0] or ends[1] or "-",)
+            if (ends[0] or default) != (ends[1] or default):
+                mismatches.append(f"{' '.join(record[1:])} at {ends[0] or default} and "
+                                  f"{ends[1] or default}")
+            record += (str((ends[0] or ends[1] or ("-",))[0]),)
         result.append(record)
+    if mismatches:
+        raise CrossingError("the SDC times these connections differently at their two ends:\n  "
+                            + "\n  ".join(mismatches))
     ends = {(r[i], r[i + 1]) for r in result if r[0] == "connection" for i in (1, 3)}
     if not times or set(times) - ends:
         raise CrossingError(f"SDC crossing ports on no connection: {sorted(set(times) - ends)}")
