@@ -123,10 +123,16 @@ module cb_synapse_mem
   logic [2*CheckW-1:0] wr_check;
   logic [2*CheckW-1:0] rd_check;
 
-  assign ram_en   = dp_req | tbl_access | scrub_grant;
-  assign ram_we   = ~dp_req & (tbl_go ? tbl_we : scrub_wr_req);
-  assign ram_addr = dp_req ? dp_row[AddrW-1:0] : tbl_go ? tbl_row[AddrW-1:0] : scrub_row;
-  assign wr_data  = tbl_go ? tbl_wdata : scrub_wdata;
+  // The write data select leaves out the datapath request: a datapath access never writes, so
+  // the select equals tbl_go in every write, and the event inputs stay off the path into the
+  // data and check macros.
+  logic wr_sel_tbl;
+
+  assign wr_sel_tbl = tbl_req & ~tbl_busy_q;
+  assign ram_en     = dp_req | tbl_access | scrub_grant;
+  assign ram_we     = ~dp_req & (tbl_go ? tbl_we : scrub_wr_req);
+  assign ram_addr   = dp_req ? dp_row[AddrW-1:0] : tbl_go ? tbl_row[AddrW-1:0] : scrub_row;
+  assign wr_data    = wr_sel_tbl ? tbl_wdata : scrub_wdata;
 
   // ==========================================================================
   // MACROS
@@ -147,7 +153,7 @@ module cb_synapse_mem
     );
   end
 
-  assign wr_check = tbl_go ? tbl_check : scrub_check;
+  assign wr_check = wr_sel_tbl ? tbl_check : scrub_check;
 
   cb_ram_1p #(
       .Depth(Depth),
