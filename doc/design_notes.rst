@@ -148,6 +148,13 @@ step time, the trigger latency or any other cycle at the ports, except where not
   its own copies of the slot, recurrence, per-neuron and reset-mode selects. The copies sit in
   separate ``always_ff`` blocks marked ``keep``, because Yosys merges equivalent flip-flops
   otherwise. The multipliers are built at their operand widths (8 by 9 and 16 by 9 bits).
+- Synapse memory. The table and scrubber write data are each encoded ahead of the write
+  select, because an encoder behind the select missed setup at the check macro by 0.027 ns
+  (core slice 0 on 7742fd9). The write select then still followed the table grant, which waits
+  for the datapath request and so for ``ev_carry``, and core slice 0 on f9c3583 missed setup by
+  0.05 ns from ``ev_carry`` through a chain of fanout buffers to the data macro. A datapath
+  access never writes, so the select now uses the table request and busy flag only, which equal
+  the grant in every write.
 - Registers. The setup cycle registers the decoded select, and a read spends one wait state in
   the read multiplexer. Writes keep zero wait states. The table acknowledge is registered before
   the channel table's fan-in bookkeeping and input copy, which are updated one cycle after it,
@@ -198,20 +205,27 @@ At the sequencer's pool read ports, logic on both sides of the unit boundary sha
 Port budgets
 ~~~~~~~~~~~~
 
-Every partition is timed with ``syn/constraint.sdc``. A data port leaves 40% of the 10.4 ns
-period to the logic outside the partition, on top of the 0.9 ns tree latency, and the setup
-uncertainty is 0.2 ns. A path from an input to an output of the same partition is then left
-with 20% of the period less the uncertainty, although in the block it shares the cycle only with
-the logic on either side of the partition.
+Every partition is timed with ``syn/constraint.sdc``, and both sides of a boundary are timed
+against the same times, counted from the clock edge at the flops, one tree latency (0.9 ns) after
+the ideal edge. The driver must deliver by 40% of the 10.4 ns period (``port_time``) and the
+receiver has the remaining 60%. No data at a boundary changes before 0.1 ns after the edge
+(``port_min``). The driver is held to both with the setup and hold uncertainty (0.2 and 0.1 ns)
+on top, and the receiver assumes them, so a connection whose two layouts meet their own
+constraints meets across the boundary as well. ``syn/crossing.py`` fails on a connection whose
+two ends have different times in the SDC.
 
-The ports on such a path are instead given the time at which the signal crosses them, as a
-fraction of the period after the clock edge. The driving partition's output delay and the
-receiving partition's input delay are both derived from that time, so the partitions on the path
-fit in one period together. Only the maximum delays change. The crossing times are listed per
-design name, so the sequencer, hit ingest, core slice, registers, readout and output and the
-full block read the file with the same result as before. We checked this with ``write_sdc``
-before and after the change on the synthesized registers and readout and on port-only models of
-the other four.
+A path from an input to an output of the same partition has no time left under these budgets.
+The ports on such a path are given the time at which the signal crosses them, as a fraction of
+the period after the edge, and the driving partition's output delay and the receiving
+partition's input delay are both derived from it, so the partitions on the path fit in one
+period together. A fourth field gives the earliest change where it is not ``port_min``. An
+output driven straight from a flip-flop with a crossing time of 0.2 cannot be held to
+``port_min`` at the fast corner, where the partition's own tree is about 0.4 ns shorter than the
+tree latency: the delay cells it would need take more of its setup budget than the hold repair
+allows. Those ports (``ing_gsn``, ``done_valid``, ``ws_pause``, ``ws_pq_full``) change from
+0.4 ns before the edge, and the receiver repairs hold on them or takes them into long paths.
+The crossing times are listed per design name, so the core slice, readout and output and the
+full block read only the common budget.
 
 .. list-table::
    :header-rows: 1
@@ -222,17 +236,17 @@ the other four.
      - Reason
    * - ``ing_gsn``, ingest to conditioner
      - 0.19
-     - The ingest drives it straight from its head register, and its layout brings it out 1.94 ns
-       after the edge.
+     - The ingest drives it straight from its head register. Its layout on an earlier RTL brought
+       it out 1.94 ns after the edge, within the 1.98 ns of the crossing time.
    * - ``ing_ready``, conditioner to ingest
      - 0.4
-     - The ingest keeps its own input budget.
+     - The ingest keeps the common input budget.
    * - ``desc_valid``, ``desc_head``, binner to sequencer
      - 0.4
      - The sequencer keeps its input budget.
    * - ``pool_rd_en``, ``pool_rd_addr``, sequencer to lane
      - 0.6
-     - The sequencer keeps its output budget.
+     - Combinational in the sequencer from the descriptor head, see above.
    * - ``lane_data`` to ``in_data``, binner to lane
      - 0.3
      - Start of the lane handshake, from binner flip-flops.
@@ -250,7 +264,7 @@ the other four.
      - Depends on the lanes' ``done_valid``.
    * - ``pool_stall`` to ``lane_stall``, lane to binner
      - 0.6
-     - The lane keeps its output budget.
+     - The binner passes it on to its own ``pool_stall`` in the same cycle.
    * - ``win_opened``, ``win_refused``, ``release_miss``, ``pool_stall``, binner to registers
      - 0.9
      - The registers take the status bits into flip-flops at the port.
@@ -263,18 +277,19 @@ the other four.
        queue's allocation behind it takes the larger part of the cycle, see below.
 
 ``cfg_ws_refuse`` is read only by the assertions, so it has no receiver after synthesis and keeps
-the output budget.
+the common output budget, which leaves it 20% of the period behind ``ws_pause`` and
+``ws_pq_full``.
 
 The pop path runs through three partitions. The binner has 40% of the period, less the
-uncertainty, to bring the descriptor head out, the sequencer keeps its 20% for the pop select,
-and the lane has 40% from its port to the pool macro's address and enable pins.
+uncertainty, to bring the descriptor head out, the sequencer has 20% for the pop select, and the
+lane has 40% from its port to the pool macro's address and enable pins.
 
 An earlier version of ``syn/port_paths.tcl`` listed every input-to-output pair of a synthesized
 partition and the worst slack between each port and the flip-flops and macros. The slacks below
 come from the flow's synthesis netlists, at the slow corner for setup and the fast corner for
 hold, without wires, so they only indicate what a layout will see. The binner's figures after the
-change come from the netlist with the window timer's new tag lookup (see below). Hold does not
-depend on the crossing times, because the minimum delays are unchanged.
+change come from the netlist with the window timer's new tag lookup (see below). They were taken
+with the earlier budgets, in which an output kept 60% of the period and changed from 0.7 ns.
 
 .. list-table::
    :header-rows: 1
@@ -354,22 +369,19 @@ must bring ``cfg_ws_accept`` out by 45% of the period and the registers have the
 for the allocation and the entry counts. A registered ``eos`` also takes the pin off the path
 into the step boundary, on which the binner's second layout missed setup.
 
-Two crossing times rest on the RTL of a partition whose layout is finished or running, not on
-its constraints. The ingest's ``ing_gsn`` must leave its layout by 1.98 ns after the edge, and
-the registers must take the status bits from their port into flip-flops within 0.84 ns. The
-ingest drives ``ing_gsn`` from a flip-flop. ``make crossing`` on the ingest layout gives its
-latest bit at 1.94 ns (``ing_gsn[3]``), later than the 1.56 ns of the first crossing time of 0.15,
-which was therefore moved to 0.19 before the conditioner's first layout with crossing times. The
-registers' netlist needs 0.32 ns for the status bits, and their layout was not timed against the
-crossing time.
+The ingest drives ``ing_gsn`` from a flip-flop. ``make crossing`` on an earlier ingest layout
+gave its latest bit at 1.94 ns (``ing_gsn[3]``), later than the 1.56 ns of the first crossing
+time of 0.15, which was therefore moved to 0.19. The registers take the status bits from the
+binner into flip-flops at their port, within the 0.84 ns that the crossing time of 0.9 leaves.
+Both are now constraints of the driving and receiving layouts.
 
 Crossing paths after layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each layout is timed against its own port budgets only, and the two sides of a boundary assume
-different things. An output may change from 0.7 ns after the edge and arrive as late as 6.94 ns,
-while an input assumes 1.2 ns and 5.06 ns. ``make crossing`` therefore joins the finished layouts
-at every connection between two partitions, not only at the ports of the crossing table above.
+Each layout is timed against its own port budgets. Because the budgets of the two sides agree,
+a connection between two layouts that meet their constraints meets as well, but only for the
+parasitics and trees that each layout assumed. ``make crossing`` joins the finished layouts at
+every connection between two partitions and times each from the layouts of both sides.
 
 .. code-block:: sh
 

@@ -156,9 +156,11 @@ rerun on the release RTL. Standard-cell area is the Liberty cell area before pla
 
 The whole design has about a million cells, far more than one flow run handles, so `make pnr`
 lays it out in the nine partitions of `syn/units.txt`. Each partition has a flat-port wrapper
-and a `config_<key>.mk` in `syn/`, and all share `syn/common.mk` and `syn/constraint.sdc`. A
-port leaves 40% of the period outside its partition and carries the 0.9 ns tree latency of the
-block, except on a path that crosses a partition in one cycle, where it has a crossing time.
+and a `config_<key>.mk` in `syn/`, and all share `syn/common.mk` and `syn/constraint.sdc`. Both
+sides of a boundary are timed against the same port times: the driver delivers by 40% of the
+period after the clock edge at the flops (0.9 ns tree latency) and changes no earlier than
+0.1 ns after it, except on a path that crosses a partition in one cycle, where the port has a
+crossing time. `make crossing` fails on a connection whose two ends differ in the SDC.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
@@ -224,21 +226,16 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   not analysed. The conditioner, binner, lane, core and registers repair hold to 0.45 ns with a
   buffer limit of 40%, and the binner, lane and registers keep 0.6 ns of setup slack in that repair.
 - The port constraints carry one tree latency (0.9 ns) at both corners, but a unit's own tree is
-  shorter at the fast corner (0.51 ns in readout and output), and the budgets of the two sides of
-  a boundary do not agree (an output is held to 0.7 ns after the edge, an input assumes 1.2 ns,
-  and each side keeps 60% of the period for itself). The layouts are therefore joined by
-  `make crossing`, which times every connection from the finished layouts of both sides. The
-  release needs budgets that agree, which changes `syn/constraint.sdc` and so every layout. The
-  layouts of 7742fd9 and f9c3583 were made with the present budgets. The registers repair their outputs for hold with 0.5 ns more
-  than their flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost that much
-  from global routing to extraction.
+  shorter at the fast corner (0.51 ns in readout and output), so an output driven from a
+  flip-flop needs delay cells to change no earlier than 0.1 ns after the edge at that corner, and
+  four flip-flop outputs with a crossing time of 0.2 change from 0.4 ns before the edge instead
+  (`syn/constraint.sdc`). The registers repair their outputs for hold with 0.3 ns more than their
+  flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost 0.5 ns from global
+  routing to extraction.
 - The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
   readout row added. One wrapper would tie the readout row off in the other cores, and
   `make crossing` requires every wrapper port to be on a connection, so merging them needs the
   check to accept tied outputs as well.
-- Two crossing times rest on the RTL of a partition rather than its constraints. `ing_gsn` must
-  leave the ingest within 1.98 ns of the edge (its earlier layout gave 1.94 ns), and the
-  registers must take the status bits into flip-flops within 0.84 ns of their port.
 - The pop path from the descriptor queue head through the sequencer to the pool read crosses
   three partitions in one cycle, and only the full-design `make sta` times it as one path.
 - Netlist runs compare records, triggers, register reads and counters but not the internal step lines,
