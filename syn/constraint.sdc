@@ -57,7 +57,11 @@ set_load 0.01 [all_outputs]
 # of 0.2 or less cannot be held to port_min at the fast corner, where the partition's own tree
 # is about 0.4 ns shorter than the tree latency, without delay cells that take more of its short
 # setup budget than the hold repair allows. The receiver takes such an input into long paths
-# or repairs its hold, so these ports change from 0.4 ns before the edge.
+# or repairs its hold, so these ports change from 0.4 ns before the edge. The binner's status
+# outputs, which the registers take into flip-flops at the port, change no earlier than 0.4 ns
+# after the edge, so that their hold is repaired in the binner, where the late crossing time
+# leaves room for it. cfg_paused follows window_open through the registers in the same cycle
+# and is read only by assertions in the other partitions.
 set crossings {
   cb_noise_conditioner_flat {
     ing_gsn         input  0.19  -0.4
@@ -75,10 +79,10 @@ set crossings {
     cfg_ws_pause    input  0.2   -0.4
     cfg_ws_pq_full  input  0.2   -0.4
     cfg_ws_accept   output 0.45  -
-    win_opened      output 0.9   -
-    win_refused     output 0.9   -
-    release_miss    output 0.9   -
-    pool_stall      output 0.9   -
+    win_opened      output 0.9   0.4
+    win_refused     output 0.9   0.4
+    release_miss    output 0.9   0.4
+    pool_stall      output 0.9   0.4
   }
   cb_hit_ingest_flat {
     ing_gsn         output 0.19  -0.4
@@ -86,15 +90,26 @@ set crossings {
   cb_step_sequencer_flat {
     pool_rd_en      output 0.6   -
     pool_rd_addr    output 0.6   -
+    cfg_paused      input  0.9   -
+  }
+  cb_core_slice_flat {
+    cfg_paused      input  0.9   -
+  }
+  cb_core_ro_flat {
+    cfg_paused      input  0.9   -
+  }
+  cb_readout_out_flat {
+    cfg_paused      input  0.9   -
   }
   cb_regs_flat {
     ws_pause        output 0.2   -0.4
     ws_pq_full      output 0.2   -0.4
     ws_accept       input  0.45  -
-    win_opened      input  0.9   -
-    win_refused     input  0.9   -
-    release_miss    input  0.9   -
-    pool_stall      input  0.9   -
+    win_opened      input  0.9   0.4
+    win_refused     input  0.9   0.4
+    release_miss    input  0.9   0.4
+    pool_stall      input  0.9   0.4
+    cfg_paused      output 0.9   -
   }
   cb_pool_lane_flat {
     pool_rd_en      input  0.6   -
