@@ -49,19 +49,21 @@ set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_in
 set_load 0.01 [all_outputs]
 
 # CROSSING PATHS
-# An input that reaches an output in the same cycle would get only the 20 percent between the
-# two budgets above. Such ports are given the time at which the signal crosses them instead, as
-# a fraction of the period after the edge, and both the driver's output delay and the
-# receiver's input delay are taken from it. The last field is the earliest change in ns after
-# the edge, where it is not port_min. An output driven from a flip-flop with a crossing time
-# of 0.2 or less cannot be held to port_min at the fast corner, where the partition's own tree
-# is about 0.4 ns shorter than the tree latency, without delay cells that take more of its short
-# setup budget than the hold repair allows. The receiver takes such an input into long paths
-# or repairs its hold, so these ports change from 0.4 ns before the edge. The binner's status
-# outputs, which the registers take into flip-flops at the port, change no earlier than 0.4 ns
-# after the edge, so that their hold is repaired in the binner, where the late crossing time
-# leaves room for it. cfg_paused follows window_open through the registers in the same cycle
-# and is read only by assertions in the other partitions.
+# An input that reaches an output in the same cycle would have no time under the budget above.
+# Such ports are given the time at which the signal crosses them instead, as a fraction of the
+# period after the edge, and both the driver's output delay and the receiver's input delay are
+# taken from it. The last field is the earliest change in ns after the edge, where it is not
+# port_min.
+#
+# An output driven from a flip-flop with a crossing time of 0.2 cannot be held to port_min at
+# the fast corner, where the partition's own tree is about 0.4 ns shorter than the tree
+# latency, without delay cells that take more of its setup budget than the hold repair allows.
+# Such ports change from 0.4 ns before the edge, and so does cfg_ws_accept, which follows
+# ws_pause and ws_pq_full through the binner in the same cycle. The receiver repairs their hold.
+# The binner's status outputs, which the registers take into flip-flops at the port, change no
+# earlier than 0.4 ns after the edge, so that their hold is repaired in the binner, where the
+# late crossing time leaves room. cfg_paused follows window_open through the registers in the
+# same cycle, and cfg_paused and cfg_ws_refuse are read only by assertions on the other side.
 set crossings {
   cb_noise_conditioner_flat {
     ing_gsn         input  0.19  -0.4
@@ -78,7 +80,8 @@ set crossings {
     lane_stall      input  0.6   -
     cfg_ws_pause    input  0.2   -0.4
     cfg_ws_pq_full  input  0.2   -0.4
-    cfg_ws_accept   output 0.45  -
+    cfg_ws_accept   output 0.45  -0.4
+    cfg_ws_refuse   output 0.9   -
     win_opened      output 0.9   0.4
     win_refused     output 0.9   0.4
     release_miss    output 0.9   0.4
@@ -104,7 +107,8 @@ set crossings {
   cb_regs_flat {
     ws_pause        output 0.2   -0.4
     ws_pq_full      output 0.2   -0.4
-    ws_accept       input  0.45  -
+    ws_accept       input  0.45  -0.4
+    ws_refuse       input  0.9   -
     win_opened      input  0.9   0.4
     win_refused     input  0.9   0.4
     release_miss    input  0.9   0.4
@@ -123,12 +127,6 @@ set crossings {
   }
 }
 
-# The sequencer and ingest keep their own budgets, and the ingest drives ing_gsn from a
-# flip-flop. The registers capture the status outputs at the port and drive ws_pause and
-# ws_pq_full from flip-flops. The window start decision starts at the binner's input registers
-# and ends in the parameter queue's allocation, so cfg_ws_accept leaves the larger part of the
-# period to the allocation. cfg_ws_refuse is read only by assertions, so it keeps the output
-# budget and has no receiver to time against.
 set partition [current_design]
 if {[dict exists $crossings $partition]} {
   foreach {name direction fraction earliest} [dict get $crossings $partition] {
