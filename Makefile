@@ -29,6 +29,8 @@ lint:
 	  verilator --lint-only -Wall -Wno-fatal rtl/cb_snn.vlt -f $(RTL_F) syn/$$top.sv \
 	    --top-module $$top 2>&1 | grep -A3 -E '^%(Error|Warning[^:]*: syn/)'; \
 	done | tee $(BUILD)/lint-flat.log; test ! -s $(BUILD)/lint-flat.log
+	python3 syn/crossing.py connections --dir $(BUILD)/budgets \
+	  --connections $(BUILD)/budgets/connections.txt
 
 # ELABORATION
 elab:

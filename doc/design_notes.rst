@@ -211,8 +211,11 @@ the ideal edge. The driver must deliver by 40% of the 10.4 ns period (``port_tim
 receiver has the remaining 60%. No data at a boundary changes before 0.1 ns after the edge
 (``port_min``). The driver is held to both with the setup and hold uncertainty (0.2 and 0.1 ns)
 on top, and the receiver assumes them, so a connection whose two layouts meet their own
-constraints meets across the boundary as well. ``syn/crossing.py`` fails on a connection whose
-two ends have different times in the SDC.
+constraints meets across the boundary as well. ``make lint`` runs ``syn/crossing.py
+connections``, which fails on a connection whose two ends have different times in the SDC and
+on a path through a partition without a flip-flop whose output time is not later than its
+input time. It finds those paths in a flat elaboration of each wrapper with the memories mapped
+to flip-flops.
 
 A path from an input to an output of the same partition has no time left under these budgets.
 The ports on such a path are given the time at which the signal crosses them, as a fraction of
@@ -223,7 +226,11 @@ output driven straight from a flip-flop with a crossing time of 0.2 cannot be he
 ``port_min`` at the fast corner, where the partition's own tree is about 0.4 ns shorter than the
 tree latency: the delay cells it would need take more of its setup budget than the hold repair
 allows. Those ports (``ing_gsn``, ``done_valid``, ``ws_pause``, ``ws_pq_full``) change from
-0.4 ns before the edge, and the receiver repairs hold on them or takes them into long paths.
+0.4 ns before the edge, and so does ``cfg_ws_accept``, which follows the last two through the
+binner in the same cycle. The receiver repairs hold on them. The binner's status outputs, which
+the registers take into flip-flops at the port, change no earlier than 0.4 ns after the edge,
+so that their hold is repaired in the binner, where the crossing time of 0.9 leaves room for
+delay cells.
 The crossing times are listed per design name, so the core slice, readout and output and the
 full block read only the common budget.
 
@@ -276,9 +283,9 @@ full block read only the common budget.
      - The window start decision begins at the binner's input registers, and the parameter
        queue's allocation behind it takes the larger part of the cycle, see below.
 
-``cfg_ws_refuse`` is read only by the assertions, so it has no receiver after synthesis and keeps
-the common output budget, which leaves it 20% of the period behind ``ws_pause`` and
-``ws_pq_full``.
+``cfg_ws_refuse`` is read only by the assertions in the registers, and ``cfg_paused``, which the
+registers derive from ``window_open`` in the same cycle, only by the assertions of the other
+partitions. Neither has a receiver after synthesis, and both cross at 0.9.
 
 The pop path runs through three partitions. The binner has 40% of the period, less the
 uncertainty, to bring the descriptor head out, the sequencer has 20% for the pop select, and the

@@ -57,6 +57,60 @@ def elaborate(partitions, build, params):
         return json.load(wrapper_file)["modules"], json.load(top_file)["modules"]
 
 
+# Input to output paths of every wrapper without a flip-flop, from a flat elaboration with the
+# memories mapped to flip-flops, so a combinational read counts and a registered one does not
+STATE_CELLS = {"$dff", "$adff", "$sdff", "$sdffe", "$sdffce", "$dffe", "$adffe", "$aldff",
+               "$aldffe", "$dffsr", "$dffsre", "$ff", "$dlatch", "$adlatch"}
+
+
+def through_paths(partitions, build, params):
+    paths = {}
+    for key, (design, _) in partitions.items():
+        script = os.path.join(build, f"through_{key}.ys")
+        with open(script, "w") as handle:
+            handle.write(f"read_slang -D SYNTHESIS --top {design}"
+                         + "".join(f" -G {param}" for param in params)
+                         + f" -f rtl/cb_snn.f syn/{design}.sv\nhierarchy -top {design}\n"
+                         f"proc\nflatten\nmemory\nopt_clean\nwrite_json {build}/through_{key}.json\n")
+        if subprocess.run(["yosys", "-q", "-l", f"{build}/through_{key}.log", "-s", script],
+                          cwd=os.path.dirname(SYN)).returncode:
+            raise CrossingError(f"yosys failed, see {build}/through_{key}.log")
+        with open(f"{build}/through_{key}.json") as handle:
+            module = json.load(handle)["modules"][design]
+        fanin = defaultdict(list)
+        for cell in module["cells"].values():
+            if cell["type"] in STATE_CELLS:
+                continue
+            directions = cell["port_directions"]
+            inputs = [bit for port, bits in cell["connections"].items()
+                      if directions.get(port) == "input" for bit in bits if isinstance(bit, int)]
+            for port, bits in cell["connections"].items():
+                if directions.get(port) == "output":
+                    for bit in bits:
+                        if isinstance(bit, int):
+                            fanin[bit] += inputs
+        port_of = defaultdict(set)
+        for name, info in module["ports"].items():
+            if info["direction"] == "input" and name not in ("clk", "rst_n"):
+                for bit in info["bits"]:
+                    port_of[bit].add(name)
+        pairs = set()
+        for name, info in module["ports"].items():
+            if info["direction"] != "output":
+                continue
+            seen = {bit for bit in info["bits"] if isinstance(bit, int)}
+            stack = list(seen)
+            while stack:
+                bit = stack.pop()
+                pairs |= {(source, name) for source in port_of.get(bit, ())}
+                for other in fanin.get(bit, ()):
+                    if other not in seen:
+                        seen.add(other)
+                        stack.append(other)
+        paths[key] = pairs
+    return paths
+
+
 def unit_port(cell, port):
     return cell["type"].split("$")[0] + "." + re.sub(r"\[\d+\]", "[#]", port)
 
@@ -114,7 +168,7 @@ def wrapper_ports(design, modules):
 
 
 # TOP LEVEL
-def derive(partitions, wrapper_modules, top_modules):
+def derive(partitions, wrapper_modules, top_modules, through):
     flat, unused, directions = {}, {}, {}
     for key, (design, _) in partitions.items():
         flat[key], unused[key], directions[key] = wrapper_ports(design, wrapper_modules)
@@ -188,10 +242,17 @@ def derive(partitions, wrapper_modules, top_modules):
             if design not in keys or directions[keys[design]].get(port) != direction:
                 raise CrossingError(f"constraint.sdc: {design} has no {direction} port {port}")
             times[(keys[design], port)] = (float(fraction), earliest)
+    # A path through a partition in one cycle needs a later time at its output than at its input
+    default = (float(port_time[0]), "-")
+    for key, pairs in sorted(through.items()):
+        for source, sink in sorted(pairs):
+            start, end = (times.get((key, port), default)[0] for port in (source, sink))
+            if end <= start:
+                raise CrossingError(f"{key} reaches {sink} from {source} in one cycle, and the "
+                                    f"SDC leaves it no time ({start} to {end})")
     result, mismatches = [], []
     for record in sorted(records):
         if record[0] == "connection":
-            default = (float(port_time[0]), "-")
             ends = [times.get((record[1], record[2])), times.get((record[3], record[4]))]
             if (ends[0] or default) != (ends[1] or default):
                 mismatches.append(f"{' '.join(record[1:])} at {ends[0] or default} and "
@@ -387,7 +448,8 @@ def main():
             build = os.path.abspath(args.dir)
             os.makedirs(build, exist_ok=True)
             partitions = read_partitions()
-            records = derive(partitions, *elaborate(partitions, build, args.params))
+            records = derive(partitions, *elaborate(partitions, build, args.params),
+                             through_paths(partitions, build, args.params))
             with open(args.connections, "w") as handle:
                 handle.writelines(" ".join(record) + "\n" for record in records)
             kinds = [r[0] for r in records]

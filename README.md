@@ -78,7 +78,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang at full and small size, Verible lint, and the layout wrappers in `syn/` |
+| `make lint` | Verilator `-Wall` and slang at full and small size, Verible lint, the layout wrappers in `syn/`, and the port budgets of `syn/constraint.sdc` at every connection between partitions and every path through one |
 | `make elab` | Yosys reads the whole design at both sizes and checks for latches, loops and drivers |
 | `make test` | model unit tests, then every unit testbench and every top-level test against the model at full and small size, each run once with coverage and the bound checkers on, leaving the coverage data and a record of its sources in `build/cov` |
 | `make coverage` | merges the coverage data of the last `make test` and checks line, branch and cover-point coverage. It runs no test and fails when that data is missing, incomplete or from other sources |
