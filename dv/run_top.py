@@ -188,6 +188,7 @@ TESTS = [
     ("tbl_cmd_whole_word", 264, 50000),
     ("mask_release_same_update", 265, 200000),
     ("read_setup_in_reset", 266, 50000),
+    ("mask_age_saturation", 267, 5200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -195,8 +196,9 @@ TESTS = [
 KNOWN_ISSUES = {}
 
 # The small configuration runs the tests that do not depend on the full channel count. The
-# GSN wrap takes 66,038 steps, so it runs at the small size only, and so does the hold behind a
-# full descriptor queue, which needs pools that never fill.
+# GSN wrap takes 66,038 steps and the mask age past its range 65,792, so both run at the small
+# size only, and so does the hold behind a full descriptor queue, which needs pools that never
+# fill.
 SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "load_paused_vs_running", "reset_mid_traffic", "reset_after_write_back",
                "random_traffic", "pileup",
@@ -229,8 +231,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
                "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
-               "read_setup_in_reset", "counter_visible_cycles"]
-SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
+               "read_setup_in_reset", "counter_visible_cycles", "mask_age_saturation"]
+SMALL_ONLY = ["gsn_wrap", "hold_small_drop", "mask_age_saturation"]
 
 # Pairs whose delivered results must be identical
 TWINS = [("arrival_jitter_early", "arrival_jitter_late")]

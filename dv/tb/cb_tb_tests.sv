@@ -795,6 +795,7 @@ package cb_tb_tests_pkg;
         "mask_release_same_update": test_mask_release_same_update();
         "read_setup_in_reset": test_read_setup_in_reset();
         "counter_visible_cycles": test_counter_visible_cycles();
+        "mask_age_saturation": test_mask_age_saturation();
         default: run_review_test();
       endcase
     endtask
@@ -4250,6 +4251,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_probe.svh"
     `include "cb_tb_spec_gaps.svh"
     `include "cb_tb_counter_cycles.svh"
+    `include "cb_tb_branch_holes.svh"
   endclass
 
 endpackage
