@@ -2472,9 +2472,30 @@ function. We checked this on a small module, where such arms read zero from an `
 caller and from a continuous assignment alike, while arms that assign a variable are counted.
 The three function decodes of the neuron core are excluded for that reason.
 
-The three missed branches are the saturated arm of the mask age in the noise conditioner, the
-arm of ``cb_apb_sub.sv`` that holds the access phase, and the read of a counter index past the
-last counter in ``cb_regs.sv``.
+The three branches missed in that run are the saturated arm of the mask age in the noise
+conditioner, the arm of ``cb_apb_sub.sv`` that holds the access phase, and the read of a counter
+index past the last counter in ``cb_regs.sv``. No legal stimulus reaches the last two, and the
+RTL keeps them as guards:
+
+- The access state of ``cb_apb_sub.sv`` is held only while PSEL is high and the transfer does
+  not complete. PREADY is high in every cycle of that state, so the transfer completes unless
+  the master drops PENABLE in the access phase, which APB4 does not allow.
+- The read multiplexer of ``cb_regs.sv`` checks a counter index against the 29 counters once
+  more. The decode keeps the counter select only for a mapped address, whose index is below 29,
+  and registers the index together with it, so the check always passes. An index past the last
+  counter ends in PSLVERR at decode and reads 0.
+
+The mask age saturates at 65535 seal updates, which keeps the release rule
+``g - g_mask >= RELEASE_STEPS`` exact for every RELEASE_STEPS value. Its saturated arm needs a
+channel that stays auto-masked for more than 65,536 updates. The small-size test
+mask_age_saturation keeps one channel masked from step 0 to step 65647 under RELEASE_STEPS
+65535, in 257 windows of 256 steps at STEP_PERIOD 72. It reads MASK_STATUS after the updates of
+steps 65536, 65647 and 65648, and the channel must be released by the first update whose count
+is at most MASK_OFF. A hit in step 65660 must then pass unmasked, and MASKED must count exactly
+the 4,099 hits sent while the channel was masked. A wrapping age would hold the mask in both
+checks. The test is newer than the figures above. It has been run alone with coverage, where
+it passed and hit the arm with each of its two passes taking about 2 minutes, but the whole of
+``make test`` has not been run with it.
 
 On a clean build folder, ``make test`` with ``JOBS=2`` took 1134 s on the shared 8-core machine
 (load average 10 to 13 from two layouts and other builds). The model tests took 3 s, the unit
