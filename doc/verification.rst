@@ -394,9 +394,9 @@ The top-level tests in ``dv/run_top.py`` are grouped as below. Each compares aga
 
 ``make test`` runs them at full size and the tests of the ``SMALL_TESTS`` list of
 ``dv/run_top.py`` at the small size (two ports of eight channels, two cores of four lanes), with
-coverage on as described under coverage below. The tests gsn_wrap and hold_small_drop run at the
-small size only. ``dv/run_top.py --small`` runs the small set alone, and
-``dv/run_top.py --both --list`` prints every test with its seed and size. With ``--seed N``,
+coverage on as described under coverage below. The tests gsn_wrap, hold_small_drop and
+mask_age_saturation run at the small size only. ``dv/run_top.py --small`` runs the small set
+alone, and ``dv/run_top.py --both --list`` prints every test with its seed and size. With ``--seed N``,
 which can be repeated, each selected test runs once per given seed instead of its listed seeds.
 
 .. list-table::
@@ -802,6 +802,12 @@ which can be repeated, each selected test runs once per given seed instead of it
        on past the wrap, so every step is compared against the model. The test runs at the
        small size only and takes about 2.5 minutes with ``-j 2`` (two passes of about 50 s and
        about 50 s of model).
+   * - mask_age_saturation
+     - the saturation of the mask age at 65535 seal updates. One channel stays masked from step
+       0 to step 65647 under RELEASE_STEPS 65535, in 257 windows of 256 steps at ``P = 72``.
+       MASK_STATUS after the updates of steps 65536 and 65647 must show it masked and after
+       65648 released, a hit in step 65660 must pass unmasked, and MASKED must count exactly the
+       4,099 hits sent while it was masked. Small size only
    * - pool_stall_overload
      - every channel of every port hit in 48 consecutive steps at ``P = 186`` and
        ``RELEASE_DELAY = 4092`` (22 steps), then two quiet windows. The pools fill and stall.
