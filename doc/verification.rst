@@ -620,6 +620,24 @@ which can be repeated, each selected test runs once per given seed instead of it
    * - paused_waits_for_record, param_entry_shared_then_freed, param_set_split_by_start
      - PAUSED waits for every record, a shared entry outlives a gap, a start between shadow
        writes keeps the complete old set
+   * - record_push_meets_pop
+     - a record push that meets a transfer at a full record FIFO. Nine quiet one-step windows run
+       back to back at ``P = 96`` with TREADY low, so the ninth record is pushed in ``p = E + 3``
+       into a FIFO of eight. With TREADY raised in ``p`` the head must be transferred in ``p`` and
+       the push dropped. With TREADY high in ``p - 1`` alone the push must find room. A W1C of
+       every IRQ_STATUS bit completing in ``p + 1`` must leave REC_DROP alone set after the drop
+       and RECORD alone after the push, and ``irq`` with REC_DROP enabled must rise exactly in
+       ``p + 2`` or stay low. Every window must trigger in its own push cycle while TREADY is
+       low, the records must arrive in window order with the trigger bit, and RECORDS,
+       RECORDS_DROPPED and TRIGGERS must rise by 8, 1 and 9 or by 9, 0 and 9. Every step must
+       start at its release and take 18 cycles. Full and small size
+   * - paused_after_last_record
+     - the first paused cycle after the last record. The batches of record_push_meets_pop run
+       with PAUSE set after the last start, once with the last record dropped and once pushed. A
+       neuron write (TBL_CMD) set up in ``p`` must be refused with no wait state and one set up
+       in ``p + 1`` accepted with three, while eight records still wait on TREADY. STATUS read
+       with its first access in ``p`` must show PAUSED clear and in ``p + 1`` set. The neuron
+       row read back after each batch must hold the last accepted write. Full and small size
    * - occupancy_short_windows, membrane_parity_poison
      - masking across 16-step windows, a flipped membrane bit poisoning its window. The passes of
        membrane_parity_poison before the probe fix had the flip in another core
@@ -1027,6 +1045,14 @@ which can be repeated, each selected test runs once per given seed instead of it
        once in ``S + 20`` (the new value applies). OVERRUN must rise exactly in ``E + 1`` in the
        two windows whose decision cycle sees 20, ``irq`` must stay low in the other two, and
        STEP_OVERRUN must count the two. Full and small size
+   * - irq_clear_meets_set
+     - a W1C against a set in the next cycle for OVERRUN, RECORD and TRIG_LATE. Two quiet
+       one-step windows run with STEP_BUDGET 0 and TRIG_LATENCY 5, so OVERRUN sets in ``E + 1``
+       and RECORD and TRIG_LATE in ``E + 5``. W1Cs completing one cycle before these set cycles
+       must leave the bits set, and W1Cs completing in them must clear them. IRQ_STATUS is read
+       in ``E + 8``, and ``irq`` with the three bits enabled must stay high from ``E + 1`` in the
+       first window and be high exactly in ``E + 1`` and ``E + 5`` in the second. Full and small
+       size
    * - counter_visible_cycles
      - the first cycle from which each counter with a specified event cycle shows its event.
        The scenario runs twice, and every counter is read once per run with its first access
@@ -1242,6 +1268,23 @@ which can be repeated, each selected test runs once per given seed instead of it
        the clear in ``t + 2`` the waiting read of row 7 must still be made, after ``t + 8``, and
        with the clear in ``t + 1`` it must not. SCRUB_CORRECTED and SCRUB_DED must end at 1 in
        every case. Full and small size
+   * - scrub_write_back_behind_step
+     - a scrub write-back held by the datapath. After a reset the walk reads row 10 of the last
+       core, which holds one flipped bit, in ``t``, the start of a quiet step whose four input
+       events read the synapse memory in ``t + 3`` to ``t + 6``. The write-back must wait for
+       ``t + 7``, so SEC sets in ``t + 10``, and row 11, with two flipped bits, must be read in
+       ``t + 8`` and set DED in ``t + 13``. With both bits enabled and a W1C in ``t + 11``,
+       ``irq`` must be low up to ``t + 9``, high in ``t + 10`` and ``t + 11``, low in ``t + 12``
+       and high from ``t + 13``. The step must start in ``t`` and take 22 cycles, and
+       SCRUB_CORRECTED and SCRUB_DED must read 1. Full and small size
+   * - scrub_mixed_row_kept
+     - a scrubbed row with one flipped bit in half 0 and two in half 1, with the engine paused
+       and the memory idle. The row (row 10 of the last core, read in ``t``) must set DED in
+       ``t + 5`` and not be written back, so row 11, with one flipped bit, is read in ``t + 3``
+       and sets SEC in ``t + 9``. A W1C of DED in ``t + 7`` must leave ``irq`` low in ``t + 8``
+       only, and IRQ_STATUS read in ``t + 12`` must show SEC alone. The row must set DED again
+       when the walk comes round, in ``t + 3 * N + 6``. SCRUB_CORRECTED must read 1 and
+       SCRUB_DED 2. Full and small size
    * - tbl_read_double_half
      - table reads of a weight row with flipped bits. With the engine paused a row is written
        and up to three stored bits are flipped before it is read back: two data bits in half 0
@@ -1265,6 +1308,15 @@ which can be repeated, each selected test runs once per given seed instead of it
        wait state. The staging registers must keep the staged values, and a read (command 2)
        must return the row as first written. Commands 1 and 2 must take the wait states of their
        table. Full and small size
+   * - tbl_read_clears_staging
+     - table reads over staging words of all ones. A channel and a neuron row written with every
+       bit outside their fields set must read back with those bits and DATA1 to DATA3 at 0, also
+       straight after a weight read that filled DATA1 to DATA3, and a weight row must replace all
+       four words. Four channels of different ports are mapped to one input and a fifth is
+       refused. After a reset the channel rows must keep pedestal, threshold and input with mapped
+       and enable clear, and the neuron and weight rows must be unchanged. The input must then
+       take four new channels and refuse a fifth, and a channel that names it unmapped must be
+       accepted. Full and small size
    * - mask_release_same_update
      - auto masks that use the state before the update. A fresh channel on the first and on the
        last port has one hit in every step of a ten-step window. With MASK_ON 2, MASK_OFF 8 and

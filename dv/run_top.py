@@ -188,6 +188,12 @@ TESTS = [
     ("tbl_cmd_whole_word", 264, 50000),
     ("mask_release_same_update", 265, 200000),
     ("read_setup_in_reset", 266, 50000),
+    ("record_push_meets_pop", 271, 100000),
+    ("paused_after_last_record", 272, 200000),
+    ("irq_clear_meets_set", 273, 50000),
+    ("scrub_write_back_behind_step", 274, 300000),
+    ("scrub_mixed_row_kept", 275, 300000),
+    ("tbl_read_clears_staging", 276, 50000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -220,6 +226,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "start_pairs_and_eos", "start_meets_writes", "start_meets_queue_free",
                "start_at_init_end",
                "regmap_walk", "regmap_commit_strobe",
+               "record_push_meets_pop", "paused_after_last_record", "irq_clear_meets_set",
+               "scrub_write_back_behind_step", "scrub_mixed_row_kept", "tbl_read_clears_staging",
                "credit_dense_72", "credit_dense_72_below", "credit_dense_73",
                "credit_dense_73_below", "credit_lanes_288", "credit_lanes_288_below",
                "seal_rate_early_port", "credit_chain_72", "credit_chain_72_below",

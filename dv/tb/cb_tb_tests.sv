@@ -795,6 +795,12 @@ package cb_tb_tests_pkg;
         "mask_release_same_update": test_mask_release_same_update();
         "read_setup_in_reset": test_read_setup_in_reset();
         "counter_visible_cycles": test_counter_visible_cycles();
+        "record_push_meets_pop": test_record_push_meets_pop();
+        "paused_after_last_record": test_paused_after_last_record();
+        "irq_clear_meets_set": test_irq_clear_meets_set();
+        "scrub_write_back_behind_step": test_scrub_write_back_behind_step();
+        "scrub_mixed_row_kept": test_scrub_mixed_row_kept();
+        "tbl_read_clears_staging": test_tbl_read_clears_staging();
         default: run_review_test();
       endcase
     endtask
@@ -4250,6 +4256,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_probe.svh"
     `include "cb_tb_spec_gaps.svh"
     `include "cb_tb_counter_cycles.svh"
+    `include "cb_tb_audit_regs.svh"
   endclass
 
 endpackage
