@@ -1268,15 +1268,19 @@ which can be repeated, each selected test runs once per given seed instead of it
        the clear in ``t + 2`` the waiting read of row 7 must still be made, after ``t + 8``, and
        with the clear in ``t + 1`` it must not. SCRUB_CORRECTED and SCRUB_DED must end at 1 in
        every case. Full and small size
-   * - scrub_write_back_behind_step
-     - a scrub write-back held by the datapath. After a reset the walk reads row 10 of the last
-       core, which holds one flipped bit, in ``t``, the start of a quiet step whose four input
-       events read the synapse memory in ``t + 3`` to ``t + 6``. The write-back must wait for
-       ``t + 7``, so SEC sets in ``t + 10``, and row 11, with two flipped bits, must be read in
-       ``t + 8`` and set DED in ``t + 13``. With both bits enabled and a W1C in ``t + 11``,
-       ``irq`` must be low up to ``t + 9``, high in ``t + 10`` and ``t + 11``, low in ``t + 12``
-       and high from ``t + 13``. The step must start in ``t`` and take 22 cycles, and
-       SCRUB_CORRECTED and SCRUB_DED must read 1. Full and small size
+   * - scrub_write_back_held
+     - a scrub write-back held by the datapath and by a table load. After a reset the walk reads
+       row 10 of the last core, which holds one flipped bit, in ``t``, the start of a quiet step
+       whose four input events read the synapse memory in ``t + 3`` to ``t + 6``. The write-back
+       must wait for ``t + 7``, so SEC sets in ``t + 10``, and row 11, with two flipped bits, must
+       be read in ``t + 8`` and set DED in ``t + 13``. With both bits enabled and a W1C in
+       ``t + 11``, ``irq`` must be low up to ``t + 9``, high in ``t + 10`` and ``t + 11``, low in
+       ``t + 12`` and high from ``t + 13``. The step must start in ``t`` and take 22 cycles.
+       Two more walks run paused, with a weight write set up in ``t`` whose access cycles are
+       ``t + 1`` to ``t + 3``. Into row 15 it must leave the write-back of row 10 in place (SEC in
+       ``t + 6`` or ``t + 7``, SCRUB_CORRECTED 1). Into row 10 it must cancel the write-back and
+       the event (SEC clear, SCRUB_CORRECTED 0), and the row must read back as loaded. Neither row
+       may report an error when the walk comes round again. Full and small size
    * - scrub_mixed_row_kept
      - a scrubbed row with one flipped bit in half 0 and two in half 1, with the engine paused
        and the memory idle. The row (row 10 of the last core, read in ``t``) must set DED in

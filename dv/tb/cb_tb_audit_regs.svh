@@ -15,7 +15,6 @@
     } batch_probe_e;
 
     int batch_opened;  // windows opened since the last reset, one step each
-    int batch_records;  // records delivered before the batch
     bit [31:0] batch_neuron_word;  // neuron row as last written
 
     // TREADY high exactly from first to last. The sink updates TREADY at falling edges, so its
@@ -250,7 +249,8 @@
         int e;
         bit [31:0] data;
         bit kept = offset == 0;
-        string what = $sformatf("W1C in the set cycle %s", kept ? "- 1" : "itself");
+        string what = "W1C one cycle before the set cycle";
+        if (!kept) what = "W1C in the set cycle";
         apb.set(RegIrqStatus, 32'hFFF);
         apb.set(RegIrqEnable, ClearBits);
         void'(open_window(t0, 1));
@@ -288,6 +288,7 @@
     localparam int WalkMixedBits[3] = '{8, 72 + 3, 72 + 20};  // one in half 0, two in half 1
     localparam int WalkInputs = 4;  // quiet events on inputs 0, 2, 4 and 6, in t + 3 to t + 6
     localparam int WalkStop = 24;  // SCRUB_EN cleared after t, before the row comes round again
+    localparam int WalkLoadOffset = 5;  // row loaded beside the scrubbed one
 
     task walk_counters(int corrected, int doubles, string what);
       bit [31:0] data;
@@ -310,24 +311,18 @@
       apb.set(RegIrqEnable, 1 << IrqSec | 1 << IrqDed);
     endtask
 
-    // Both sizes. Row WalkRow of the last core has one flipped bit and is read in t, the start
-    // of a step whose four input events read the synapse memory in t + 3 to t + 6. The
-    // write-back must wait for t + 7, so SEC sets in t + 10, and the next row, with a double
-    // error, is read in t + 8 and sets DED in t + 13. A W1C in t + 11 separates the two on the
-    // irq pin. The step must start in t and take 22 cycles.
-    task test_scrub_write_back_behind_step();
-      int core = num_cores - 1;
+    // Row WalkRow of the last core has one flipped bit and is read in t, the start of a step
+    // whose four input events read the synapse memory in t + 3 to t + 6. The write-back must
+    // wait for t + 7, so SEC sets in t + 10, and the next row, with a double error, is read in
+    // t + 8 and sets DED in t + 13. A W1C in t + 11 separates the two on the irq pin. The step
+    // must start in t and take 22 cycles.
+    task write_back_behind_step(int core);
       int t0;
       int tag;
       int t;
       int index;
       bit [31:0] data;
       string what = "write-back behind a step";
-      fork
-        watch_irq();
-      join_none
-      wait_init();
-      load_weights();
       walk_prepare(core);
       void'(scrub_flip(core, WalkRow, WalkSecBit));
       foreach (WalkDedBits[i]) void'(scrub_flip(core, WalkRow + 1, WalkDedBits[i]));
@@ -363,6 +358,85 @@
       walk_counters(1, 1, what);
       pause_engine();
       wait_paused();
+    endtask
+
+    // Paused, with the memory idle but for one weight write set up in t, which the walk reads
+    // row WalkRow in. The write uses the memory somewhere in t + 1 to t + 3, its access cycles.
+    // Loaded into the scrubbed row it cancels the write-back and the row reports nothing. Loaded
+    // into another row of the core it must not: the write-back follows in t + 3 or t + 4, so SEC
+    // sets in t + 6 or t + 7. Either way the row must be clean when the walk comes round again,
+    // and both rows must read back as corrected or loaded.
+    task write_back_meets_load(int core, bit same_row);
+      int rows = syn_rows(core);
+      int target = same_row ? WalkRow : WalkRow + WalkLoadOffset;
+      int t;
+      int waits;
+      bit err;
+      bit [31:0] data;
+      bit [31:0] loaded[4];
+      bit [31:0] original[4];
+      bit [31:0] back[4];
+      bit [31:0] expected[4];
+      string what = "write-back and a load of another row";
+      if (same_row) what = "write-back and a load of its own row";
+      walk_prepare(core);
+      scrub_restore_row(core, WalkRow + WalkLoadOffset);
+      void'(scrub_flip(core, WalkRow, WalkSecBit));
+      for (int w = 0; w < 4; w++) begin
+        for (int b = 0; b < 4; b++) original[w][8*b+:8] = 8'(weight(core, WalkRow, 4 * w + b));
+        loaded[w] = 32'h3C5A_96E1 ^ 32'(w << 8 | target);
+      end
+
+      // Staged ahead, so only the command meets the walk
+      apb.set(RegTblIndex, 32'(TblWeight) << 16 | 32'(core * 512 + target));
+      for (int w = 0; w < 4; w++) apb.set(RegTblData0 + 16'(4 * w), loaded[w]);
+      apb.staging_known = 0;
+      t = vif.next_cycle + 4 + ScrubFirstRead + ScrubRowCycles * WalkRow;
+      write_at(t - ScrubFirstRead - ScrubRowCycles * WalkRow, RegCtrl,
+               1 << CtrlPause | 1 << CtrlScrubEn);
+      write_setup_in(t, RegTblCmd, TblCmdWrite, err, waits);
+      check(!err && waits == 2, $sformatf(
+            "%s: weight write set up in t ended with PSLVERR %0d after %0d wait states", what, err,
+            waits));
+      read_at(t + 5, RegIrqStatus, data);
+      check(!data[IrqSec], $sformatf("%s: SEC set in t + 5, before its earliest set cycle", what));
+      read_at(t + 8, RegIrqStatus, data);
+      check(data[IrqSec] == !same_row, $sformatf("%s: IRQ_STATUS SEC %0d in t + 8, expected %0d",
+                                                 what, data[IrqSec], !same_row));
+      write_at(t + 20, RegIrqStatus, 32'hFFF);
+
+      // The next pass over the row
+      read_at(t + ScrubRowCycles * rows + 20, RegIrqStatus, data);
+      check(!data[IrqSec] && !data[IrqDed], $sformatf(
+            "%s: IRQ_STATUS SEC %0d DED %0d after the walk came round, expected both clear", what,
+            data[IrqSec], data[IrqDed]));
+      write_at(t + ScrubRowCycles * rows + 30, RegCtrl, 1 << CtrlPause);
+      wait_cycles(8);
+      walk_counters(!same_row, 0, what);
+      if (same_row) expected = loaded;
+      else expected = original;
+      apb.table_read(TblWeight, core * 512 + WalkRow, back, err);
+      check(!err && back == expected, $sformatf(
+            "%s: row %0d reads %08h %08h %08h %08h, expected the %s row", what, WalkRow, back[3],
+            back[2], back[1], back[0], same_row ? "loaded" : "corrected"));
+      if (!same_row) begin
+        apb.table_read(TblWeight, core * 512 + target, back, err);
+        check(!err && back == loaded, $sformatf("%s: row %0d does not read back as loaded", what,
+                                                target));
+      end
+    endtask
+
+    // Both sizes. A scrub write-back held by a step of the engine and by a table load.
+    task test_scrub_write_back_held();
+      int core = num_cores - 1;
+      fork
+        watch_irq();
+      join_none
+      wait_init();
+      load_weights();
+      write_back_meets_load(core, 1);
+      write_back_meets_load(core, 0);
+      write_back_behind_step(core);
       expect_nonzero = '{"SCRUB_CORRECTED", "SCRUB_DED"};
     endtask
 

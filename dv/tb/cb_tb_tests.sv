@@ -798,7 +798,7 @@ package cb_tb_tests_pkg;
         "record_push_meets_pop": test_record_push_meets_pop();
         "paused_after_last_record": test_paused_after_last_record();
         "irq_clear_meets_set": test_irq_clear_meets_set();
-        "scrub_write_back_behind_step": test_scrub_write_back_behind_step();
+        "scrub_write_back_held": test_scrub_write_back_held();
         "scrub_mixed_row_kept": test_scrub_mixed_row_kept();
         "tbl_read_clears_staging": test_tbl_read_clears_staging();
         default: run_review_test();
