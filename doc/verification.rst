@@ -234,9 +234,10 @@ The values below are not predicted, and each is checked from the specification i
        channel or neuron read, and the words above the four lanes of a small-size weight row),
        and the fields that reset leaves alone when the row has not been written since reset
        (a whole weight or neuron row, the pedestal, threshold and input of a channel)
-     - the specification gives only the row's fields, and reset clears only the mapped and
-       enable bits of a channel
-     - load_paused_vs_running, reg_pslverr (the fields read back)
+     - the model keeps no staging words, and reset clears only the mapped and enable bits of a
+       channel. The specification makes the bits outside a channel or neuron row read 0
+     - tbl_read_clears_staging (bits outside a channel or neuron row, and the fields kept
+       through a reset), load_paused_vs_running, reg_pslverr (the fields read back)
    * - timing-dependent counters, STATUS fields, interrupt bits and channel state inside a pool
        stall region
      - the stall's length is bounded, not fixed
