@@ -188,6 +188,11 @@ TESTS = [
     ("tbl_cmd_whole_word", 264, 50000),
     ("mask_release_same_update", 265, 200000),
     ("read_setup_in_reset", 266, 50000),
+    ("audit_stamp_edges", 271, 200000),
+    ("audit_sixteen_live", 272, 200000),
+    ("audit_check_order", 273, 300000),
+    ("audit_conditioner_edges", 274, 200000),
+    ("audit_stuck_runs", 275, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -230,6 +235,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
                "read_setup_in_reset", "counter_visible_cycles"]
+SMALL_TESTS += ["audit_stamp_edges", "audit_sixteen_live", "audit_check_order",
+                "audit_conditioner_edges", "audit_stuck_runs"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -795,6 +795,11 @@ package cb_tb_tests_pkg;
         "mask_release_same_update": test_mask_release_same_update();
         "read_setup_in_reset": test_read_setup_in_reset();
         "counter_visible_cycles": test_counter_visible_cycles();
+        "audit_stamp_edges": test_audit_stamp_edges();
+        "audit_sixteen_live": test_audit_sixteen_live();
+        "audit_check_order": test_audit_check_order();
+        "audit_conditioner_edges": test_audit_conditioner_edges();
+        "audit_stuck_runs": test_audit_stuck_runs();
         default: run_review_test();
       endcase
     endtask
@@ -4250,6 +4255,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_probe.svh"
     `include "cb_tb_spec_gaps.svh"
     `include "cb_tb_counter_cycles.svh"
+    `include "cb_tb_audit_hits.svh"
   endclass
 
 endpackage
