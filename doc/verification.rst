@@ -491,6 +491,48 @@ which can be repeated, each selected test runs once per given seed instead of it
        only
    * - reject_reasons, pool_cross_group, pool_one_lane
      - ingest, conditioner and pooling maps that cross groups or load one lane
+   * - audit_stamp_edges
+     - timestamps at the edges of a window, at LENGTH 4 and ``P = 96``. Window A is closed by an
+       ``eos`` in step 1, and B and C follow back to back. A stamp past a closed window's last
+       step names the GSN of the next window's step in progress, so only the last-step rule can
+       reject it. A's stamp 2 in B's step 0 and stamp 3 in B's step 1, and B's stamp 4 in C's
+       step 0 and stamp 5 in C's step 1, must be rejected, while stragglers of A's step 1 in B's
+       step 0 and of B's step 3 in C's step 0 are binned. A hit of step 1 in ``T0 + P - 1`` must be
+       rejected and one in ``T0 + P`` binned. Hits of steps 1 and 2 of B in ``Tseal(g) - 1``
+       must be binned and one of step 2 in ``Tseal(g)`` rejected, and a straggler of A's step 1
+       before its seal must be rejected on a port that has moved on to B and binned on one that
+       has not.
+       REJ_TIMESTAMP is read five cycles after each hit where reads can be placed, so every read
+       pins the outcome of the hits accepted by its first access cycle minus five. Every hit must
+       be accepted in its planned cycle, every step must run exactly the input events of its
+       binned hits, and the counters of every outcome must match the plan. Every result is also
+       compared with the model. Full and small size
+   * - audit_sixteen_live
+     - the most live windows the timing allows. 17 one-step windows start back to back at
+       ``P = 72``, HIT_LATENCY 1023 and RELEASE_DELAY 1311, so windows 0 to 15 are all live from
+       the start of window 15 until the seal of window 0. Port 0 then sends one hit for each of
+       them in 16 consecutive cycles, oldest first, and each must be binned in its own window's
+       step. Port 1 sends a hit of window 1 in ``Tseal - 1`` (binned) and in ``Tseal`` (rejected).
+       REJ_TIMESTAMP is read after the hits as in audit_stamp_edges, WIN_OPENED must be 17,
+       WIN_REFUSED 0, and there must be 17 records. Every result is also compared with the
+       model. Full and small size
+   * - audit_check_order
+     - the order of the ingest checks, the duplicate rule and a reset. Window R, the first after
+       power-up, leaves a hit in port 0's duplicate memory, a stuck run of four (STUCK_STEPS 6)
+       and four occupied steps on two channels. After a three-cycle reset the first window has
+       sequence number 0 and R's tag again, and R's hit must be binned in it. At MASK_ON 3 the
+       channel occupied in every step of R must still be binned in step 1, and the channel with
+       the run must still be binned in step 2 and never become stuck. Hits with a parity and a
+       range error, or a parity error and an unknown tag, must count REJ_PARITY, and a range
+       error with an unknown tag or a future stamp REJ_RANGE. A repeated word must be a
+       duplicate, also after a copy with a parity error in between, and not after a different
+       amplitude on the same channel, nor on another channel. Hits on other channels in between
+       do not hide a duplicate. A hit rejected for its stamp leaves no entry, a repeat after the
+       seal or behind the port's open step counts REJ_TIMESTAMP, and the same word in the next
+       window is binned. Each rejection is read in its counter five cycles after its hit,
+       STUCK_STATUS must be 0, and the counters, the input events of every step and the
+       acceptance cycles must match the plan in both segments. Every result is also compared
+       with the model. Full and small size
    * - pileup
      - pile-up sums and their saturation. Two 12-step shower windows carry pile-up groups in
        steps 3 to 5 on every port, ten per port and step (six at the small size). A group
@@ -557,6 +599,29 @@ which can be repeated, each selected test runs once per given seed instead of it
        model's mask updates show only masks set). saturated_subtract fires layers 1 and 2 at
        threshold 32767, which needs a saturated membrane, and stores the decayed 32766 of a
        saturated membrane at threshold 1
+   * - audit_conditioner_edges
+     - the conditioner's pedestal, threshold and table bits. Port 0 has one channel row per case,
+       with pedestal and threshold 8 and 6, 20 and 0, 255 and 0, 0 and 254, 0 and 255, and 0 and
+       0, one channel mapped but disabled and one enabled but unmapped. One hit per step must end
+       REJ_THRESHOLD for ``eff`` equal to the threshold, an amplitude below the pedestal, ``eff``
+       0 at threshold 0 and amplitude 255 at threshold 255, and must be binned for ``eff`` one
+       above the threshold (values 7, 1, 255 and 1). Hits above and below the threshold on the
+       disabled and the unmapped channel must end MASKED. At MASK_ON 3 a disabled, an unmapped and
+       an enabled channel of port 1 with a hit above the threshold in steps 0 to 2 must be
+       auto-masked for step 3, and a channel with hits below the threshold in those steps must
+       not. MASK_STATUS is read after the window, and the counters and the input events of every
+       step must match the plan. Every result is also compared with the model. Full and small
+       size
+   * - audit_stuck_runs
+     - the stuck run rule at STUCK_STEPS 3 with auto masks off, over two six-step windows back to
+       back. On port 0 channel 0 repeats the amplitude of its first hit of each step but not of
+       its second, and channel 1 the reverse. Channel 2 has no hit in step 2, channel 3 repeats a
+       first hit below its threshold, channel 4 is disabled, channel 5 repeats from step 4 of A
+       into step 0 of B, and channel 6 changes every step. Channels 0, 3 and 4 must be
+       stuck-masked for step 3, channel 2 for step 6 and channel 5 for step 7, and channels 1 and
+       6 never. STUCK_EVENTS must be 5, STUCK_STATUS must show exactly those five channels, and
+       MASKED, REJ_THRESHOLD, BINNED and the input events of every step must match the plan.
+       Every result is also compared with the model. Full and small size
    * - mask_change_at_hit_seal
      - a mask released and one set by the seal update of step 64, which the first hit of step
        65 makes. With MASK_ON 4, MASK_OFF 3, RELEASE_STEPS 8 and stuck detection off, channel 5
