@@ -517,22 +517,23 @@ which can be repeated, each selected test runs once per given seed instead of it
        WIN_REFUSED 0, and there must be 17 records. Every result is also compared with the
        model. Full and small size
    * - audit_check_order
-     - the order of the ingest checks, the duplicate rule and a reset. Window R, the first after
-       power-up, leaves a hit in port 0's duplicate memory, a stuck run of four (STUCK_STEPS 6)
-       and four occupied steps on two channels. After a three-cycle reset the first window has
-       sequence number 0 and R's tag again, and R's hit must be binned in it. At MASK_ON 3 the
-       channel occupied in every step of R must still be binned in step 1, and the channel with
-       the run must still be binned in step 2 and never become stuck. Hits with a parity and a
-       range error, or a parity error and an unknown tag, must count REJ_PARITY, and a range
-       error with an unknown tag or a future stamp REJ_RANGE. A repeated word must be a
-       duplicate, also after a copy with a parity error in between, and not after a different
-       amplitude on the same channel, nor on another channel. Hits on other channels in between
-       do not hide a duplicate. A hit rejected for its stamp leaves no entry, a repeat after the
-       seal or behind the port's open step counts REJ_TIMESTAMP, and the same word in the next
-       window is binned. Each rejection is read in its counter five cycles after its hit,
-       STUCK_STATUS must be 0, and the counters, the input events of every step and the
-       acceptance cycles must match the plan in both segments. Every result is also compared
-       with the model. Full and small size
+     - the order of the ingest checks, the duplicate rule and a reset, at MASK_ON 3 and STUCK_STEPS
+       3. Window R, the first after power-up, leaves a hit in port 0's duplicate memory, a stuck run
+       of two on one channel, a channel that is stuck-masked and auto-masked and an auto-masked
+       channel of port 1 that was occupied in every step, as STUCK_STATUS and MASK_STATUS must show.
+       After a three-cycle reset the first window has sequence number 0 and R's tag again, and R's
+       hit must be binned in it. Both masked channels must be binned, the channel with the run must
+       be binned in steps 0 and 1 and never become stuck, and the occupied channel must still be
+       binned in step 1. Hits with a parity and a range error, or a parity error and an unknown tag,
+       must count REJ_PARITY, and a range error with an unknown tag or a future stamp REJ_RANGE. A
+       repeated word must be a duplicate, also after a copy with a parity error in between, and not
+       after a different amplitude on the same channel, nor on another channel. Hits on other
+       channels in between do not hide a duplicate. A hit rejected for its stamp leaves no entry, a
+       repeat after the seal or behind the port's open step counts REJ_TIMESTAMP, and the same word
+       in the next window is binned. Each rejection is read in its counter five cycles after its
+       hit, STUCK_STATUS and MASK_STATUS must be 0 at the end, and the counters, the input events of
+       every step and the acceptance cycles must match the plan in both segments. Every result is
+       also compared with the model. Full and small size
    * - pileup
      - pile-up sums and their saturation. Two 12-step shower windows carry pile-up groups in
        steps 3 to 5 on every port, ten per port and step (six at the small size). A group
@@ -622,6 +623,16 @@ which can be repeated, each selected test runs once per given seed instead of it
        6 never. STUCK_EVENTS must be 5, STUCK_STATUS must show exactly those five channels, and
        MASKED, REJ_THRESHOLD, BINNED and the input events of every step must match the plan.
        Every result is also compared with the model. Full and small size
+   * - audit_mask_release
+     - auto masks at the edges of MASK_ON, MASK_OFF, RELEASE_STEPS and the 64-step history, at
+       MASK_ON 3, MASK_OFF 2 and RELEASE_STEPS 5 in one 72-step window. A probe hit below the
+       threshold sets no occupancy and ends MASKED or REJ_THRESHOLD, so it shows the mask state of
+       its step. A channel occupied in steps 0 to 2 must be masked for step 3 and released for
+       step 65, when step 0 leaves the history and its count falls to MASK_OFF. A channel
+       occupied in steps 0, 1 and 63 must be masked for steps 64 to 68 and released for step 69,
+       five steps after the update that masked it. The counters, the input events of every step
+       and MASK_STATUS after the window must match the plan, and every result is also compared
+       with the model. Full and small size
    * - mask_change_at_hit_seal
      - a mask released and one set by the seal update of step 64, which the first hit of step
        65 makes. With MASK_ON 4, MASK_OFF 3, RELEASE_STEPS 8 and stuck detection off, channel 5

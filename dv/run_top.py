@@ -193,6 +193,7 @@ TESTS = [
     ("audit_check_order", 273, 300000),
     ("audit_conditioner_edges", 274, 200000),
     ("audit_stuck_runs", 275, 200000),
+    ("audit_mask_release", 276, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -236,7 +237,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
                "read_setup_in_reset", "counter_visible_cycles"]
 SMALL_TESTS += ["audit_stamp_edges", "audit_sixteen_live", "audit_check_order",
-                "audit_conditioner_edges", "audit_stuck_runs"]
+                "audit_conditioner_edges", "audit_stuck_runs", "audit_mask_release"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -10,8 +10,7 @@
     localparam int AuditLiveLatency = 1023;
     localparam int AuditLiveDelay = 1311;  // full-size minimum for 1023, below 22 * 72
     localparam int AuditLiveWindows = 17;
-    localparam int AuditDupStuckSteps = 6;
-    localparam int AuditDupMaskOn = 3;
+    localparam int AuditMaskOn = 3;
     localparam int AuditStuckSteps = 3;
     localparam int AuditStuckLength = 6;
 
@@ -265,23 +264,36 @@
     // CHECK ORDER, DUPLICATES AND A RESET
     // ========================================================================
     // Window R, the first after power-up, leaves a hit in port 0's duplicate memory, a stuck
-    // run of four on one channel and four occupied steps on another. After a reset the first
-    // window is again sequence 0 with R's tag, and none of that state may survive.
+    // run of two on channel 6, a stuck and auto-masked channel 5 and an auto-masked channel 7
+    // of port 1. After a reset the first window is again sequence 0 with R's tag, and none of
+    // that state may survive.
     task audit_before_reset(output int tag);
       int t0;
-      apb.set(RegMaskCfg, 100 | AuditDupStuckSteps << 16);
+      bit [31:0] bits;
+      apb.set(RegMaskCfg, AuditMaskOn | AuditStuckSteps << 16);
       next_window = vif.next_cycle + 40;
       tag = open_window(t0);
       audit_hit(0, t0 + 1, tag, 7, 0, 120, "BINNED", 0);
       audit_hit(1, t0 + 5, tag, 7, 0, AuditAmp, "BINNED", 0);
       for (int s = 0; s < AuditLength; s++) begin
-        audit_hit(0, t0 + s * period + 10, tag, 6, s, 77, "BINNED", s);
-        if (s > 0) audit_hit(1, t0 + s * period + 10, tag, 7, s, AuditAmp + s, "BINNED", s);
+        string outcome = s < AuditStuckSteps ? "BINNED" : "MASKED";
+        audit_hit(0, t0 + s * period + 10, tag, 5, s, 66, outcome, s);
+        if (s < 2) audit_hit(0, t0 + s * period + 15, tag, 6, s, 77, "BINNED", s);
+        if (s > 0) audit_hit(1, t0 + s * period + 10, tag, 7, s, AuditAmp + s, outcome, s);
       end
       wait_records(1);
       wait_cycles(64);
-      audit_count_checks("before the reset");
+      audit_count_checks("before the reset", 1);
       audit_input_checks(0, AuditLength - 1);
+      audit_channel_word(RegStuckStatus, 0, bits);
+      check(bits[7:0] == 8'h20, $sformatf("STUCK_STATUS of port 0 0x%02h before the reset",
+                                          bits[7:0]));
+      audit_channel_word(RegMaskStatus, 0, bits);
+      check(bits[7:0] == 8'h20, $sformatf("MASK_STATUS of port 0 0x%02h before the reset",
+                                          bits[7:0]));
+      audit_channel_word(RegMaskStatus, 1, bits);
+      check(bits[7:0] == 8'h80, $sformatf("MASK_STATUS of port 1 0x%02h before the reset",
+                                          bits[7:0]));
     endtask
 
     task test_audit_check_order();
@@ -292,7 +304,7 @@
       int other = ch_per_port;  // first channel of port 1
       bit [31:0] x_word;
       bit [31:0] word;
-      bit [31:0] stuck_bits;
+      bit [31:0] bits;
       bring_up(AuditLength, AuditPeriod);
       pattern = PatQuiet;
       audit_bases();
@@ -301,7 +313,7 @@
       stim_end = 0;
       timing.tag = first_tag;
       bring_up(AuditLength, AuditPeriod);
-      apb.set(RegMaskCfg, AuditDupMaskOn | AuditDupStuckSteps << 16);
+      apb.set(RegMaskCfg, AuditMaskOn | AuditStuckSteps << 16);
       audit_bases();
       next_window = vif.next_cycle + 40;
       tag = open_window(t0);
@@ -336,17 +348,17 @@
       audit_hit(0, t0 + 81, tag, 6, 0, 77, "BINNED", 0);
       audit_hit(1, t0 + 10, tag, 7, 0, AuditAmp, "BINNED", 0);
 
-      // Step 1. The occupancy of R is gone, so port 1's channel 7 is not masked yet.
+      // Step 1. The occupancy of R and the stuck run of channel 6 are gone, so neither channel
+      // is masked yet.
       audit_hit(0, t0 + period + 5, tag, 0, 1, 50, "BINNED", 1);
       audit_hit(0, t0 + period + 10, tag, 0, 1, 50, "REJ_DUPLICATE");
       audit_hit(0, t0 + period + 15, tag, 6, 1, 77, "BINNED", 1);
       audit_hit(1, t0 + period + 20, tag, 0, 1, 50, "BINNED", 1);
       audit_hit(1, t0 + period + 25, tag, 7, 1, AuditAmp + 1, "BINNED", 1);
 
-      // Step 2. The stuck run restarted at the reset, so channel 6 is not stuck at six.
+      // Step 2
       audit_hit(0, t0 + 2 * period + 5, tag, 4, 2, 70, "BINNED", 2);
       audit_hit(0, t0 + 2 * period + 10, tag, 0, 1, 50, "REJ_TIMESTAMP");
-      audit_hit(0, t0 + 2 * period + 15, tag, 6, 2, 77, "BINNED", 2);
       audit_hit(1, t0 + 2 * period + hit_latency, tag, 0, 1, 50, "REJ_TIMESTAMP");
 
       // The memory is cleared when the port moves to the next window
@@ -359,8 +371,12 @@
       audit_count_checks("after the reset");
       audit_accept_checks();
       audit_input_checks(0, 2 * AuditLength - 1);
-      audit_channel_word(RegStuckStatus, 0, stuck_bits);
-      check(stuck_bits == 0, $sformatf("STUCK_STATUS of port 0 0x%0h after the reset", stuck_bits));
+      audit_channel_word(RegStuckStatus, 0, bits);
+      check(bits == 0, $sformatf("STUCK_STATUS of port 0 0x%0h after the reset", bits));
+      for (int p = 0; p < 2; p++) begin
+        audit_channel_word(RegMaskStatus, p, bits);
+        check(bits == 0, $sformatf("MASK_STATUS of port %0d 0x%0h after the reset", p, bits));
+      end
       check(obs_rec.size() == 2, $sformatf("%0d records after the reset, expected 2",
                                            obs_rec.size()));
     endtask
@@ -406,7 +422,7 @@
       load_channels();
       load_weights();
       audit_channel_rows();
-      apb.set(RegMaskCfg, AuditDupMaskOn);
+      apb.set(RegMaskCfg, AuditMaskOn);
       apb.set(RegReleaseSteps, 1000);
       bring_up(16, AuditPeriod, 0);
       pattern = PatQuiet;
@@ -436,7 +452,7 @@
 
       // Occupancy on port 1 counts masked hits above the threshold and no hit below it, so the
       // disabled, unmapped and hot channels are auto-masked after step 2 and the quiet one is not
-      for (s = 0; s < AuditDupMaskOn; s++) begin
+      for (s = 0; s < AuditMaskOn; s++) begin
         audit_hit(1, t0 + s * period + 10, tag, 0, s, AuditAmp + s, "MASKED");
         audit_hit(1, t0 + s * period + 15, tag, 1, s, AuditAmp + s, "MASKED");
         audit_hit(1, t0 + s * period + 20, tag, 2, s, 14, "REJ_THRESHOLD");
@@ -527,4 +543,60 @@
       audit_channel_word(RegStuckStatus, 0, stuck_bits);
       check(stuck_bits[7:0] == 8'b0011_1101, $sformatf(
             "STUCK_STATUS of port 0 channels 0 to 7: %08b, expected 00111101", stuck_bits[7:0]));
+    endtask
+
+    // ========================================================================
+    // MASK RELEASE
+    // ========================================================================
+    // MASK_ON 3, MASK_OFF 2 and RELEASE_STEPS 5 in one 72-step window. A probe hit below the
+    // threshold sets no occupancy and ends MASKED or REJ_THRESHOLD, so it shows the mask state
+    // of its step. Channel 0 is occupied in steps 0 to 2 and masked until its count falls to 2
+    // when step 0 leaves the 64-step history. Channel 1 is occupied in steps 0, 1 and 63, so its
+    // count is 2 again from step 64 and RELEASE_STEPS decides its release.
+    localparam int AuditReleaseSteps = 5;
+    localparam int AuditReleaseLength = 72;
+    localparam int AuditProbeAmp = 10;
+
+    function bit audit_release_hot(int channel, int step);
+      return step < 2 || (channel == 0 ? step == 2 : step == 63);
+    endfunction
+
+    function bit audit_release_probe(int channel, int step);
+      if (channel == 0) return step == 2 || step == 3 || (step >= 63 && step <= 65);
+      return step == 63 || step == 64 || step == 68 || step == 69;
+    endfunction
+
+    task test_audit_mask_release();
+      int t0;
+      int tag;
+      int masked_from[2] = '{3, 64};
+      int masked_to[2] = '{64, 68};
+      bit [31:0] masks;
+      bring_up(AuditReleaseLength, AuditPeriod);
+      pattern = PatQuiet;
+      apb.set(RegMaskCfg, AuditMaskOn | 2 << 8);
+      apb.set(RegReleaseSteps, AuditReleaseSteps);
+      audit_bases();
+      next_window = vif.next_cycle + 40;
+      tag = open_window(t0);
+      for (int s = 0; s < AuditReleaseLength; s++) begin
+        for (int c = 0; c < 2; c++) begin
+          int start = t0 + s * period + 20 * c;
+          bit masked = s >= masked_from[c] && s <= masked_to[c];
+          string outcome = masked ? "MASKED" : "REJ_THRESHOLD";
+          if (audit_release_hot(c, s)) begin
+            audit_hit(0, start + 10, tag, c, s, AuditAmp + s, "BINNED", s);
+          end
+          if (audit_release_probe(c, s)) begin
+            audit_hit(0, start + 15, tag, c, s, AuditProbeAmp, outcome);
+          end
+        end
+      end
+
+      drain();
+      audit_count_checks("mask release");
+      audit_accept_checks();
+      audit_input_checks(0, AuditReleaseLength - 1);
+      audit_channel_word(RegMaskStatus, 0, masks);
+      check(masks == 0, $sformatf("MASK_STATUS of port 0 0x%0h after the window", masks));
     endtask

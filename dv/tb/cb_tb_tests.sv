@@ -800,6 +800,7 @@ package cb_tb_tests_pkg;
         "audit_check_order": test_audit_check_order();
         "audit_conditioner_edges": test_audit_conditioner_edges();
         "audit_stuck_runs": test_audit_stuck_runs();
+        "audit_mask_release": test_audit_mask_release();
         default: run_review_test();
       endcase
     endtask
