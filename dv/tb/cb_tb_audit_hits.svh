@@ -62,7 +62,7 @@
       audit_hits.push_back(hit);
     endfunction
 
-    // A hit on given channel of the port
+    // A hit on one channel of the port, counted from the port's first channel
     function void audit_hit(int port, int cycle, int tag, int port_channel, int ts, int amp,
                             string outcome, int gsn = -1);
       audit_word(port, cycle, hit_word(tag, port * ch_per_port + port_channel, ts, amp), outcome,
