@@ -195,6 +195,12 @@ TESTS = [
     ("scrub_write_back_held", 274, 300000),
     ("scrub_mixed_row_kept", 275, 300000),
     ("tbl_read_clears_staging", 276, 50000),
+    ("audit_stamp_edges", 271, 200000),
+    ("audit_sixteen_live", 272, 200000),
+    ("audit_check_order", 273, 300000),
+    ("audit_conditioner_edges", 274, 200000),
+    ("audit_stuck_runs", 275, 200000),
+    ("audit_mask_release", 276, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -239,7 +245,9 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_meets_last_pins", "reset_meets_trigger_and_write", "eos_meets_backlog",
                "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
-               "read_setup_in_reset", "counter_visible_cycles", "mask_age_saturation"]
+               "read_setup_in_reset", "counter_visible_cycles", "mask_age_saturation",
+               "audit_stamp_edges", "audit_sixteen_live", "audit_check_order",
+               "audit_conditioner_edges", "audit_stuck_runs", "audit_mask_release"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop", "mask_age_saturation"]
 
 # Pairs whose delivered results must be identical

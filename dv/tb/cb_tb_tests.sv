@@ -802,6 +802,12 @@ package cb_tb_tests_pkg;
         "scrub_write_back_held": test_scrub_write_back_held();
         "scrub_mixed_row_kept": test_scrub_mixed_row_kept();
         "tbl_read_clears_staging": test_tbl_read_clears_staging();
+        "audit_stamp_edges": test_audit_stamp_edges();
+        "audit_sixteen_live": test_audit_sixteen_live();
+        "audit_check_order": test_audit_check_order();
+        "audit_conditioner_edges": test_audit_conditioner_edges();
+        "audit_stuck_runs": test_audit_stuck_runs();
+        "audit_mask_release": test_audit_mask_release();
         default: run_review_test();
       endcase
     endtask
@@ -4259,6 +4265,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_counter_cycles.svh"
     `include "cb_tb_branch_holes.svh"
     `include "cb_tb_audit_regs.svh"
+    `include "cb_tb_audit_hits.svh"
   endclass
 
 endpackage
