@@ -144,7 +144,7 @@ Hit word
    * - 30:26
      - window tag
    * - 25:18
-     - channel, 0 to 255, and ``channel / 64`` must equal the port index
+     - channel, 0 to 255, and ``channel / ChPerPort`` must equal the port index
    * - 17:8
      - timestamp, the step index within the window
    * - 7:0
@@ -215,7 +215,7 @@ outcome, and each has its own counter.
      - the XOR of the 32 bits is 1
    * - 2
      - ``REJ_RANGE``
-     - ``channel / 64`` differs from the port index
+     - ``channel / ChPerPort`` differs from the port index
    * - 3
      - ``REJ_TIMESTAMP``
      - no window with this tag exists, or the timestamp is past the window's last step, or the
@@ -236,8 +236,8 @@ judged by the state of cycle ``t``, which gives these exact cycle rules:
 - The timer seal of GSN ``g`` holds from cycle ``Tseal(g)``. A hit of step ``g`` accepted at
   ``t >= Tseal(g)`` is late, and one accepted at ``t < Tseal(g)`` is on time.
 
-The duplicate memory holds one entry per channel of the port and is cleared when the port moves
-to a hit of a new window.
+The duplicate memory holds one entry per channel of the port. It is cleared by a reset and when
+a hit of a new window passes checks 1 to 3, and a hit that fails one of them leaves it as it is.
 
 Seals
 -----
