@@ -1970,7 +1970,7 @@ section "Software-to-HLS fidelity".
    * - Run
      - Result
    * - model tests
-     - 198 passed
+     - 202 passed
    * - quantization check, 300 held-out windows
      - 99.33% agreement (2 misses, both from readout saturation at 32 in Q6.10)
 
@@ -2572,7 +2572,8 @@ of lines or of branches and when a test-plan cover point of ``dv/tb/cb_tb_cover.
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on 09fa5b2, with every
 checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as
 they stand. That run passed 150 top-level tests at full size, 84 at the small size and 15,134
-unit checks, with no known issue, and hit all 80 cover points.
+unit checks, with no known issue, and hit all 80 cover points. The top-level tests added to
+``dv/run_top.py`` after that run, mask_age_saturation among them, are not in these figures.
 
 .. list-table::
    :header-rows: 1
@@ -2632,9 +2633,8 @@ mask_age_saturation keeps one channel masked from step 0 to step 65647 under REL
 steps 65536, 65647 and 65648, and the channel must be released by the first update whose count
 is at most MASK_OFF. A hit in step 65660 must then pass unmasked, and MASKED must count exactly
 the 4,099 hits sent while the channel was masked. A wrapping age would hold the mask in both
-checks. The test is newer than the figures above. It has been run alone with coverage, where
-it passed and hit the arm with each of its two passes taking about 2 minutes, but the whole of
-``make test`` has not been run with it.
+checks. It has been run alone with coverage, where it passed and hit the arm with each of its two
+passes taking about 2 minutes, but the whole of ``make test`` has not been run with it.
 
 On a clean build folder, ``make test`` with ``JOBS=2`` took 1134 s on the shared 8-core machine
 (load average 10 to 13 from two layouts and other builds). The model tests took 3 s, the unit
@@ -2644,15 +2644,15 @@ in gsn_wrap. ``make coverage`` then took 5 s. With every model already built, ``
 took 770 s, 35 s of it in the unit testbenches and 731 s in the top-level tests, so the unit time
 is nearly all C++ compile.
 
-``make mutants`` applies the 61 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
+``make mutants`` applies the 69 planted faults of ``dv/mutants/mutants.tsv`` one at a time to a
 copy of the RTL and runs the test named for each. ``dv/mutants/README.rst`` describes the draw and
-the results. The last run of the whole table, in ``.ci/run`` on dc80e37, covered all 61 rows with
-four jobs beside two layouts and took 1,287 s, baselines included. Six shared models held 51
-rows, and m04, m08, m53, m54, m56 and the five rows m65 to m69, whose tests are top-level tests,
-were built on their own. Every killed row failed on a checker assertion or on a mismatch that its testbench
-reported, and none on a build error or a time-out. The whole table has not been run with
-``--separate`` since the rework of the neuron core, the sequencer merge, the binner with its
-sample queues, and the readout and output.
+the results. The last run of the whole table, in ``.ci/run`` on dc80e37, covered the 61 rows that
+the table then held with four jobs beside two layouts and took 1,287 s, baselines included. Six
+shared models held 51 rows, and m04, m08, m53, m54, m56 and the five rows m65 to m69, whose tests
+are top-level tests, were built on their own. Every killed row failed on a checker assertion or on
+a mismatch that its testbench reported, and none on a build error or a time-out. The whole table
+has not been run with ``--separate`` since the rework of the neuron core, the sequencer merge, the
+binner with its sample queues, and the readout and output.
 
 No row was retired in that rework, because every line kept its text. Six lines moved and their
 line hints were updated. Two control rows were drawn with ``--add`` to restore the half and half
@@ -2672,19 +2672,30 @@ time binner and the three RAM wrappers), and each got one row with a fault that 
 make there. Three rows cover the latest RTL changes of the time: the registered flush event, the
 COMMIT compare against every allocated entry and the membrane parity check. They use two
 operators of their own, ``drop_condition`` and ``wrong_select``, and are 9 control and 4 data
-rows, so the table holds 29 control and 24 data rows. All 13 were also run with ``--separate``
+rows, so the table held 29 control and 24 data rows. All 13 were also run with ``--separate``
 and gave the same verdicts. Row m61 was added with the conditioner's settings queue (a data row,
 the settings taken one cycle early) and is killed by the hit port bench.
+
+Row m34 was retired when the conditioner's stuck-clear queue moved into the tagged queue module.
+Rows m62 and m63 were drawn in the register store and in that module, and rows m64 to m77 were
+chosen by hand. ``dv/mutants/README.rst`` gives each of them with its result. Rows m70 to m77 are
+newer than the run on dc80e37 and were run one at a time with ``--only``. Rows m70 and m71
+survive. Both are real faults in the write select of the synapse memory, and no test lets a scrub
+write-back be granted while a table access waits, so ``make mutants`` fails on them. Neither is
+waived. The table below gives the last verdict of each row.
 
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
 =============== ====== ====== ========== ======== ====== =====================
-m01 to m39      32     31     1          0        0      16 and 16
+m01 to m39      31     30     1          0        0      15 and 16
 m40 to m46      7      7      0          0        0      3 and 4
 m47             1      1      0          0        0      1 and 0
 m48 to m60      13     13     0          0        0      9 and 4
 m61             1      1      0          0        0      0 and 1
-total           54     53     1          0        0      29 and 25
+m62 to m64      3      3      0          0        0      0 and 3
+m65 to m69      5      5      0          0        0      4 and 1
+m70 to m77      8      6      0          2        0      7 and 1
+total           69     66     1          2        0      39 and 30
 =============== ====== ====== ========== ======== ====== =====================
 
 The equivalent row is m08, whose changed saturation compare gives the same value at the boundary.
