@@ -188,6 +188,11 @@ TESTS = [
     ("tbl_cmd_whole_word", 264, 50000),
     ("mask_release_same_update", 265, 200000),
     ("read_setup_in_reset", 266, 50000),
+    ("shed_entry_boundary", 271, 200000),
+    ("trigger_late_edges", 272, 200000),
+    ("record_push_meets_pop", 273, 200000),
+    ("logit_saturation", 274, 200000),
+    ("masked_hits_saturate", 275, 300000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -230,6 +235,8 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "reset_port_first_cycle", "scrub_stop_boundary", "tbl_read_double_half",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
                "read_setup_in_reset", "counter_visible_cycles"]
+SMALL_TESTS += ["shed_entry_boundary", "trigger_late_edges", "record_push_meets_pop",
+                "logit_saturation", "masked_hits_saturate"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -765,6 +765,9 @@ package cb_tb_tests_pkg;
         "random_traffic_reset": test_random_traffic(1);
         "irq_set_cycles": test_irq_set_cycles();
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
+        "shed_entry_boundary", "trigger_late_edges", "record_push_meets_pop", "logit_saturation",
+            "masked_hits_saturate":
+        run_audit_network_test();
         "membrane_flip_windows": test_membrane_flip_windows();
         "membrane_flip_traffic": test_membrane_flip_traffic();
         "scrub_walk_bound": test_scrub_walk_bound();
@@ -4250,6 +4253,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_probe.svh"
     `include "cb_tb_spec_gaps.svh"
     `include "cb_tb_counter_cycles.svh"
+    `include "cb_tb_audit_network.svh"
   endclass
 
 endpackage
