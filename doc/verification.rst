@@ -455,6 +455,18 @@ which can be repeated, each selected test runs once per given seed instead of it
      - table commands only while paused, a start in the middle of a weight load is refused
    * - rule_* (membrane and spike-count)
      - the four decision rules in both readout modes, ties
+   * - logit_saturation
+     - class values and the binary logit at the limits of 16 bits. The readout integrates in IF
+       membrane mode, and its W3 rows give layer 2 neurons 0 and 1 weight +127 on class 1 and -128
+       on class 0, neurons 2 and 3 the reverse, and neuron 0 also +127 on class 2, so two spikes
+       move a class by 16256 or -16384 per step. In three-step windows, window P fires neurons 0
+       and 1 in every step and must show class 1 at 32767 and class 0 at -32768 in its last step
+       and the logit 0x7FFF, which triggers at TRIG_LOGIT_THR 0x7FFF. Window N fires neurons 2 and
+       3 and must show the logit 0x8000, with no trigger at TRIG_LOGIT_THR -32767 and a trigger
+       at -32768. Window C, under argmax, fires all four neurons in its last step, so class 1
+       passes 32767 within the step and must end at the exact 32384 and win over class 2 at 24384.
+       Every record must show its value, flags and decision step, and the class values of the
+       last steps are checked from the readout report. Full and small size
    * - reset_subtract, reset_zero, if_mode, per_neuron_params, scalar_params, recurrence_*
      - neuron update options and recurrence
    * - eos_early, eos_backlogged, back_to_back_stragglers, one_step_*
@@ -528,6 +540,16 @@ which can be repeated, each selected test runs once per given seed instead of it
      - the 96-cycle nominal and 512-cycle dense targets, shedding across a window boundary.
        burst_shed_boundary keeps every step dense for two windows, and the model checks its step
        starts and shed flags
+   * - shed_entry_boundary
+     - the count of released steps that puts a step into shed mode. A one-step window A at
+       RELEASE_DELAY ``384 + 8 * P`` is followed back to back by ten steps at 384, so eight of
+       them share the release of A and are released in its start cycle, and A must run in shed
+       mode. With one cycle less only seven are, and A must not. A carries 48 inputs (16 at the
+       small size) against SHED_INPUTS eight below that, and the eight lowest inputs carry two
+       hits each, so the shed A must keep exactly the cap, show degraded and 16 shed hits in its
+       record and leave 16 in SHED and 1 in SHED_STEPS. For every step the test derives ``R`` from
+       the starts it drove and checks ``S = max(R, E(g - 1))``, ``D = 18 + n_in + n_s1 + n_s2``
+       and the shed flag against the number of later steps with ``R <= S``. Full and small size
    * - shed_spikes_without_input
      - spikes that go on without input. Full-scale weights, decay 0xFF and subtract reset
        saturate every membrane in three dense steps of an 80-step window, and the hidden layers
@@ -591,8 +613,42 @@ which can be repeated, each selected test runs once per given seed instead of it
        fix had the flips in another core (see Flip probes)
    * - trig_latency_align, trig_late, trig_latency_zero
      - trigger cycles, late triggers, the 12-cycle first-to-threshold target
+   * - trigger_late_edges
+     - the issue cycle and the late flag at their edges, with quiet one-step windows on an idle
+       sequencer, whose trigger arrives in ``A = T_end + 405``. TRIG_LATENCY 405, 404 and 406 give
+       ``I = due = A`` (not late), ``I = A = due + 1`` (late) and ``I = due = A + 1`` (not late).
+       Four pairs then start their second window in the end cycle of the first, which has
+       TRIG_LATENCY 1023. A second window at 927 is due in the first one's issue cycle and must
+       issue one cycle later and be late, one at 928 must issue at its due cycle, one at 0 must
+       issue one cycle after the first and not be late, and one at 300, due long before the first
+       issues, must follow it and be late. Every trigger must pulse in the cycle that the
+       specification gives, every record must show the trigger and its late flag, TRIG_LATE and
+       TRIGGERS must match, and with only TRIG_LATE enabled ``irq`` must rise exactly two cycles
+       after each late issue and stay low otherwise. Full and small size
+   * - trigger_queue_depth
+     - the trigger queue at its depth. Forty quiet one-step windows run back to back at ``P = 72``,
+       HIT_LATENCY 0, the RELEASE_DELAY minimum and TRIG_LATENCY 1023, so every trigger arrives
+       in ``T_end + RELEASE_DELAY + 21`` and is due in ``T_end + 1023``. The test counts the
+       triggers pending at each arrival from the planned cycles and requires 14 at the small size
+       (RELEASE_DELAY 64) and 10 at full size (288), where no more can be pending. Every trigger
+       must pulse at its due cycle, every record must show a trigger that is not late, and
+       TRIG_DROPPED, TRIG_LATE and the TRIG_DROP and TRIG_LATE bits of IRQ_STATUS must stay 0.
+       Full and small size
    * - axi_backpressure, record_fifo_full
      - TREADY stalls, FIFO drops
+   * - record_push_meets_pop
+     - a record push that meets a full FIFO while its head leaves. Nine quiet one-step windows run
+       back to back with TREADY low, and TREADY rises in the push cycle of the ninth record. That
+       push must be dropped although the head is taken in the same cycle, the eight records must
+       leave one per cycle from the rise, RECORDS_DROPPED must grow by one and ``irq``, with only
+       REC_DROP enabled, must rise exactly two cycles after the push. With TREADY rising one cycle
+       earlier all nine must leave in consecutive cycles and nothing is dropped. A record pushed
+       into an empty FIFO with TREADY high must be taken in the next cycle. Full and small size
+   * - masked_hits_saturate
+     - the masked-hit field of the record. Every channel is disabled, and each port sends 88 hits
+       per step at one per cycle with no duplicate and no stuck channel. Windows of 4094, 4095,
+       4096 and 5000 hits, each as long as it needs, must show 4094, 4095, 4095 and 4095 masked
+       hits and no shed hits, and MASKED must count every hit. Full and small size
    * - reset_mid_traffic, tag_survives_reset
      - reset under traffic and the first access after it. reset_mid_traffic runs windows of four
        steps with a trigger latency of 600 cycles, hot and stuck channels and settings away from

@@ -193,6 +193,7 @@ TESTS = [
     ("record_push_meets_pop", 273, 200000),
     ("logit_saturation", 274, 200000),
     ("masked_hits_saturate", 275, 300000),
+    ("trigger_queue_depth", 276, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -236,7 +237,7 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
                "read_setup_in_reset", "counter_visible_cycles"]
 SMALL_TESTS += ["shed_entry_boundary", "trigger_late_edges", "record_push_meets_pop",
-                "logit_saturation", "masked_hits_saturate"]
+                "logit_saturation", "masked_hits_saturate", "trigger_queue_depth"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop"]
 
 # Pairs whose delivered results must be identical

@@ -8,6 +8,7 @@
         "record_push_meets_pop": test_record_push_meets_pop();
         "logit_saturation": test_logit_saturation();
         "masked_hits_saturate": test_masked_hits_saturate();
+        "trigger_queue_depth": test_trigger_queue_depth();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -540,4 +541,63 @@
       apb.get(counter_addr("MASKED"), masked);
       check(masked == sum, $sformatf("MASKED %0d, expected %0d", masked, sum));
       expect_zero = '{"BINNED", "REJ_DUPLICATE", "REJ_THRESHOLD", "REJ_TIMESTAMP", "WIN_REFUSED"};
+    endtask
+
+    // ========================================================================
+    // TRIGGER QUEUE AT ITS DEPTH
+    // ========================================================================
+    localparam int NetQueueWindows = 40;
+    localparam int NetQueuePeriod = 72;
+
+    // Both sizes. Quiet one-step windows run back to back at P = 72, HIT_LATENCY 0, the
+    // RELEASE_DELAY minimum and TRIG_LATENCY 1023, so every trigger arrives in
+    // T_end + RELEASE_DELAY + 21 and issues at its due cycle T_end + 1023. That keeps 14
+    // triggers pending at once at the small size, the limit of the queue, and 10 at full size.
+    task test_trigger_queue_depth();
+      int issue[$];
+      int arrival[$];
+      int most = 0;
+      int expected_most;
+      int first;
+      bit [31:0] value;
+      short_period_bring_up(1, NetQueuePeriod, 0, release_minimum(0));
+      set_trig_latency(1023);
+      commit();
+      first = obs_rec.size();
+      for (int w = 0; w < NetQueueWindows; w++) begin
+        int t0;
+        void'(open_window(t0, 1));
+        arrival.push_back(t0 + period + release_delay + 21);
+        issue.push_back(t0 + period + 1023);
+      end
+      expected_most = (1023 - release_delay - 21) / period + 1;
+
+      // Pending triggers at every arrival, both ends included
+      foreach (arrival[i]) begin
+        int pending = 0;
+        foreach (issue[j]) if (arrival[j] <= arrival[i] && issue[j] >= arrival[i]) pending++;
+        if (pending > most) most = pending;
+      end
+      check(most == expected_most, $sformatf("at most %0d triggers pending, planned %0d", most,
+                                             expected_most));
+      $display("TRIGGER QUEUE %0d triggers pending at most", most);
+
+      wait_until(issue[$] + 10);
+      wait_records(first + NetQueueWindows);
+      if (apb.aborted) return;
+      check(obs_trig.size() == issue.size(), $sformatf("%0d triggers, expected %0d",
+                                                       obs_trig.size(), issue.size()));
+      foreach (issue[i]) begin
+        bit [63:0] rec = net_record(first + i);
+        if (i < obs_trig.size()) begin
+          check(obs_trig[i] == issue[i], $sformatf("trigger %0d in cycle %0d, expected %0d", i,
+                                                   obs_trig[i], issue[i]));
+        end
+        check(rec[58] && !rec[59], $sformatf("record %0d: trigger %0d, late %0d, expected 1 and 0",
+                                             i, rec[58], rec[59]));
+      end
+      apb.get(RegIrqStatus, value);
+      check(!value[IrqTrigDrop] && !value[IrqTrigLate], $sformatf(
+            "IRQ_STATUS 0x%03h shows TRIG_DROP or TRIG_LATE", value));
+      expect_zero = '{"TRIG_DROPPED", "TRIG_LATE", "RELEASE_MISS", "WIN_REFUSED"};
     endtask
