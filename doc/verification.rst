@@ -550,6 +550,16 @@ which can be repeated, each selected test runs once per given seed instead of it
        record and leave 16 in SHED and 1 in SHED_STEPS. For every step the test derives ``R`` from
        the starts it drove and checks ``S = max(R, E(g - 1))``, ``D = 18 + n_in + n_s1 + n_s2``
        and the shed flag against the number of later steps with ``R <= S``. Full and small size
+   * - shed_hits_saturate
+     - the shed-hit field of the record. At ``P = 200`` a one-step window A at RELEASE_DELAY 4095
+       is followed back to back by 20 steps at 384, and the first 18 of them share the release of
+       A, so A and the first steps of B run in shed mode. Every port hits its first 46 channels
+       four times per step, and L1_THR is 32767, so a shed step keeps 40 inputs and sheds 576 of
+       its 736 hits. The schedule is checked as in shed_entry_boundary. B must shed more than 4095
+       hits and show 4095 in its record, A must show its own shed hits, both must be degraded,
+       and SHED and SHED_STEPS must match the shed steps reported by the sequencer. Full size
+       only, because the small size cannot shed 4096 hits in one window within the hit rate of
+       its two ports
    * - shed_spikes_without_input
      - spikes that go on without input. Full-scale weights, decay 0xFF and subtract reset
        saturate every membrane in three dense steps of an 80-step window, and the hidden layers

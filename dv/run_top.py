@@ -194,6 +194,7 @@ TESTS = [
     ("logit_saturation", 274, 200000),
     ("masked_hits_saturate", 275, 300000),
     ("trigger_queue_depth", 276, 200000),
+    ("shed_hits_saturate", 277, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run

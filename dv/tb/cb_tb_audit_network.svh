@@ -9,6 +9,7 @@
         "logit_saturation": test_logit_saturation();
         "masked_hits_saturate": test_masked_hits_saturate();
         "trigger_queue_depth": test_trigger_queue_depth();
+        "shed_hits_saturate": test_shed_hits_saturate();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -600,4 +601,85 @@
       check(!value[IrqTrigDrop] && !value[IrqTrigLate], $sformatf(
             "IRQ_STATUS 0x%03h shows TRIG_DROP or TRIG_LATE", value));
       expect_zero = '{"TRIG_DROPPED", "TRIG_LATE", "RELEASE_MISS", "WIN_REFUSED"};
+    endtask
+
+    // ========================================================================
+    // SHED HITS OF A WINDOW
+    // ========================================================================
+    localparam int NetShedPeriod = 200;
+    localparam int NetShedLength = 20;
+    localparam int NetShedChannels = 46;  // per port, so 21 steps of a lane fit its pool
+    localparam int NetShedPileup = 4;
+
+    // Every port hits its first 46 channels four times per step at one hit per cycle, with
+    // amplitudes that change from hit to hit and from step to step
+    function void net_pileup_step(int tag, int t0, int step);
+      for (int p = 0; p < num_ports; p++) begin
+        int slot = t0 + step * NetShedPeriod + 2;
+        for (int i = 0; i < NetShedChannels; i++) begin
+          for (int k = 0; k < NetShedPileup; k++) begin
+            int amp = 15 + k + (i + step) % 4;
+            dig[p].push(slot, hit_word(tag, p * ch_per_port + i, step, amp));
+            slot++;
+          end
+        end
+      end
+    endfunction
+
+    // Full size. Window A of one step at RELEASE_DELAY 4095 and P = 200 is followed back to
+    // back by 20 steps at 384, and the first 18 share the release of A, so A and the first
+    // steps of B run in shed mode. Layer 1 never fires, so a shed step keeps 40 inputs of
+    // four hits and sheds the other 576 of its 736. B sheds well over 4095 hits, which its
+    // record must show as 4095.
+    task test_shed_hits_saturate();
+      int hits = NetShedChannels * NetShedPileup * num_ports;
+      int shed_a = 0;
+      int shed_b = 0;
+      int shed_steps = 0;
+      int t0;
+      int tag;
+      int first;
+      bit [63:0] rec;
+      bit [31:0] value;
+      bring_up(1, NetShedPeriod);
+      apb.set(RegL1Thr, 32767);
+      apb.set(RegReleaseDelay, 4095);
+      commit();
+      first = obs_rec.size();
+      tag = net_open(t0, 1, 4095);
+      net_pileup_step(tag, t0, 0);
+      wait_until(t0 + 1);
+      apb.set(RegWinLength, NetShedLength);
+      apb.set(RegReleaseDelay, release_delay);
+      commit();
+      tag = net_open(t0, NetShedLength, release_delay);
+      for (int s = 0; s < NetShedLength; s++) net_pileup_step(tag, t0, s);
+      wait_records(first + 2, 40000);
+      if (apb.aborted) return;
+      net_check_schedule("shed hits");
+
+      // Shed hits of every step from its kept inputs
+      foreach (net_release[g]) begin
+        int k = step_index(g);
+        if (k < 0 || !hooks.step_shed[k]) continue;
+        shed_steps++;
+        if (g == 0) shed_a += hits - NetShedPileup * hooks.step_counts[k][0];
+        else shed_b += hits - NetShedPileup * hooks.step_counts[k][0];
+      end
+      check(shed_a > 0 && shed_b > 4095, $sformatf(
+            "A sheds %0d hits and B %0d, planned above 0 and 4095", shed_a, shed_b));
+      $display("SHED HITS A %0d, B %0d in %0d shed steps", shed_a, shed_b, shed_steps);
+      rec = net_record(first);
+      check(rec[60] && int'(rec[35:24]) == shed_a, $sformatf(
+            "record of A: degraded %0d with %0d shed hits, expected %0d", rec[60], rec[35:24],
+            shed_a));
+      rec = net_record(first + 1);
+      check(rec[60] && rec[35:24] == 4095, $sformatf(
+            "record of B: degraded %0d with %0d shed hits, expected 4095", rec[60], rec[35:24]));
+      wait_cycles(20);
+      apb.get(counter_addr("SHED"), value);
+      check(value == shed_a + shed_b, $sformatf("SHED %0d, expected %0d", value, shed_a + shed_b));
+      apb.get(counter_addr("SHED_STEPS"), value);
+      check(value == shed_steps, $sformatf("SHED_STEPS %0d, expected %0d", value, shed_steps));
+      expect_zero = '{"RELEASE_MISS", "POOL_STALL", "MASKED", "REJ_DUPLICATE", "REJ_THRESHOLD"};
     endtask

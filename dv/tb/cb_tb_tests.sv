@@ -766,7 +766,7 @@ package cb_tb_tests_pkg;
         "irq_set_cycles": test_irq_set_cycles();
         "step_budget_decision_cycle": test_step_budget_decision_cycle();
         "shed_entry_boundary", "trigger_late_edges", "record_push_meets_pop", "logit_saturation",
-            "masked_hits_saturate", "trigger_queue_depth":
+            "masked_hits_saturate", "trigger_queue_depth", "shed_hits_saturate":
         run_audit_network_test();
         "membrane_flip_windows": test_membrane_flip_windows();
         "membrane_flip_traffic": test_membrane_flip_traffic();
