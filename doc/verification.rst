@@ -555,7 +555,8 @@ which can be repeated, each selected test runs once per given seed instead of it
        is followed back to back by 20 steps at 384, and the first 18 of them share the release of
        A, so A and the first steps of B run in shed mode. Every port hits its first 46 channels
        four times per step, and L1_THR is 32767, so a shed step keeps 40 inputs and sheds 576 of
-       its 736 hits. The schedule is checked as in shed_entry_boundary. B must shed more than 4095
+       its 736 hits. Every step must keep exactly 40 input events in shed mode and all 184
+       otherwise. The schedule is checked as in shed_entry_boundary. B must shed more than 4095
        hits and show 4095 in its record, A must show its own shed hits, both must be degraded,
        and SHED and SHED_STEPS must match the shed steps reported by the sequencer. Full size
        only, because the small size cannot shed 4096 hits in one window within the hit rate of

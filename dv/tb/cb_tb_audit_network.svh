@@ -133,8 +133,9 @@
       end
       rec = net_record(first);
       check(int'(rec[55:48]) == seq && rec[60] == shed && int'(rec[35:24]) == (shed ? 16 : 0),
-            $sformatf("%s: record of window %0d degraded %0d with %0d shed hits, expected %0d and %0d",
-                      what, rec[55:48], rec[60], rec[35:24], shed, shed ? 16 : 0));
+            $sformatf(
+            "%s: record of window %0d degraded %0d with %0d shed hits, expected %0d and %0d",
+            what, rec[55:48], rec[60], rec[35:24], shed, shed ? 16 : 0));
       rec = net_record(first + 1);
       check(int'(rec[55:48]) == seq + 1 && !rec[60] && rec[35:24] == 0, $sformatf(
             "%s: record of window %0d degraded %0d with %0d shed hits, expected neither", what,
@@ -466,7 +467,7 @@
         bit [63:0] rec = net_record(first + w);
         check(rec[15:0] == logit[w] && rec[63] && rec[56] && rec[58] == trig[w] &&
               rec[23:16] == 2, $sformatf(
-              "window %0d: logit 0x%04h, logit flag %0d, decided %0d, trigger %0d, step %0d, expected 0x%04h and trigger %0d",
+              "window %0d: logit 0x%04h, flags %0d%0d%0d, step %0d, expected 0x%04h, 11%0d and 2",
               w, rec[15:0], rec[63], rec[56], rec[58], rec[23:16], logit[w], trig[w]));
       end
       begin
@@ -610,6 +611,7 @@
     localparam int NetShedLength = 20;
     localparam int NetShedChannels = 46;  // per port, so 21 steps of a lane fit its pool
     localparam int NetShedPileup = 4;
+    localparam int NetShedKept = 40;  // SHED_INPUTS
 
     // Every port hits its first 46 channels four times per step at one hit per cycle, with
     // amplitudes that change from hit to hit and from step to step
@@ -632,7 +634,8 @@
     // four hits and sheds the other 576 of its 736. B sheds well over 4095 hits, which its
     // record must show as 4095.
     task test_shed_hits_saturate();
-      int hits = NetShedChannels * NetShedPileup * num_ports;
+      int inputs = NetShedChannels * num_ports;
+      int hits = inputs * NetShedPileup;
       int shed_a = 0;
       int shed_b = 0;
       int shed_steps = 0;
@@ -643,6 +646,7 @@
       bit [31:0] value;
       bring_up(1, NetShedPeriod);
       apb.set(RegL1Thr, 32767);
+      apb.set(RegShedInputs, NetShedKept);
       apb.set(RegReleaseDelay, 4095);
       commit();
       first = obs_rec.size();
@@ -658,13 +662,19 @@
       if (apb.aborted) return;
       net_check_schedule("shed hits");
 
-      // Shed hits of every step from its kept inputs
+      // Kept inputs and shed hits of every step
       foreach (net_release[g]) begin
         int k = step_index(g);
-        if (k < 0 || !hooks.step_shed[k]) continue;
+        int kept;
+        if (k < 0) continue;
+        kept = hooks.step_shed[k] ? NetShedKept : inputs;
+        check(hooks.step_counts[k][0] == kept, $sformatf(
+              "shed hits: step %0d keeps %0d input events with shed flag %0d, expected %0d", g,
+              hooks.step_counts[k][0], hooks.step_shed[k], kept));
+        if (!hooks.step_shed[k]) continue;
         shed_steps++;
-        if (g == 0) shed_a += hits - NetShedPileup * hooks.step_counts[k][0];
-        else shed_b += hits - NetShedPileup * hooks.step_counts[k][0];
+        if (g == 0) shed_a += hits - NetShedPileup * kept;
+        else shed_b += hits - NetShedPileup * kept;
       end
       check(shed_a > 0 && shed_b > 4095, $sformatf(
             "A sheds %0d hits and B %0d, planned above 0 and 4095", shed_a, shed_b));
