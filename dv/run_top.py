@@ -201,6 +201,13 @@ TESTS = [
     ("audit_conditioner_edges", 274, 200000),
     ("audit_stuck_runs", 275, 200000),
     ("audit_mask_release", 276, 200000),
+    ("shed_entry_boundary", 271, 200000),
+    ("trigger_late_edges", 272, 200000),
+    ("record_full_push_and_pop", 273, 200000),
+    ("logit_saturation", 274, 200000),
+    ("masked_hits_saturate", 275, 300000),
+    ("trigger_queue_depth", 276, 200000),
+    ("shed_hits_saturate", 277, 200000),
 ]
 
 # Tests that fail on the current design for a listed reason, by name and size. They still run
@@ -247,7 +254,9 @@ SMALL_TESTS = ["gsn_wrap", "reg_reset_values", "reg_access", "reg_pslverr",
                "small_row_upper_half", "tbl_cmd_whole_word", "mask_release_same_update",
                "read_setup_in_reset", "counter_visible_cycles", "mask_age_saturation",
                "audit_stamp_edges", "audit_sixteen_live", "audit_check_order",
-               "audit_conditioner_edges", "audit_stuck_runs", "audit_mask_release"]
+               "audit_conditioner_edges", "audit_stuck_runs", "audit_mask_release",
+               "shed_entry_boundary", "trigger_late_edges", "record_full_push_and_pop",
+               "logit_saturation", "masked_hits_saturate", "trigger_queue_depth"]
 SMALL_ONLY = ["gsn_wrap", "hold_small_drop", "mask_age_saturation"]
 
 # Pairs whose delivered results must be identical
