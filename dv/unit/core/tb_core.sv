@@ -1698,6 +1698,126 @@ module tb_core;
     paused = 1'b0;
   endtask
 
+  // Row 4 of core 0 holds one flipped bit, and a table read or write of row 20 starts in t + d of
+  // the scrub read t of row 4. The write-back of row 4 can then be granted while the table access
+  // waits for its acknowledgement, and it must store row 4's own corrected data and check bits.
+  int meet_write_backs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && g_core[0].u_core.u_syn.scrub_grant && g_core[0].u_core.u_syn.scrub_wr_req &&
+        g_core[0].u_core.u_syn.tbl_req && g_core[0].u_core.u_syn.tbl_busy_q)
+      meet_write_backs++;
+  end
+
+  task automatic test_scrub_meets_table();
+    int row;
+    int other;
+    int waited;
+    int reads;
+    int bad;
+    int met[2];
+    int flip_at[4];
+    int before_sec[NumCores];
+    int before_ded[NumCores];
+    int before_dp_sec[NumCores];
+    int before_dp_ded[NumCores];
+    int before_met;
+    string access;
+    string what;
+    logic [127:0] stale;
+    logic [127:0] data;
+    row = 4;
+    other = 20;
+    flip_at = '{9, 64 + 5, 72 + 40, 136 + 3};
+    met = '{0, 0};
+    paused = 1'b1;
+    verify_rows();
+    for (int c = 0; c < NumCores; c++) begin
+      check(raw_bad[c] == 0, $sformatf("core %0d clean before the table meets the scrubber", c));
+    end
+
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int d = 1; d <= 4; d++) begin
+        access = "write";
+        if (kind == 0) access = "read";
+        what = $sformatf("table %s of row %0d in t + %0d", access, other, d);
+        for (int c = 0; c < NumCores; c++) begin
+          before_sec[c] = cnt_scrub_sec[c];
+          before_ded[c] = cnt_scrub_ded[c];
+          before_dp_sec[c] = cnt_sec[c];
+          before_dp_ded[c] = cnt_ded[c];
+        end
+        before_met = meet_write_backs;
+        clear_scrub_log();
+        flip_bit(0, row, flip_at[d-1]);
+
+        // Scrub read of the damaged row
+        @(negedge clk);
+        scrub_en = 1'b1;
+        waited = 0;
+        while (!(g_core[0].u_core.u_syn.scrub_grant && !g_core[0].u_core.u_syn.scrub_wr_req &&
+                 int'(g_core[0].u_core.u_syn.scrub_row) == row) && waited < 8 * MaxRows) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(waited < 8 * MaxRows, $sformatf("%s: scrub read of row %0d", what, row));
+        repeat (d - 1) @(negedge clk);
+
+        // TBL_DATA keeps what the host left in it during a read, so the read drives a stale row
+        if (kind == 0) begin
+          stale = random_row();
+          tbl_access(1'b0, TblWeight, other, stale, data);
+          check(data == wrow[0][other], $sformatf("%s returned %h, expected %h", what, data,
+                                                  wrow[0][other]));
+        end else load_row(0, other, random_row());
+
+        // One more walk over every row, row 4 included
+        stop_scrub_after(4 * rows_of(0) + 20);
+
+        // A write-back granted in the acknowledge cycle is counted on the edge that ends the
+        // access, so the count is taken only after the walk
+        met[kind] += meet_write_backs - before_met;
+        verify_rows();
+        for (int c = 0; c < NumCores; c++) begin
+          check(raw_bad[c] == 0, $sformatf("%s: %0d rows of core %0d differ after the walk", what,
+                                           raw_bad[c], c));
+          check(cnt_scrub_sec[c] - before_sec[c] == int'(c == 0), $sformatf(
+                "%s: %0d scrub corrections in core %0d, expected %0d", what,
+                cnt_scrub_sec[c] - before_sec[c], c, int'(c == 0)));
+          check(cnt_scrub_ded[c] == before_ded[c], $sformatf(
+                "%s: %0d scrub double errors in core %0d", what, cnt_scrub_ded[c] - before_ded[c],
+                c));
+          check(cnt_sec[c] == before_dp_sec[c] && cnt_ded[c] == before_dp_ded[c], $sformatf(
+                "%s: datapath errors counted in core %0d", what, c));
+        end
+        reads = 0;
+        foreach (scrub_read_row[0][i]) reads += int'(scrub_read_row[0][i] == row);
+        check(reads >= 2, $sformatf("%s: row %0d read %0d times by the scrubber", what, row,
+                                    reads));
+
+        // Every row of core 0 through the table port
+        bad = 0;
+        for (int r = 0; r < rows_of(0); r++) begin
+          tbl_access(1'b0, TblWeight, r, '0, data);
+          if (data != wrow[0][r]) begin
+            if (bad == 0) $display("%s: row %0d reads %h, expected %h", what, r, data, wrow[0][r]);
+            bad++;
+          end
+        end
+        check(bad == 0, $sformatf("%s: %0d rows of core 0 read back wrong", what, bad));
+
+        // Both rows rewritten from the model, so a wrong row does not carry into the next case
+        load_row(0, row, wrow[0][row]);
+        load_row(0, other, wrow[0][other]);
+      end
+    end
+
+    // Without a write-back granted in a table access's wait, the case does not test the meeting
+    check(met[0] > 0, $sformatf("write-backs granted while a table read waited: %0d", met[0]));
+    check(met[1] > 0, $sformatf("write-backs granted while a table write waited: %0d", met[1]));
+    paused = 1'b0;
+  endtask
+
   // After reset every scrubber starts at row 0 together, so rows with the same damage in every
   // core report in the same cycle. Each row read, write-back, counter step and IRQ_STATUS set
   // is held against the walk timing from the enable, with the memory idle.
@@ -2005,6 +2125,7 @@ module tb_core;
     test_param_change();
     test_reset();
     test_scrub_reload();
+    test_scrub_meets_table();
     test_scrub_event_cycles();
 
     repeat (20) @(posedge clk);
