@@ -1459,7 +1459,11 @@ does not predict these events, and they are checked as follows:
   has more), so the events of all cores meet in one cycle and the counters step by the core
   count. It
   reloads a SEC row and a DED row in ``t + 1`` to ``t + 4`` and checks which loads cancel the
-  event and that a reloaded row never reports again.
+  event and that a reloaded row never reports again. It also starts a table read or write of
+  another row of the core in ``t + 1`` to ``t + 4`` of a SEC row's scrub read. The write-back
+  must then store the corrected row with its own check bits also when it is granted while the
+  table access waits for its acknowledgement, and the test fails unless a read and a write each
+  meet one.
 - ``cb_core_chk`` asserts that a DED pulse comes exactly three cycles after the scrub read and a
   SEC pulse one cycle after the write-back, that every write-back is counted, and that no DED
   follows a load of the row after its read. The scrub_exclusion proof states the same for DED as
@@ -2014,8 +2018,9 @@ ones.
        compares on the sequencer's timeline, membrane flips overwritten, read by the next window
        and read by the compares of one step (the stored words against the model and the cycle of
        every parity error), the walk over the rows above W1, rows reloaded in ``t + 1`` to
-       ``t + 4`` of their scrub read, and every scrub read, write-back, counter step and
-       IRQ_STATUS set of a walk after reset against the walk timing (see Scrubber checks)
+       ``t + 4`` of their scrub read, a scrub write-back granted while a table access of another
+       row waits, and every scrub read, write-back, counter step and IRQ_STATUS set of a walk
+       after reset against the walk timing (see Scrubber checks)
    * - out
      - every rule in both modes, ties, early decisions, flags, poison from DED in either half
        row, exact trigger cycles at latencies 0, 1, 50 and 1023, a full trigger queue, random
