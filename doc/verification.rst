@@ -1303,6 +1303,27 @@ which can be repeated, each selected test runs once per given seed instead of it
        windows runs twice, and SEC_CORRECTED or DED must show the old count to a read whose first
        access is one cycle before the set cycle and the new count to one in the set cycle. Full and
        small size
+   * - ecc_both_halves_case
+     - one W1 row read with errors in both halves, in one fixed setup. While paused from reset,
+       every synapse row of every core is written with zero weights, except W1 row 222 of core 3,
+       which holds the positive weights ``9 + 7 * l`` in all 16 lanes. Channel ``c`` maps to input
+       ``c`` with pedestal and threshold 0, the neuron table gives threshold 1 to layer 1 neurons 48
+       to 63 and 32767 to every other neuron, and the shadows are STEP_PERIOD 72, WIN_LENGTH 1,
+       HIT_LATENCY 0, RELEASE_DELAY 288, L1_CFG 0x8C0, TRIG_CLASS_MASK 0 and shed caps 32, 16 and
+       4 (cost 70). Each window carries one hit on channel 222 (port 3, timestamp 0, amplitude
+       255), so every core reads row 222 in ``t = S + 3`` and both counters show the read from
+       ``t + 5``. The row is given two flipped weight bits in each half (SEC_CORRECTED +0, DED +2,
+       no lane of core 3 fires, D = 19), one sign bit in each half (+2 and +0, all 16 lanes fire,
+       D = 35), and one sign bit in half 0 beside two bits in half 1 (+1 each, lanes 0 to 7 fire,
+       D = 27). An uncorrected sign bit would silence its lane. Each damaged row runs four windows
+       with one interrupt bit enabled, so SEC_CORRECTED and DED are each read once one cycle before
+       ``t + 5`` and once in it. IRQ_STATUS must be clear in ``t + 1`` and show exactly the
+       expected bits in ``t + 8``, ``irq`` must rise in ``t + 5`` for an enabled bit that is set and
+       stay low otherwise, and both counters must have moved by exactly the expected step after
+       the step. A last window reads the restored row, which must fire all 16 lanes and count
+       nothing. Step times, spikes, membranes and records (poisoned exactly for a double half) are
+       compared with the model. Full size only, because the small size has no core 3 and no
+       channel 222
    * - random_traffic, random_traffic_reset
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)

@@ -157,6 +157,7 @@ TESTS = [
     ("membrane_two_flips_one_step", 180, 200000),
     ("weight_halves_counted", 196, 200000),
     ("weight_halves_all_layers", 197, 300000),
+    ("ecc_both_halves_case", 198, 200000),
     ("commit_caps_mixed_periods", 181, 200000),
     ("random_config", 401, 1000000),
     ("random_config", 402, 1000000),

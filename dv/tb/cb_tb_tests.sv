@@ -773,6 +773,7 @@ package cb_tb_tests_pkg;
         "membrane_two_flips_one_step": test_membrane_two_flips_one_step();
         "weight_halves_counted": test_weight_halves_counted();
         "weight_halves_all_layers": test_weight_halves_all_layers();
+        "ecc_both_halves_case": test_ecc_both_halves_case();
         "commit_caps_mixed_periods": test_commit_caps_mixed_periods();
         "random_config": test_config_random();
         "regmap_walk": test_regmap_walk();
@@ -4249,6 +4250,7 @@ package cb_tb_tests_pkg;
     `include "cb_tb_errors.svh"
     `include "cb_tb_ecc_halves.svh"
     `include "cb_tb_ecc_layers.svh"
+    `include "cb_tb_ecc_case.svh"
     `include "cb_tb_commit.svh"
     `include "cb_tb_winstart.svh"
     `include "cb_tb_config_random.svh"
