@@ -23,8 +23,9 @@ First review
      - high
      - Window tag in the hit word. Each port closes the old window's open step while the new one
        runs, and a newer-window hit seals it.
-     - ``back_to_back_straggler_pairs`` (pairs of 3, 1 and 2 steps, four of them one-step
-       pairs, with stragglers of A accepted after ``T0(B)`` in the cycles of B's step 0 hits and
+     - ``back_to_back_straggler_pairs`` (windows of 3, 3, 1, 1, 1, 1 and 2 steps, so in four
+       of the six pairs window A has one step and its stragglers carry timestamp 0 like B's step
+       0 hits, with stragglers of A accepted after ``T0(B)`` in the cycles of B's step 0 hits and
        REJ_TIMESTAMP, REJ_DUPLICATE and every step's input events checked),
        ``back_to_back_stragglers``, ``one_step_unchanged_params``, ``three_live_windows``
    * - Two parameter banks refuse a third short window's start while the sequencer lags after a
@@ -38,8 +39,8 @@ First review
      - high
      - window_start is ignored and counted while CTRL.PAUSE is set.
      - ``ws_during_weight_load``, ``start_meets_apb_and_eos`` (PAUSE written in the cycle of a
-       start), ``start_meets_writes`` (PAUSE set and cleared from the cycle before the pin to two
-       after it, at both sizes)
+       start), ``start_meets_writes`` (PAUSE cleared in every cycle from the one before the pin
+       to two after it, and set in the pin cycle and in the start cycle, at both sizes)
    * - Shedding inputs alone does not bound step time when both hidden layers fire densely.
      - high
      - Shed mode caps input events, layer 1 spike events and layer 2 spike events, with caps that
@@ -72,18 +73,19 @@ First review
    * - Weight read and SECDED correction in one cycle miss 96 MHz.
      - medium
      - Macro output registered, correction shares the next stage with the multiply.
-     - Not yet run on the current RTL. ``make synth`` and ``make sta`` last ran on the RTL of
-       9b6a0f1 and left +1.50 ns of setup slack at the slow corner in the core slices.
-       ``make pnr-core`` on 7742fd9 missed setup at the slow corner by 0.027 ns on the table
-       write path into the check bit macro, not on the datapath read. f9c3583 encodes the write
-       data ahead of the write select and has no layout yet.
+     - Not covered on the current RTL. ``make synth`` and ``make sta`` were last run on an
+       earlier RTL and left +1.50 ns of setup slack at the slow corner. ``make pnr-core`` on
+       7742fd9 missed setup at the slow corner by 0.027 ns on the path from the table index
+       through the write select into the SECDED encoder and the check bit macro. No layout of
+       the current RTL has a result yet.
    * - Occupancy history indexed by the window-relative step never masks hot channels in short
        windows.
      - medium
      - History indexed by the global step sequence number.
      - ``occupancy_short_windows`` (16-step windows with stuck detection off, masked within 64
        steps and released after the channels stop). ``stuck_eight_masked`` runs with stuck
-       detection on, so its masks do not depend on the history.
+       detection on and accepts a mask from either source, so it does not show the history at
+       work.
    * - Membrane store as an SRAM macro per core costs area for 816 bits.
      - medium
      - No change. Flip-flop RAM with parity behind the wrapper.
@@ -204,8 +206,8 @@ covers it.
      - medium
      - The sequencer holds the set for the whole step and each core selects the next compare's
        fields a cycle ahead.
-     - core unit testbench. ``make sta`` and ``make pnr-core`` have not yet been run on the
-       current RTL (see the row on weight read and SECDED).
+     - core unit testbench. ``make sta`` and ``make pnr-core`` have no result on the current
+       RTL yet (see the row on weight read and SECDED).
    * - COMMIT compared the shed caps only with the STEP_PERIOD of the same set. A window at
        STEP_PERIOD 1023 with SHED_INPUTS 511, SHED_SPIKES1 255 and SHED_SPIKES2 127 (``18 + caps
        = 911``) was accepted, and so were the windows at STEP_PERIOD 72 that follow it. Each of
@@ -223,14 +225,13 @@ covers it.
      - ``commit_caps_mixed_periods``, registers unit testbench (``commit_mixed_periods``,
        ``commit_withdrawn_by_write``, ``commit_shed_cap``) and the checker's COMMIT assertions
    * - The pooling lane's flush path, from the partial sums through the saturation and the sort
-       digit into the histograms, took about 9 ns after layout, and the lane's second layout
-       missed setup at the slow corner by 0.30 ns.
+       digit into the histograms, took about 9 ns after layout, and an earlier layout of the
+       lane (65255dc) missed setup at the slow corner by 0.30 ns.
      - medium
      - The summed, saturated event is registered ahead of the histograms and the event list. The
        flush takes ``n + 5`` cycles and the lane pipeline ``3 * ChPerPort + 14``, and the tails of
-       ``T_hold`` grow by one cycle. The lane with the register met timing in ``make pnr-lane``
-       on 18ece7a, whose lane RTL is current, but ``make synth`` and ``make sta`` have not yet
-       been run on RTL with the register.
+       ``T_hold`` grow by one cycle. ``make synth`` and ``make sta`` were last run on RTL
+       older than the register, and ``make pnr-lane`` has no result on the current RTL yet.
      - binner unit testbench, ``a_flush_length`` and the sort pass lengths in the lane checker,
        ``bin_conservation``, ``bin_release``
    * - A load write to the row in flight cancelled the scrubber's write-back but not its DED
