@@ -129,8 +129,8 @@ step time, the trigger latency or any other cycle at the ports, except where not
   event list write lie behind it. The flush of a step takes one cycle more, ``n + 5`` cycles,
   and the lane pipeline ``3 * ChPerPort + 13`` cycles from the last seal token to the queued
   descriptor. The RELEASE_DELAY minimum keeps its form (see Parameter changes below) and the
-  tails of ``T_hold`` grow by one cycle. The two halves of the path have not been timed yet,
-  because the lane has not been synthesized or laid out with the register.
+  tails of ``T_hold`` grow by one cycle. With the register, pooling lane 0 met both corners
+  in its layout of c75c5d1 (see Timing history), under the port constraints of that revision.
 - Binner. The radix pass is pipelined as described above. Descriptors with the same release
   time form a group, and only the first pending entry is compared with the clock, which removes
   32 comparators and a population count. The window timer splits its seal schedule over two

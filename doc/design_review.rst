@@ -229,7 +229,8 @@ covers it.
        lane (65255dc) missed setup at the slow corner by 0.30 ns.
      - medium
      - The summed, saturated event is registered ahead of the histograms and the event list. The
-       flush takes ``n + 5`` cycles and the lane pipeline ``3 * ChPerPort + 14``, and the tails of
+       flush takes ``n + 5`` cycles, a step can be released ``3 * ChPerPort + 14`` cycles after its
+       last seal token, and the tails of
        ``T_hold`` grow by one cycle. ``make synth`` and ``make sta`` were last run on RTL
        older than the register, and ``make pnr-lane`` has no result on the current RTL yet.
      - binner unit testbench, ``a_flush_length`` and the sort pass lengths in the lane checker,

@@ -1511,8 +1511,9 @@ Changes against the architecture
   small size), so a port that seals its steps early does not wait for a port sealed by the
   timer. RELEASE_DELAY must then also cover an earlier window's longer HIT_LATENCY.
 - Per-port partial tables. Each pooling lane keeps two partial tables per source port, one per
-  GSN parity, so it takes one sample per port per cycle and its pipeline latency is
-  ``3 * ChPerPort + 14`` cycles.
+  GSN parity, so it takes one sample per port per cycle. A step can be released
+  ``3 * ChPerPort + 14`` cycles after its last seal token, one cycle after its descriptor is
+  queued.
 - Seal and release order. ``Tseal(g)`` and ``R(g)`` are never earlier than those of the step
   before, so seals and releases stay in GSN order when a window has a shorter HIT_LATENCY or
   RELEASE_DELAY than the window before it.

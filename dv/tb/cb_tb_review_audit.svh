@@ -150,7 +150,7 @@
     endfunction
 
     // Masking is off, so every channel keeps firing through both dense windows. The quiet
-    // windows after them carry no hits, and the layers fire on until their membranes decay.
+    // windows after them carry no hits.
     task test_review_sustained_burst();
       wait_init();
       apb.set(RegMaskCfg, 0);

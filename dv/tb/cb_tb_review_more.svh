@@ -57,7 +57,7 @@
     endfunction
 
     // Seven back-to-back windows of 3, 3, 1, 1, 1, 1 and 2 steps, so the pairs are 3 to 3, 3 to
-    // 1, four times 1 to 1 (A's last step and B's step 0 both carry timestamp 0) and 1 to 2.
+    // 1, three times 1 to 1 (A's last step and B's step 0 both carry timestamp 0) and 1 to 2.
     // LENGTH changes with a COMMIT inside the window before the first of its new length.
     task test_back_to_back_pairs();
       bring_up(PairLength[0]);
