@@ -2772,10 +2772,10 @@ the settings taken one cycle early) and is killed by the hit port bench.
 Row m34 was retired when the conditioner's stuck-clear queue moved into the tagged queue module.
 Rows m62 and m63 were drawn in the register store and in that module, and rows m64 to m77 were
 chosen by hand. ``dv/mutants/README.rst`` gives each of them with its result. Rows m70 to m77 are
-newer than the run on dc80e37 and were run one at a time with ``--only``. Rows m70 and m71
-survive. Both are real faults in the write select of the synapse memory, and no test lets a scrub
-write-back be granted while a table access waits, so ``make mutants`` fails on them. Neither is
-waived. The table below gives the last verdict of each row.
+newer than the run on dc80e37 and were run one at a time with ``--only``. Rows m70 and m71, two
+faults in the write select of the synapse memory, are killed by the core testbench's case of a
+scrub write-back granted while a table access of another row waits. The table below gives the
+last verdict of each row.
 
 =============== ====== ====== ========== ======== ====== =====================
 Rows            Count  Killed Equivalent Survived Waived Control and data rows
@@ -2787,8 +2787,8 @@ m48 to m60      13     13     0          0        0      9 and 4
 m61             1      1      0          0        0      0 and 1
 m62 to m64      3      3      0          0        0      0 and 3
 m65 to m69      5      5      0          0        0      4 and 1
-m70 to m77      8      6      0          2        0      7 and 1
-total           69     66     1          2        0      39 and 30
+m70 to m77      8      8      0          0        0      7 and 1
+total           69     68     1          0        0      39 and 30
 =============== ====== ====== ========== ======== ====== =====================
 
 The equivalent row is m08, whose changed saturation compare gives the same value at the boundary.
