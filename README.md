@@ -123,9 +123,9 @@ The test figures are from the `.ci/run` above.
 | RTL line and branch coverage | 90% each | line 100.0% (1022 of 1022), branch 99.7% (920 of 923) | `make test`, `make coverage` |
 | Test-plan cover points | all | 80 of 80 | `make test`, `make coverage` |
 | Planted faults | 30 rows, at most 2 waived | 60 killed, 1 proved equivalent, 0 waived (61 rows) | `make mutants` |
-| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at both sizes on an earlier RTL (at full size `reset_mid_traffic` only, 138 items compared, no mismatch). Not run on the current RTL | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
+| Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at small size on 1ab3b4e (`reset_mid_traffic` and `random_traffic_reset`, no mismatch). At full size `reset_mid_traffic` passed on an earlier RTL and was not run on 1ab3b4e, because it cannot share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
-| Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | setup +1.50 ns at the slow corner with TNS 0, hold +0.02 ns at the fast corner at flops and outputs, -0.35 ns at SRAM inputs (left to layout), on an earlier RTL. Not run on the current RTL | `make synth`, `make sta` |
+| Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | not met. Setup +1.78 ns at the slow corner with TNS 0 and every flip-flop input meets hold, but hold misses by up to 0.08 ns at 36 flop-driven outputs and by 0.35 ns at SRAM inputs, both left to layout (see Synthesis), on 1ab3b4e | `make synth`, `make sta` |
 | Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. The sequencer met on 7742fd9, and noise conditioner 0 after an antenna ECO on one net. The registers missed hold at the fast corner by 0.025 ns after their second attempt. Core slice 0 missed setup by 0.027 ns on 7742fd9, which f9c3583 shortens in the RTL. Five partitions have no layout of this RTL (see Layout) | `make pnr`, `make pnr-report` |
 | Boundary timing between partitions | every connection meets setup and hold | not met. 23 of 157 connections timed and met (worst setup +2.21 ns, worst hold +0.58 ns), two with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
 
@@ -137,20 +137,29 @@ Per-unit coverage and the formal table are in `doc/verification.rst`, the fault 
 
 `make synth` runs the stock OpenROAD flow synthesis (slang front end, `-noabc`, hierarchy kept)
 on the full design with the SRAM macros, and `make area` splits its statistic by partition. The
-figures are from an RTL older than the pooling lane's registered flush event and are to be
-rerun on the release RTL. Standard-cell area is the Liberty cell area before placement.
+figures are from 1ab3b4e, whose RTL is that of every layout below. Standard-cell area is the
+Liberty cell area before placement.
 
 | Partition | Cells | Buffers | Flip-flops | Standard-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
 | hit ingest 0 (one of four) | 7,603 | 1,365 | 1,957 | 0.19 mm² | 0 | 0 |
-| noise conditioner 0 (one of four) | 65,226 | 16,771 | 7,903 | 1.02 mm² | 1 | 0.05 mm² |
-| binner front end (`cb_bin_front`) | 28,932 | 3,632 | 5,609 | 0.55 mm² | 14 | 1.56 mm² |
-| pooling lane 0 (one of four) | 19,233 | 2,787 | 3,427 | 0.34 mm² | 13 | 0.79 mm² |
+| noise conditioner 0 (one of four) | 64,545 | 15,782 | 8,236 | 1.03 mm² | 1 | 0.05 mm² |
+| binner front end (`cb_bin_front`) | 28,656 | 3,558 | 5,616 | 0.54 mm² | 14 | 1.56 mm² |
+| pooling lane 0 (one of four) | 18,949 | 2,793 | 3,458 | 0.34 mm² | 13 | 0.79 mm² |
 | sequencer | 7,705 | 971 | 1,004 | 0.12 mm² | 0 | 0 |
-| core slice 0 (one of eight) | 89,780 | 42,100 | 4,534 | 1.17 mm² | 3 | 0.35 mm² |
-| readout and output | 20,771 | 2,619 | 2,063 | 0.31 mm² | 0 | 0 |
-| registers | 29,588 | 4,055 | 5,605 | 0.58 mm² | 0 | 0 |
-| whole design | 1,023,467 | 316,971 | 100,203 | 15.08 mm² | 94 | 7.29 mm² |
+| readout core slice (core 4) | 54,521 | 13,440 | 4,146 | 0.73 mm² | 3 | 0.35 mm² |
+| core slice 0 (one of seven) | 89,170 | 41,708 | 4,536 | 1.16 mm² | 3 | 0.35 mm² |
+| readout and output | 20,780 | 2,638 | 2,063 | 0.31 mm² | 0 | 0 |
+| registers | 31,533 | 4,282 | 5,713 | 0.59 mm² | 0 | 0 |
+| whole design | 1,031,237 | 316,948 | 101,790 | 15.28 mm² | 94 | 7.29 mm² |
+
+`make sta` on that netlist gives a worst setup slack of +1.78 ns at the slow corner (core slice 0,
+TNS 0). At the fast corner hold misses at 36 outputs that a flip-flop drives with no cell
+between (`prdata` -0.08 ns, `pready`, `pslverr`, `trigger` and `irq` -0.02 to -0.01 ns), because
+the common port budget wants every output to change no earlier than 0.1 ns after the edge.
+Every flip-flop input meets hold. Hold at SRAM inputs is -0.35 ns. Both are left to
+the hold repair of the layouts, which `make sta` cannot show, so the post-synthesis target is not
+met as written.
 
 ### Layout
 
@@ -219,8 +228,9 @@ of each partition pair at either corner:
 Each item is a missed target or a weakness of the block or its checks. No test is listed as
 failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
 
-- `make synth`, `make sta`, `make area` and `make gls` were last run on an RTL older than the
-  lane's flush register, because synthesis could not share the machine with the layouts.
+- The full-size netlist run (`make gls GLS_SIZE=full`) was not run on 1ab3b4e, because it
+  cannot share the machine with the layouts. Post-synthesis hold at flop-driven outputs misses
+  under the common port budget and is left to the layouts.
 - Hold after routing falls about 0.28 ns below the margin that the clock tree stage and the
   repair after global routing leave, at flop-to-output paths and SRAM data pins. The cause was
   not analysed. The conditioner, binner, lane, core and registers repair hold to 0.45 ns with a
