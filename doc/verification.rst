@@ -1919,29 +1919,203 @@ pass prints the counts of its draws on ``CONFIG`` lines. The watchdog is 1,000,0
 Cover points
 ------------
 
-- every reject reason, and a hit on each side of every cycle rule (``T0``, ``T0 + s*P``,
-  ``Tseal``)
-- seal by hit, by timer, and of several steps at once
-- auto mask set and released, stuck mask set and cleared, a stuck clear at the four-update limit
-  (the model's LIMIT count in stuck_clear_queue_limit)
-- shed mode entered, left, and across a window boundary
-- each cap reached (inputs, layer 1 spikes, layer 2 spikes)
-- each decision rule decided and undecided, early first-to-threshold, ties
-- trigger on time, late, and two triggers in consecutive cycles. Within the specification's
-  limits at most 14 triggers can be pending, which the 14-entry queue holds, so no trigger is
-  dropped at the top level. The output unit's testbench reaches 14 pending triggers and checks
-  the drop path outside the limits.
-- record FIFO full, drop with a pop in the same cycle
-- each row of the "requests that meet" table of the specification
-- window start refused for each of its six reasons. The tracker takes the parameter queue as
-  empty only until the first start after reset that takes a commit, because the newest entry is
-  never freed, so a start with no commit pending and an empty queue is covered before that, as
-  in start_refused_without_set
-- STEP_BUDGET written during a step, MASK_ON = 0 and STUCK_STEPS = 0 under hot and stuck
-  channels
-- scrubber SEC and DED shown by one IRQ_STATUS read, SCRUB_CORRECTED and SCRUB_DED each up by two
-  or more between two reads, and PARITY_ERRORS up by exactly two between two reads
-- the first hit accepted in cycle 129, and a seal update with hits arriving
+``dv/tb/cb_tb_cover.sv`` holds the 87 cover points of the test plan. It is bound into ``cb_snn``
+in the coverage builds of the top-level tests and samples the engine pins, the step hook of the
+sequencer and the readout hook. Everything else that a point needs is derived from the pins:
+
+- A software view of the registers, from the APB writes and reads.
+- A window tracker, which applies the start refusal rules. It judges a full parameter queue from
+  the last STATUS read and takes a record that first shows in a start cycle as freeing the
+  oldest entry, so it can lose step with the engine after such a start until the next one is
+  accepted. It takes the queue as empty only until the first start after reset that takes a
+  commit, because the newest entry is never freed, so c_refused_no_set is reached before that,
+  as in start_refused_without_set.
+- A seal model, which applies ingest checks 1 to 3 to every accepted hit, seals the steps of
+  every port by hit and by the window timer, and keeps the stuck run of every channel. A
+  STUCK_STATUS clear is taken to apply at the port's first seal update in a later cycle, which
+  holds while the conditioner trails its seals by fewer than four updates.
+- The occupancy count of every channel whose row was last written from staging data seen on the
+  pins. A table read replaces the staging data, so a row written after a read and before the
+  next TBL_DATA0 write is not counted.
+
+In the table, a hot channel has an occupancy count of 8 or more and a stuck channel a run of 8
+or more. ``T0`` is a start cycle, decided for a ``window_start`` pin in ``T0 - 1``, and ``p`` is
+the cycle of a record push.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cover points
+     - Condition
+   * - c_rej_parity, c_rej_range, c_rej_timestamp, c_rej_duplicate, c_rej_threshold, c_masked
+     - a read of REJ_PARITY, REJ_RANGE, REJ_TIMESTAMP, REJ_DUPLICATE, REJ_THRESHOLD or MASKED
+       (one point each) that returns a count above 0
+   * - c_hit_new_tag_at_t0, c_hit_new_tag_after_t0
+     - a hit carrying the tag of a start accepted in ``T0``, and in ``T0 + 1``
+   * - c_hit_before_step, c_hit_first_step_cycle
+     - a hit of step ``s >= 1`` of the open window accepted in ``T0 + s*P - 1``, and in
+       ``T0 + s*P``
+   * - c_hit_before_seal, c_hit_at_seal
+     - a hit of the open window accepted in ``Tseal - 1`` of its step, and in ``Tseal``
+   * - c_first_hit_cycle_129
+     - a hit accepted in cycle 129 after reset, the first that init allows
+   * - c_seal_by_hit, c_seal_several_by_hit
+     - a hit that seals the one step before it on its port, and one that seals two or more
+   * - c_seal_by_timer
+     - the timer seal of the step of a port's last hit in the open window
+   * - c_seal_update_with_hit
+     - a hit accepted on a port in the 8 cycles after such a timer seal
+   * - c_auto_mask_set, c_auto_mask_released
+     - a MASK_STATUS read with a bit set, and a bit that reads clear after it read set in the
+       read of that word before
+   * - c_stuck_mask_set
+     - a read of STUCK_EVENTS above 0
+   * - c_stuck_mask_cleared
+     - a bit that reads clear in a STUCK_STATUS word after it read set in the read before
+   * - c_mask_on_zero_hits, c_stuck_steps_zero_hits
+     - a hit accepted while MASK_ON is 0, and while STUCK_STEPS is 0
+   * - c_mask_on_zero_hot
+     - a seal update under MASK_ON = 0 of a step in which a channel of the port is hot
+   * - c_stuck_steps_zero_run
+     - a seal update under STUCK_STEPS = 0 of a step in which a channel of the port is stuck
+   * - c_settings_fifth_change
+     - a MASK_CFG or RELEASE_STEPS write that a port holds for a fifth update. It comes within
+       16 cycles of a hit that sealed 8 or more steps, after four seals by hit that each took a
+       change
+   * - c_shed_entered, c_shed_left
+     - a step in shed mode after one that was not, and the reverse
+   * - c_shed_across_window
+     - a shed step, the first to end after a degraded record was transferred while the step that
+       ended last was shed
+   * - c_cap_inputs, c_cap_spikes1, c_cap_spikes2
+     - a shed step that keeps exactly SHED_INPUTS inputs, SHED_SPIKES1 layer 1 spikes, or
+       SHED_SPIKES2 layer 2 spikes
+   * - c_argmax_decided, c_first_decided, c_first_undecided, c_thr_argmax_decided,
+       c_thr_argmax_undecided
+     - a record transferred under argmax decided, first-to-threshold decided and undecided, and
+       thresholded argmax decided and undecided
+   * - c_first_early, c_logit_decided
+     - a record with the early bit, and a decided record with a binary logit
+   * - c_readout_tie
+     - a readout in which two or more classes share the highest value
+   * - c_trigger_on_time, c_trigger_late
+     - a record whose trigger was on time, and one whose trigger was late
+   * - c_trigger_back_to_back
+     - ``trigger`` high in two consecutive cycles
+   * - c_record_dropped
+     - a read of RECORDS_DROPPED above 0
+   * - c_record_drop_at_pop
+     - a push dropped at a full record FIFO while the head is transferred in ``p``. With
+       REC_DROP the only enabled bit and no IRQ_ENABLE write in the cycle before, ``irq`` rises
+       in ``p + 2``, the set cycle of the drop, and TVALID and TREADY were high in ``p``
+   * - c_meet_trigger_stream_held
+     - a trigger pulse while a record waits with TREADY low
+   * - c_meet_write_start, c_meet_write_pin
+     - an APB write completing in ``T0`` of a start, accepted or refused, and in ``T0 - 1``
+   * - c_meet_unpause_start, c_meet_unpause_pin
+     - a CTRL write clearing PAUSE in ``T0``, and in ``T0 - 1``
+   * - c_meet_pause_start
+     - a CTRL write setting PAUSE in ``T0`` of an accepted start
+   * - c_meet_commit_start, c_meet_commit_pin
+     - a COMMIT write in ``T0``, and in ``T0 - 1``
+   * - c_meet_shadow_start, c_meet_shadow_pin
+     - a shadow write (0x010 to 0x050) in ``T0``, and in ``T0 - 1``
+   * - c_meet_start_after_accepted, c_meet_start_after_refused
+     - a start refused in the cycle after an accepted one, and one accepted in the cycle after a
+       refused one
+   * - c_meet_eos_step_end
+     - ``eos`` acting in the first cycle of a step after step 0 of the open window
+   * - c_meet_eos_start, c_meet_eos_start_cycle
+     - ``eos`` acting in ``T0`` of an accepted start, and sampled in ``T0`` so that it acts in
+       ``T0 + 1``
+   * - c_meet_eos_start_at_end
+     - ``eos`` acting in ``T0`` of a start accepted in ``T_end(L)`` of the window before
+   * - c_meet_load_scrub
+     - a table write command completing while SCRUB_EN is 1
+   * - c_meet_stuck_clear_seal
+     - a STUCK_STATUS write in the cycle of a timer seal as for c_seal_by_timer
+   * - c_meet_stuck_clear_new_stuck
+     - a STUCK_STATUS clear applied by the seal update in which its channel's run reaches
+       STUCK_STEPS
+   * - c_meet_settings_seal
+     - a MASK_CFG or RELEASE_STEPS write completing in a cycle in which a port seals a step, by
+       hit or by the timer
+   * - c_refused_open, c_refused_pause, c_refused_init, c_refused_live_tag,
+       c_refused_queue_full, c_refused_no_set
+     - a start refused, one point for each reason: a window is open, PAUSE is set, init runs,
+       the tag is live, a commit is pending with four entries, no commit is pending and the queue
+       is empty
+   * - c_refused_init_last, c_start_after_init
+     - a start in cycle 127, the last of init, and one accepted in cycle 128
+   * - c_start_queue_full_shared
+     - a start accepted with no commit pending and four entries
+   * - c_start_queue_freed
+     - a start accepted with a commit pending and four entries, in the cycle after a record push
+       that the tracker takes as freeing the oldest entry
+   * - c_start_refused_at_push
+     - a start refused only for a commit pending with four entries, decided in the cycle of
+       such a push (TVALID rises in the cycle after it)
+   * - c_scrub_sec_and_ded
+     - an IRQ_STATUS read that shows SEC and DED together
+   * - c_scrub_corrected_two, c_scrub_ded_two
+     - SCRUB_CORRECTED, and SCRUB_DED, up by two or more between two reads
+   * - c_parity_two
+     - PARITY_ERRORS up by exactly two between two reads
+   * - c_budget_written_in_step
+     - a STEP_BUDGET write while a window is open
+   * - c_status_at_start, c_status_after_start
+     - a STATUS read whose first access cycle is ``T0`` of an accepted start, and ``T0 + 1``
+   * - c_status_last_open, c_status_at_end
+     - a STATUS read whose first access cycle is ``T_end(L) - 1`` of a window, and ``T_end(L)``
+   * - c_commit_at_push, c_commit_after_push
+     - a COMMIT write, accepted or refused, whose setup cycle is the push cycle of a record into
+       an empty record FIFO, and the cycle after it
+
+Every row of the specification's table of requests that meet has a point, with two exceptions.
+A weight bit that changes during a table write of its row has none and no test makes it, because
+the specification leaves the outcome open. For a load write that meets a scrub write-back,
+c_meet_load_scrub covers only a table write while the scrubber runs, because the row in the
+scrubber's hands is not on the pins. scrub_write_back_held makes that meeting and checks it.
+
+Some conditions are checked by tests instead of cover points. The fill level of the record FIFO
+is not on the pins, so a full FIFO is covered only through its drops. stuck_clear_queue_limit
+counts the stuck clears at the four-update limit from the model's LIMIT lines. Within the
+specification's limits at most 14 triggers can be pending, which the 14-entry queue holds, so no
+trigger is dropped at the top level. The output unit's testbench reaches 14 pending triggers and
+checks the drop path outside the limits.
+
+The seven points added last were run in their tests with coverage at each size that ``make
+test`` runs them at, but not yet in a whole ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Cover point
+     - Test, seed
+     - Sizes
+   * - c_record_drop_at_pop
+     - record_push_meets_pop, 271
+     - full and small
+   * - c_meet_trigger_stream_held
+     - record_push_meets_pop, 271
+     - full and small
+   * - c_start_refused_at_push
+     - start_meets_queue_free, 233
+     - full and small
+   * - c_meet_stuck_clear_new_stuck
+     - stuck_clear_meets_new_stuck, 243
+     - full and small
+   * - c_meet_settings_seal
+     - mask_write_meets_seal, 244
+     - full and small
+   * - c_mask_on_zero_hot
+     - mask_on_zero_hot, 134, and shed_cut_equal_values, 195
+     - full
+   * - c_stuck_steps_zero_run
+     - shed_cut_equal_values, 195
+     - full
 
 Quantization check
 ------------------
@@ -2573,7 +2747,8 @@ The figures below come from ``make coverage`` in the run of ``.ci/run`` on 09fa5
 checker of ``rtl/cb_snn_sva.f`` bound in every top-level test, counted with the exclusions as
 they stand. That run passed 150 top-level tests at full size, 84 at the small size and 15,134
 unit checks, with no known issue, and hit all 80 cover points. The top-level tests added to
-``dv/run_top.py`` after that run, mask_age_saturation among them, are not in these figures.
+``dv/run_top.py`` after that run, mask_age_saturation among them, are not in these figures, and
+neither are the seven cover points added since, which bring the total to 87.
 
 .. list-table::
    :header-rows: 1

@@ -3,6 +3,7 @@ module cb_tb_cover
   import cb_pkg::*;
 #(
     parameter int NumPorts = NumPortsFull,
+    parameter int ChPerPort = ChPerPortFull,
     parameter int CoreLanes = CoreLanesFull
 ) (
     input logic                             clk,
@@ -25,6 +26,7 @@ module cb_tb_cover
     input logic [    RecW-1:0]              m_axis_tdata,
     input logic                             m_axis_tvalid,
     input logic                             m_axis_tready,
+    input logic                             irq,
     input logic                             mon_step_valid,
     input logic                             mon_step_shed,
     input logic [         8:0]              mon_n_in,
@@ -468,18 +470,277 @@ module cb_tb_cover
   logic window_closed_q;  // T_end(L)
   logic status_access;  // first access cycle of a STATUS read
   logic record_first_q;
+  logic full_refusal;  // start refused for the full queue alone
+  logic full_refusal_q;
 
   assign window_closing = open && step_cycle == period - 1 && (step == last_step || eos_q);
+  assign full_refusal = ws_q && !open && !pause && now >= InitCycles &&
+                        !(ws_tag_q == tag && now < tseal_last) && start_pending &&
+                        pq_used_seen == PqDepth && !record_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_closed_q <= 1'b0;
       status_access   <= 1'b0;
       record_first_q  <= 1'b0;
+      full_refusal_q  <= 1'b0;
     end else begin
       window_closed_q <= window_closing;
       status_access   <= psel && !penable && !pwrite && paddr == 16'h008;
       record_first_q  <= record_first;
+      full_refusal_q  <= full_refusal;
+    end
+  end
+
+  // ==========================================================================
+  // INTERRUPT PIN
+  // ==========================================================================
+  // With REC_DROP the only enabled bit and no IRQ_ENABLE write in the cycle before, a rise of
+  // irq is the set cycle of REC_DROP, two cycles after the dropped push.
+  logic [11:0] irq_enable;
+  logic        irq_q;
+  logic        enable_written_q;
+  logic        record_taken_q;
+  logic        record_taken_qq;
+  logic        drop_rise;
+
+  assign drop_rise = irq && !irq_q && !enable_written_q && irq_enable == 12'(1 << IrqRecDrop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable       <= '0;
+      irq_q            <= 1'b0;
+      enable_written_q <= 1'b0;
+      record_taken_q   <= 1'b0;
+      record_taken_qq  <= 1'b0;
+    end else begin
+      if (apb_write && paddr == 16'h084) irq_enable <= pwdata[11:0];
+      irq_q            <= irq;
+      enable_written_q <= apb_write && paddr == 16'h084;
+      record_taken_q   <= record_taken;
+      record_taken_qq  <= record_taken_q;
+    end
+  end
+
+  // ==========================================================================
+  // SEALS, STUCK RUNS AND OCCUPANCY
+  // ==========================================================================
+  // The seals of every port, the stuck runs and the occupancy of every channel follow the pins
+  // by the rules of the specification, on the windows of the tracker. A clear is taken to apply
+  // at the port's first seal update in a later cycle, which holds while the conditioner trails
+  // its seals by fewer than four updates. Occupancy is kept only for a channel whose row was
+  // last written from staging data that the pins show, because a table read replaces it.
+  localparam int NumCh = NumPorts * ChPerPort;
+  localparam int WindowSlots = 32;  // twice the most live windows
+  localparam int HotCount = 8;  // occupancy of a hot channel
+  localparam int RunCount = 8;  // run of a stuck channel
+
+  int               win_base    [WindowSlots];
+  int               win_t0      [WindowSlots];
+  int               win_period  [WindowSlots];
+  int               win_latency [WindowSlots];
+  int               win_last    [WindowSlots];  // LENGTH - 1 while open, L once closed
+  logic [WindowSlots-1:0] win_closed;
+  int               win_count;  // windows opened since reset
+  int               gsn_next;  // GSN of the next window's step 0
+  int               tag_window  [32];  // newest window with the tag
+  logic [31:0]      tag_valid;
+  int               timer_gsn;  // next GSN for the timer
+  int               timer_window;  // window of timer_gsn
+  int               timer_last;  // Tseal(timer_gsn - 1)
+  int               port_open   [NumPorts];
+  int               port_hot_gsn[NumPorts];  // newest step with a hot channel
+  int               port_run_gsn[NumPorts];  // newest step with a stuck channel
+  int               ch_gsn      [NumCh];  // newest step with a hit
+  int               ch_amp      [NumCh];  // first amplitude in that step
+  int               ch_run      [NumCh];  // run after that step's update
+  int               ch_cleared  [NumCh];  // update that applied the newest clear
+  int               occ_gsn     [NumCh];  // newest occupied step
+  logic [63:0]      occ_hist    [NumCh];  // bit i for step occ_gsn - i
+  logic [7:0]       ch_pedestal [NumCh];
+  logic [7:0]       ch_threshold[NumCh];
+  logic [NumCh-1:0] ch_known;
+  logic [NumCh-1:0] clear_pending;
+  logic [11:0]      tbl_index;
+  logic [1:0]       tbl_table;
+  logic [31:0]      tbl_data0;
+  logic             tbl_data0_known;
+  logic             seal_found;
+  logic             clear_found;
+  logic             hot_found;
+  logic             run_found;
+  logic             settings_at_seal;
+  logic             clear_new_stuck;
+  logic             mask_on_zero_hot;
+  logic             stuck_zero_run;
+
+  // Seal updates of steps first to last on one port in this cycle
+  function automatic void seal_port(int port, int first, int last);
+    seal_found = 1'b1;
+    if (clear_pending[port*ChPerPort+:ChPerPort] != '0) begin
+      for (int c = port * ChPerPort; c < (port + 1) * ChPerPort; c++) begin
+        if (clear_pending[c]) begin
+          if (stuck_steps > 0 && ch_gsn[c] == first && ch_run[c] == stuck_steps)
+            clear_found = 1'b1;
+          ch_cleared[c]    = first;
+          clear_pending[c] = 1'b0;
+        end
+      end
+    end
+    if (mask_on == 0 && port_hot_gsn[port] >= first && port_hot_gsn[port] <= last)
+      hot_found = 1'b1;
+    if (stuck_steps == 0 && port_run_gsn[port] >= first && port_run_gsn[port] <= last)
+      run_found = 1'b1;
+  endfunction
+
+  // Checks 1 to 3, the seal by hit, then the run and the occupancy. A tag whose window is more
+  // than WindowSlots windows old has all its steps sealed, so its hits are late.
+  function automatic void conditioner_hit(int port, logic [31:0] word);
+    automatic int tag_in = int'(word[30:26]);
+    automatic int channel = int'(word[25:18]);
+    automatic int stamp = int'(word[17:8]);
+    automatic int amp = int'(word[7:0]);
+    automatic int slot = tag_window[tag_in] % WindowSlots;
+    automatic int current = (win_count - 1) % WindowSlots;
+    automatic int gsn;
+    if (^word || channel / ChPerPort != port || !tag_valid[tag_in] ||
+        win_count - tag_window[tag_in] > WindowSlots || stamp > win_last[slot])
+      return;
+    gsn = win_base[slot] + stamp;
+    if (gsn > win_base[current] + step || gsn < port_open[port]) return;
+    if (gsn > port_open[port]) begin
+      seal_port(port, port_open[port], gsn - 1);
+      port_open[port] = gsn;
+    end
+
+    if (ch_gsn[channel] != gsn) begin
+      if (ch_gsn[channel] == gsn - 1 && ch_amp[channel] == amp && ch_cleared[channel] != gsn - 1)
+        ch_run[channel]++;
+      else ch_run[channel] = 1;
+      ch_gsn[channel] = gsn;
+      ch_amp[channel] = amp;
+      if (ch_run[channel] >= RunCount) port_run_gsn[port] = gsn;
+    end
+
+    if (ch_known[channel] && amp - int'(ch_pedestal[channel]) > int'(ch_threshold[channel]) &&
+        occ_gsn[channel] != gsn) begin
+      automatic int shift = gsn - occ_gsn[channel];
+      occ_hist[channel] = shift >= 64 ? 64'd1 : occ_hist[channel] << shift | 64'd1;
+      occ_gsn[channel]  = gsn;
+      if ($countones(occ_hist[channel]) >= HotCount) port_hot_gsn[port] = gsn;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_closed      = '0;
+      win_count       = 0;
+      gsn_next        = 0;
+      tag_valid       = '0;
+      timer_gsn       = 0;
+      timer_window    = 0;
+      timer_last      = 0;
+      ch_known        = '0;
+      clear_pending   = '0;
+      tbl_index       = '0;
+      tbl_table       = '0;
+      tbl_data0       = '0;
+      tbl_data0_known = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        port_open[p]    = 0;
+        port_hot_gsn[p] = -1;
+        port_run_gsn[p] = -1;
+      end
+      for (int c = 0; c < NumCh; c++) begin
+        ch_gsn[c]     = -2;
+        ch_run[c]     = 0;
+        ch_cleared[c] = -2;
+        occ_gsn[c]    = -64;
+        occ_hist[c]   = '0;
+      end
+      settings_at_seal <= 1'b0;
+      clear_new_stuck  <= 1'b0;
+      mask_on_zero_hot <= 1'b0;
+      stuck_zero_run   <= 1'b0;
+    end else begin
+      seal_found  = 1'b0;
+      clear_found = 1'b0;
+      hot_found   = 1'b0;
+      run_found   = 1'b0;
+
+      // Timer seals, before the hits of the cycle
+      while (timer_window < win_count) begin
+        automatic int slot = timer_window % WindowSlots;
+        automatic int due;
+        if (win_closed[slot] && timer_gsn > win_base[slot] + win_last[slot]) begin
+          timer_window++;
+          continue;
+        end
+        due = win_t0[slot] + (timer_gsn - win_base[slot] + 1) * win_period[slot] +
+            win_latency[slot];
+        if (due < timer_last) due = timer_last;
+        if (due > now) break;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (port_open[p] <= timer_gsn) begin
+            seal_port(p, port_open[p], timer_gsn);
+            port_open[p] = timer_gsn + 1;
+          end
+        end
+        timer_last = due;
+        timer_gsn++;
+      end
+
+      for (int p = 0; p < NumPorts; p++) if (hit_taken[p]) conditioner_hit(p, hit_data[p]);
+
+      // Clears wait for a seal update in a later cycle
+      if (apb_write && paddr[15:5] == 11'h011) begin
+        for (int b = 0; b < 32; b++) begin
+          automatic int c = 32 * int'(paddr[4:2]) + b;
+          if (pwdata[b] && c < NumCh) clear_pending[c] = 1'b1;
+        end
+      end
+
+      // Channel rows
+      if (apb_write && paddr == 16'h300) begin
+        tbl_index = pwdata[11:0];
+        tbl_table = pwdata[17:16];
+      end
+      if (apb_write && paddr == 16'h304) begin
+        tbl_data0       = pwdata;
+        tbl_data0_known = 1'b1;
+      end
+      if (apb_write && paddr == 16'h314 && pwdata == 32'd2) tbl_data0_known = 1'b0;
+      if (apb_write && paddr == 16'h314 && pwdata == 32'd1 && tbl_table == 2'd0 &&
+          int'(tbl_index) < NumCh) begin
+        ch_pedestal[tbl_index]  = tbl_data0[7:0];
+        ch_threshold[tbl_index] = tbl_data0[15:8];
+        ch_known[tbl_index]     = tbl_data0_known;
+      end
+
+      // Windows, seen by the hits from the cycle after
+      if (window_closing) begin
+        automatic int slot = (win_count - 1) % WindowSlots;
+        win_last[slot]   = step;
+        win_closed[slot] = 1'b1;
+        gsn_next         = win_base[slot] + step + 1;
+      end
+      if (start_accepted) begin
+        automatic int slot = win_count % WindowSlots;
+        win_base[slot]        = gsn_next;
+        win_t0[slot]          = now;
+        win_period[slot]      = commit_pending ? period_shadow : period;
+        win_latency[slot]     = commit_pending ? latency_shadow : latency;
+        win_last[slot]        = (commit_pending ? length_shadow : length) - 1;
+        win_closed[slot]      = 1'b0;
+        tag_window[ws_tag_q]  = win_count;
+        tag_valid[ws_tag_q]   = 1'b1;
+        win_count++;
+      end
+
+      settings_at_seal <= settings_write && seal_found;
+      clear_new_stuck  <= clear_found;
+      mask_on_zero_hot <= hot_found;
+      stuck_zero_run   <= run_found;
     end
   end
 
@@ -540,6 +801,8 @@ module cb_tb_cover
   c_mask_on_zero_hits: cover property (mask_on == 0 && hit_taken != '0);
   c_stuck_steps_zero_hits: cover property (stuck_steps == 0 && hit_taken != '0);
   c_settings_fifth_change: cover property (settings_fifth);
+  c_mask_on_zero_hot: cover property (mask_on_zero_hot);
+  c_stuck_steps_zero_run: cover property (stuck_zero_run);
 
   // Shedding
   c_shed_entered: cover property (mon_step_valid && mon_step_shed && !shed_q);
@@ -564,6 +827,7 @@ module cb_tb_cover
   c_trigger_late: cover property (record_taken && record[59]);
   c_trigger_back_to_back: cover property (trigger && trigger_q);
   c_record_dropped: cover property (read_nonzero(16'h148));
+  c_record_drop_at_pop: cover property (drop_rise && record_taken_qq);
 
   // Requests that meet, in the start cycle and in the pin cycle before it
   c_meet_write_start: cover property (apb_write && ws_q);
@@ -586,6 +850,9 @@ module cb_tb_cover
                                      scrub_en);
   c_meet_stuck_clear_seal: cover property (apb_write && paddr[15:5] == 11'h011 &&
                                            any_seal_by_timer);
+  c_meet_stuck_clear_new_stuck: cover property (clear_new_stuck);
+  c_meet_settings_seal: cover property (settings_at_seal);
+  c_meet_trigger_stream_held: cover property (trigger && m_axis_tvalid && !m_axis_tready);
 
   // Window start refusals
   c_refused_open: cover property (ws_q && open);
@@ -604,6 +871,7 @@ module cb_tb_cover
                                              pq_used_seen == PqDepth);
   c_start_queue_freed: cover property (start_accepted && start_pending &&
                                        pq_used_seen == PqDepth && record_first);
+  c_start_refused_at_push: cover property (full_refusal_q && record_first);
 
   // Errors of several cores or compares between two reads
   c_scrub_sec_and_ded: cover property (apb_read && paddr == 16'h080 && prdata[0] && prdata[11]);
@@ -627,6 +895,7 @@ endmodule
 
 bind cb_snn cb_tb_cover #(
     .NumPorts (NumPorts),
+    .ChPerPort(ChPerPort),
     .CoreLanes(CoreLanes)
 ) u_tb_cover (
     .clk           (clk),
@@ -649,6 +918,7 @@ bind cb_snn cb_tb_cover #(
     .m_axis_tdata  (m_axis_tdata),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),
+    .irq           (irq),
     .mon_step_valid(u_sequencer.mon_step_valid),
     .mon_step_shed (u_sequencer.mon_step_shed),
     .mon_n_in      (u_sequencer.mon_n_in),
