@@ -31,6 +31,7 @@
     localparam int ConfigPoolBudget = 960;
     localparam int ConfigWindowCycles = 15000;  // longer windows are closed by eos
     localparam int ConfigSealRoom = 12;  // last planned hit of a port ahead of the timer seal
+    localparam int ConfigBatchSteps = 16;  // steps that one hit seals at most, for the room
     localparam int ConfigEntries = 4;
 
     // The run opens with windows at RELEASE_DELAY = 22 * P under dense steps, where the pools and
@@ -53,6 +54,8 @@
     int config_lane_events[NumPortsFull][$];  // distinct channels hit, by GSN
     int config_skew[NumPortsFull];  // arrival pattern of each port in the current window
     int config_port_free[NumPortsFull];  // first cycle after the planned hits of each port
+    int config_port_gsn[NumPortsFull];  // last GSN with a planned hit on each port
+    int config_port_words[NumPortsFull];  // planned hits of that GSN
     int config_heavy_until;  // backlog of the last heavy window drained
     int config_delay_max;
     int config_records_parsed;
@@ -60,6 +63,7 @@
     int config_tally[string];
     bit config_dense;  // windows of the dense part, outside the queue and pool limits
     bit config_steady;  // TREADY held high
+    int config_held_until[2][$];  // settings changes and stuck clears a port may still hold
     int config_irq_cycle[$];  // cycles in which irq changed
     bit config_irq_level[$];
 
@@ -285,12 +289,32 @@
       config_count("shadow writes out of range");
     endtask
 
+    // A port holds a settings change or a stuck clear until the seal update of its open step,
+    // which is no later than ConfigHoldCycles after the write. The host keeps each kind well
+    // below the four held updates, because the model cannot place an update of a step sealed
+    // early by a hit and would find the limit undecided.
+    localparam int ConfigHoldCycles = 2 * 1023 + 160;
+    localparam int ConfigHeldSettings = 0;
+    localparam int ConfigHeldClears = 1;
+
+    function int config_held(int kind);
+      while (config_held_until[kind].size() > 0 && config_held_until[kind][0] < vif.next_cycle)
+        void'(config_held_until[kind].pop_front());
+      return config_held_until[kind].size();
+    endfunction
+
+    function void config_hold(int kind);
+      config_held_until[kind].push_back(vif.next_cycle + ConfigHoldCycles);
+    endfunction
+
     task config_globals();
       int mask_on = $urandom_range(5) == 0 ? 0 : config_pick(4, 64);
       int mask_off = config_pick(0, mask_on);
       int stuck_steps = $urandom_range(5) == 0 ? 0 : config_pick(2, 64);
       apb.set(RegMaskCfg, mask_on | mask_off << 8 | stuck_steps << 16);
       apb.set(RegReleaseSteps, $urandom_range(9) == 0 ? 'hFFFF : config_pick(0, 200));
+      config_hold(ConfigHeldSettings);
+      config_hold(ConfigHeldSettings);
       apb.set(RegStepBudget, $urandom_range(9) == 0 ? 'hFFFF : config_pick(40, 500));
       apb.set(RegIrqEnable, $urandom_range('hFFF));
     endtask
@@ -497,6 +521,8 @@
         bit [31:0] words[$];
         int arrival[$];
         int mode = config_skew[p];
+        int gsn = config_step_end.size();
+        int debt = 0;
         if (dense && $urandom_range(1)) mode = 2;
         foreach (hits[i]) begin
           if (hits[i].port == p) begin
@@ -520,9 +546,17 @@
         // The hits of a step are planned to be taken well ahead of its timer seal, also behind
         // the late hits of earlier steps, so the ingest FIFO never holds more at the seal than
         // the RELEASE_DELAY minimum covers. Late arrivals move forward, and hits that still find
-        // the port busy are dropped.
+        // the port busy are dropped. The first hit of a step can seal several earlier steps of
+        // the port at once. Each of those seals waits for the flush of the one before, so the
+        // conditioner then trails the intake by five cycles per step and the samples of the
+        // last step with hits, and the room shrinks by that much.
+        if (words.size() > 0 && gsn - config_port_gsn[p] >= 2) begin
+          debt = 5 * (gsn - config_port_gsn[p] < ConfigBatchSteps ?
+                      gsn - config_port_gsn[p] : ConfigBatchSteps);
+          debt += config_port_words[p] < ch_per_port ? config_port_words[p] : ch_per_port;
+        end
         foreach (words[i]) begin
-          int room = start + period + hit_latency - ConfigSealRoom;
+          int room = start + period + hit_latency - ConfigSealRoom - debt;
           int planned = arrival[i];
           int taken;
           if (planned > room - (words.size() - 1 - i)) planned = room - (words.size() - 1 - i);
@@ -534,8 +568,16 @@
           end
           dig[p].push(planned, words[i]);
           config_port_free[p] = taken + 1;
+          if (config_port_gsn[p] != gsn) config_port_words[p] = 0;
+          config_port_gsn[p] = gsn;
+          config_port_words[p]++;
         end
       end
+    endfunction
+
+    function void config_refused_start(int start_cycle, int tag);
+      timing.ws_cycle.push_back(start_cycle - 1);
+      timing.ws_tag.push_back(tag);
     endfunction
 
     // One window on the set that its start takes: the committed one, or the newest entry
@@ -671,6 +713,21 @@
         timing.eos_in(t0 + (last + 1) * period + config_pick(0, gap - 1));
         config_count("eos between windows");
       end
+
+      // Starts that must be refused, none of which takes a tag from the timing system: one in
+      // the open window with the tag that the next window will take, and one in the gap with
+      // the tag of this window, which lives at least HIT_LATENCY past its end
+      if ($urandom_range(5) == 0) begin
+        config_refused_start(t0 + config_pick(1, (last + 1) * period - 1), (tag + 1) % 32);
+        config_count("starts refused in an open window");
+      end
+      if (gap > 1 && hit_latency > 0 && $urandom_range(3) == 0) begin
+        int window_end = t0 + (last + 1) * period;
+        int latest = window_end + hit_latency - 1;
+        if (latest > next_window - 2) latest = next_window - 2;
+        config_refused_start(config_pick(window_end, latest), tag);
+        config_count("starts refused with a live tag");
+      end
       if (next_window + hit_latency + period > stim_end)
         stim_end = next_window + hit_latency + period;
       $display("CONFIG window %0d: T0 %0d, GSN %0d to %0d, tag %0d, P %0d, RD %0d, shower %s%s",
@@ -699,19 +756,60 @@
       sink.hold_until = 0;
     endtask
 
+    // MASK_STATUS and STUCK_STATUS word of a stuck or hot channel, or any word
+    function int config_status_word();
+      int channels[$];
+      foreach (shower.stuck[i]) channels.push_back(shower.stuck[i]);
+      foreach (shower.hot[i]) channels.push_back(shower.hot[i]);
+      if (channels.size() > 0 && $urandom_range(3) != 0)
+        return channels[$urandom_range(channels.size() - 1)] / 32;
+      return int'($urandom_range(7));
+    endfunction
+
+    // One host access. Writes that queue behind the seal updates wait for the end of the dense
+    // part, where a stalled conditioner could hold more of them than the model decides.
+    task config_host_access();
+      bit [31:0] value;
+      int word = config_status_word();
+      int pick = int'($urandom_range(config_dense ? 7 : 12));
+      if (pick == 8 && config_held(ConfigHeldClears) >= 2) pick = 6;
+      if ((pick == 9 || pick == 10) && config_held(ConfigHeldSettings) >= 2) pick = 5;
+      case (pick)
+        0: apb.get(RegStatus, value);
+        1, 2: apb.get(RegIrqStatus, value);
+        3: apb.set(RegIrqStatus, $urandom_range('hFFF));
+        4: apb.get(counter_addr("STEPS"), value);
+        5: apb.get(RegMaskStatus + 16'(4 * word), value);
+        6: apb.get(RegStuckStatus + 16'(4 * word), value);
+        8: begin
+          apb.set(RegStuckStatus + 16'(4 * word), $urandom_range(1) ? 32'hFFFF_FFFF : $urandom());
+          config_hold(ConfigHeldClears);
+        end
+        9: begin
+          int mask_on = $urandom_range(5) == 0 ? 0 : config_pick(4, 64);
+          apb.set(RegMaskCfg, mask_on | config_pick(0, mask_on) << 8 |
+                  ($urandom_range(5) == 0 ? 0 : config_pick(2, 64)) << 16);
+          config_hold(ConfigHeldSettings);
+        end
+        10: begin
+          apb.set(RegReleaseSteps, $urandom_range(9) == 0 ? 'hFFFF : config_pick(0, 200));
+          config_hold(ConfigHeldSettings);
+        end
+        11: apb.set(RegStepBudget, $urandom_range(9) == 0 ? 'hFFFF : config_pick(40, 500));
+        12: apb.set(RegCtrl, $urandom_range(1) << CtrlScrubEn);
+        default: apb.get(RegCounters + 16'(4 * $urandom_range(NumCounters - 1)), value);
+      endcase
+      if (pick >= 8) config_count("host writes under traffic");
+    endtask
+
+    // Single accesses, and now and then a run of back-to-back ones
     task config_reader();
       while (random_busy || vif.next_cycle < stim_end) begin
-        bit [31:0] value;
+        int count = $urandom_range(7) == 0 ? config_pick(2, 6) : 1;
         wait_cycles(config_pick(100, 500));
         if (!reader_on) continue;
-        case ($urandom_range(6))
-          0: apb.get(RegStatus, value);
-          1, 2: apb.get(RegIrqStatus, value);
-          3: apb.set(RegIrqStatus, $urandom_range('hFFF));
-          4: apb.get(counter_addr("STEPS"), value);
-          default: apb.get(RegCounters + 16'(4 * $urandom_range(NumCounters - 1)), value);
-        endcase
-        random_reads++;
+        repeat (count) config_host_access();
+        random_reads += count;
       end
     endtask
 
