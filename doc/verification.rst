@@ -1198,8 +1198,9 @@ which can be repeated, each selected test runs once per given seed instead of it
      - showers with noise, malformed hits, port and AXI backpressure, refused starts and a reset
        in mid-traffic, drawn from the seed (see below)
    * - random_config
-     - a parameter set drawn per window, with COMMIT refusals and the traffic to match, drawn
-       from the seed (see Random configuration). Full and small size
+     - a parameter set drawn per window, with COMMIT refusals and the traffic to match, host
+       reads and writes under traffic, refused starts, the ``irq`` pin and table rounds while
+       paused, drawn from the seed (see Random configuration). Full and small size
    * - eos_meets_backlog
      - an ``eos`` that acts while released steps wait. Window A has four steps at ``P = 100``
        and RELEASE_DELAY 2000, and window B follows it back to back at the RELEASE_DELAY
@@ -1730,7 +1731,10 @@ Random configuration
 and checks that COMMIT refuses the sets it must. It is compared with the model through the same
 two passes as the other random tests. After init it loads the channel table and the weights,
 writes every neuron row with a random threshold and decay, and commits a first set, which must
-be accepted. It then runs 24 to 32 windows at full size and 32 to 40 at small size:
+be accepted. It then runs 24 to 32 windows at full size and 32 to 40 at small size. The first
+two form a dense part at ``RELEASE_DELAY = 22 * P`` with TREADY held high, where a pool or the
+descriptor queue may fill and the model checks in part, and the test then waits for a STEPS read
+that shows the engine drained. The windows draw:
 
 - Sets: LENGTH 1 to 48 or 256, STEP_PERIOD 72 to 1023 (mostly up to 110), HIT_LATENCY 0 to 1023,
   layer configurations and thresholds with their end values, readout rule and mode, CLASS_THR,
@@ -1755,16 +1759,47 @@ be accepted. It then runs 24 to 32 windows at full size and 32 to 40 at small si
   arrival pattern per window (within the step, over the allowance, a burst at the step start or
   late before the timer seal). About one window in five has a straggler after the seal of step
   0, and an ``eos`` between windows must be ignored.
-- Background: TREADY duty and short holds change every 100 to 400 cycles, and every 100 to 500
-  cycles the test reads STATUS, IRQ_STATUS, STEPS or another counter, or clears IRQ_STATUS bits.
+- Starts: about one window in six gets a start inside the open window, and about one in four
+  with a gap and a HIT_LATENCY above 0 gets a start in the gap that carries the tag of the window
+  just closed, which is still live. Both must be refused.
+- Background: TREADY duty and short holds change every 100 to 400 cycles. Every 100 to 500
+  cycles, and now and then in a run of two to six back-to-back accesses, the test reads STATUS,
+  IRQ_STATUS, STEPS, another counter, a MASK_STATUS or a STUCK_STATUS word (mostly that of a hot
+  or stuck channel), clears IRQ_STATUS or STUCK_STATUS bits, rewrites MASK_CFG, RELEASE_STEPS or
+  STEP_BUDGET, or sets or clears SCRUB_EN. Each rise of ``irq`` is followed by an IRQ_STATUS
+  read and half of the time by a W1C of the bits read. Every IRQ_STATUS read must agree with
+  ``irq`` in its first access cycle, ``irq`` may fall only after a W1C or an IRQ_ENABLE write, and
+  a rise must show an enabled bit at the next read.
+- Table rounds: after the dense part, before about one window in eight, the test sets PAUSE
+  (keeping SCRUB_EN), polls STATUS until PAUSED, and writes one to six rows while the reads and
+  writes above go on. Channel rows get a new pedestal, threshold, mapped and enable bit and may
+  move to another input of their own port. Neuron rows get a new threshold and decay, and weight
+  rows new weights of -64 to 64. About one write in ten has an index out of range and must end
+  in PSLVERR. Half of the accepted rows are read back and must return the written fields with
+  the other bits 0. In about one round in four the channels of one port are mapped onto one
+  input until the fan-in check must refuse the fifth, and in about half of the rounds a start
+  with a free tag is sent, which PAUSE must refuse. Clearing PAUSE ends the round.
 
 The model does not predict a full pool or descriptor queue, so the stimulus keeps both below
 their depths. A window starts only when no more than 14 steps (heavy traffic at full size) or 22
 steps are past ``T_end`` and before their nominal release, and the distinct channels of each lane
-over 38 steps are held to 960 events by dropping the excess hits of a step. The record FIFO is not
-meant to fill. The test has no reset, no table access after bring-up and no flipped bits, and
-it never runs below the RELEASE_DELAY minimum, so the model checks every window in full. Each
-pass prints the counts of its draws on ``CONFIG`` lines. The watchdog is 1,000,000 cycles.
+over 38 steps are held to 960 events by dropping the excess hits of a step. A channel never leaves
+the inputs of its own port, so the lane budget holds after table rounds. The record FIFO is not
+meant to fill.
+
+The model cannot check a run in which a port can have more hits of a step waiting in its ingest
+FIFO at ``Tseal(g)`` than the 10 of the RELEASE_DELAY minimum and the margin above it cover. The
+testbench therefore plans every hit against the same bound. It follows each port's conditioner at its slowest (a take three cycles
+after acceptance, three cycles per seal, and each seal after the flush of the step before it) and
+drops a hit that would be accepted less than 12 cycles before the window's own timer seal, or that
+would make more than four hits of its step wait at the chained ``Tseal(g)``. A dense step that
+the first hits of a new window seal behind a window with a longer HIT_LATENCY can otherwise
+leave 14 hits of the next step waiting. The straggler after step 0 is sent from ``Tseal`` of
+that step, and the port's later hits are planned behind it.
+
+The test has no reset and no flipped bits, and it never runs below the RELEASE_DELAY minimum, so
+the model checks every window after the dense part in full. Each pass prints the counts of its
+draws on ``CONFIG`` lines. The watchdog is 1,000,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1776,6 +1811,11 @@ pass prints the counts of its draws on ``CONFIG`` lines. The watchdog is 1,000,0
    * - random_config
      - 401, 402, 403, 510, 517
      - full and small
+
+Seeds 601 to 660 were also run at both sizes and all passed, with 456 table rounds, 115 channel
+writes refused by the fan-in check and 233 starts refused while paused among them. With the
+conditioner bound switched off, seed 628 at full size left 10 hits beyond the margin at one seal,
+which is the most the model still checks, so the bound is kept.
 
 Cover points
 ------------

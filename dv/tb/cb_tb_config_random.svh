@@ -31,7 +31,7 @@
     localparam int ConfigPoolBudget = 960;
     localparam int ConfigWindowCycles = 15000;  // longer windows are closed by eos
     localparam int ConfigSealRoom = 12;  // last planned hit of a port ahead of the timer seal
-    localparam int ConfigBatchSteps = 16;  // steps that one hit seals at most, for the room
+    localparam int ConfigSealWaiting = 4;  // hits of a step that may still wait at its seal
     localparam int ConfigEntries = 4;
 
     // The run opens with windows at RELEASE_DELAY = 22 * P under dense steps, where the pools and
@@ -42,6 +42,18 @@
     localparam int ConfigDenseLag = 22;
     localparam int ConfigDensePeriodMax = 4095 / ConfigDenseLag;
 
+    // Slowest conditioner that the intake allows, as the model bounds the hits that wait at a
+    // seal: one hit per cycle from three cycles after acceptance, three cycles per seal, and a
+    // seal no earlier than the flush of the step before it has handed over its seal token
+    typedef struct {
+      int open;  // open step of the port
+      int samples;  // channels with planned hits in the open step
+      bit seen[ChPerPortFull];
+      int free;  // next take of a hit
+      int last_take;
+      int stream_free;  // flush of the last sealed step done
+    } config_conditioner_t;
+
     config_set_t config_sets[$];  // parameter entries in allocation order
     int config_set_last[$];  // last window on each entry
     config_set_t config_now;
@@ -50,12 +62,12 @@
     int config_win_latency[$];
     int config_win_gsn[$];  // first GSN of each window
     int config_step_end[$];  // T_end by GSN
+    int config_step_seal[$];  // Tseal by GSN
     int config_step_release[$];  // nominal release by GSN
     int config_lane_events[NumPortsFull][$];  // distinct channels hit, by GSN
     int config_skew[NumPortsFull];  // arrival pattern of each port in the current window
     int config_port_free[NumPortsFull];  // first cycle after the planned hits of each port
-    int config_port_gsn[NumPortsFull];  // last GSN with a planned hit on each port
-    int config_port_words[NumPortsFull];  // planned hits of that GSN
+    config_conditioner_t config_cond[NumPortsFull];
     int config_heavy_until;  // backlog of the last heavy window drained
     int config_delay_max;
     int config_records_parsed;
@@ -64,6 +76,10 @@
     bit config_dense;  // windows of the dense part, outside the queue and pool limits
     bit config_steady;  // TREADY held high
     int config_held_until[2][$];  // settings changes and stuck clears a port may still hold
+    bit config_loading;  // PAUSE set for a table round
+    bit config_ctrl_busy;  // a reader's CTRL write in flight
+    bit config_scrub;  // SCRUB_EN as last written
+    bit config_mapped[256];  // mapped bits of the channel table
     int config_irq_cycle[$];  // cycles in which irq changed
     bit config_irq_level[$];
 
@@ -522,7 +538,7 @@
         int arrival[$];
         int mode = config_skew[p];
         int gsn = config_step_end.size();
-        int debt = 0;
+        int waiting = 0;
         if (dense && $urandom_range(1)) mode = 2;
         foreach (hits[i]) begin
           if (hits[i].port == p) begin
@@ -543,22 +559,18 @@
         end
         arrival.sort();
 
-        // The hits of a step are planned to be taken well ahead of its timer seal, also behind
-        // the late hits of earlier steps, so the ingest FIFO never holds more at the seal than
-        // the RELEASE_DELAY minimum covers. Late arrivals move forward, and hits that still find
-        // the port busy are dropped. The first hit of a step can seal several earlier steps of
-        // the port at once. Each of those seals waits for the flush of the one before, so the
-        // conditioner then trails the intake by five cycles per step and the samples of the
-        // last step with hits, and the room shrinks by that much.
-        if (words.size() > 0 && gsn - config_port_gsn[p] >= 2) begin
-          debt = 5 * (gsn - config_port_gsn[p] < ConfigBatchSteps ?
-                      gsn - config_port_gsn[p] : ConfigBatchSteps);
-          debt += config_port_words[p] < ch_per_port ? config_port_words[p] : ch_per_port;
-        end
+        // The hits of a step are planned to be accepted ahead of its timer seal, also behind the
+        // late hits of earlier steps. Late arrivals move forward, and hits that still find the
+        // port busy are dropped. A hit is dropped as well when the conditioner could still leave
+        // more than a few hits of its step waiting at the timer seal, which the RELEASE_DELAY
+        // minimum would not cover. That happens when the first hits of a step seal earlier steps
+        // with many samples, since each seal waits for the flush of the one before.
         foreach (words[i]) begin
-          int room = start + period + hit_latency - ConfigSealRoom - debt;
+          int room = start + period + hit_latency - ConfigSealRoom;
           int planned = arrival[i];
           int taken;
+          int take;
+          config_conditioner_t trial = config_cond[p];
           if (planned > room - (words.size() - 1 - i)) planned = room - (words.size() - 1 - i);
           if (planned < start) planned = start;
           taken = planned < config_port_free[p] ? config_port_free[p] : planned;
@@ -566,13 +578,53 @@
             config_count("hits dropped ahead of a timer seal");
             continue;
           end
+          take = config_take(trial, taken, gsn, int'(words[i][25:18]) % ch_per_port);
+          if (take >= config_seal_of(gsn, start) && waiting >= ConfigSealWaiting) begin
+            config_count("hits dropped behind the conditioner");
+            continue;
+          end
+          if (take >= config_seal_of(gsn, start)) waiting++;
           dig[p].push(planned, words[i]);
           config_port_free[p] = taken + 1;
-          if (config_port_gsn[p] != gsn) config_port_words[p] = 0;
-          config_port_gsn[p] = gsn;
-          config_port_words[p]++;
+          config_cond[p] = trial;
         end
       end
+    endfunction
+
+    // Tseal of a step that is planned now, before its T_end is recorded
+    function int config_seal_of(int gsn, int start);
+      int seal = start + period + hit_latency;
+      if (gsn > 0 && config_step_seal[gsn-1] > seal) seal = config_step_seal[gsn-1];
+      return seal;
+    endfunction
+
+    function void config_seal(ref config_conditioner_t cond, input int cycle);
+      int seal_start = (cond.last_take > cycle ? cond.last_take : cycle) + 3;
+      if (cond.stream_free > seal_start) seal_start = cond.stream_free;
+      cond.stream_free = seal_start + 3 + cond.samples;
+      if (seal_start + 3 > cond.free) cond.free = seal_start + 3;
+      cond.open++;
+      cond.samples = 0;
+      foreach (cond.seen[ch]) cond.seen[ch] = 0;
+    endfunction
+
+    // Takes a hit of step gsn accepted in cycle accept, after the timer seals up to that cycle and
+    // the seals that the hit makes, and returns its take
+    function int config_take(ref config_conditioner_t cond, input int accept, int gsn,
+                             int channel);
+      int take;
+      while (cond.open < config_step_seal.size() && cond.open < gsn &&
+             config_step_seal[cond.open] <= accept)
+        config_seal(cond, config_step_seal[cond.open]);
+      while (cond.open < gsn) config_seal(cond, accept);
+      take = accept + 3 > cond.free ? accept + 3 : cond.free;
+      cond.last_take = take;
+      cond.free = take + 1;
+      if (!cond.seen[channel]) begin
+        cond.seen[channel] = 1;
+        cond.samples++;
+      end
+      return take;
     endfunction
 
     function void config_refused_start(int start_cycle, int tag);
@@ -683,6 +735,7 @@
         end
         config_pool_limit(hits);
         config_queue(hits, tag, s, t0 + s * period, dense);
+        config_step_seal.push_back(config_seal_of(config_step_end.size(), t0 + s * period));
         config_step_end.push_back(t_end);
         config_step_release.push_back(step_release);
       end
@@ -691,12 +744,14 @@
         if (drained > config_heavy_until) config_heavy_until = drained;
       end
 
-      // A straggler after the seal of step 0
+      // A straggler after the seal of step 0. The port sends it in order, so the hits planned
+      // after it wait for it.
       if ($urandom_range(4) == 0) begin
-        hit_t hits[$];
         int port = int'($urandom_range(num_ports - 1));
-        cb_shower_gen::add_hit(hits, 0, port * ch_per_port + 1, 90);
-        queue_hits(hits, tag, t0 + period + hit_latency + config_pick(0, period));
+        int late = config_step_seal[first_gsn] + config_pick(0, period);
+        if (late < config_port_free[port]) late = config_port_free[port];
+        dig[port].push(late, hit_word(tag, port * ch_per_port + 1, 0, 90));
+        config_port_free[port] = late + 1;
         config_count("stragglers");
       end
 
@@ -774,6 +829,7 @@
       int pick = int'($urandom_range(config_dense ? 7 : 12));
       if (pick == 8 && config_held(ConfigHeldClears) >= 2) pick = 6;
       if ((pick == 9 || pick == 10) && config_held(ConfigHeldSettings) >= 2) pick = 5;
+      if (pick == 12 && config_loading) pick = 0;
       case (pick)
         0: apb.get(RegStatus, value);
         1, 2: apb.get(RegIrqStatus, value);
@@ -796,7 +852,13 @@
           config_hold(ConfigHeldSettings);
         end
         11: apb.set(RegStepBudget, $urandom_range(9) == 0 ? 'hFFFF : config_pick(40, 500));
-        12: apb.set(RegCtrl, $urandom_range(1) << CtrlScrubEn);
+        12: begin
+          bit scrub = $urandom_range(1);
+          config_ctrl_busy = 1;
+          apb.set(RegCtrl, 32'(scrub) << CtrlScrubEn);
+          config_scrub = scrub;
+          config_ctrl_busy = 0;
+        end
         default: apb.get(RegCounters + 16'(4 * $urandom_range(NumCounters - 1)), value);
       endcase
       if (pick >= 8) config_count("host writes under traffic");
@@ -811,6 +873,170 @@
         repeat (count) config_host_access();
         random_reads += count;
       end
+    endtask
+
+    // ========================================================================
+    // TABLE ROUNDS
+    // ========================================================================
+    // Between windows the host pauses the engine, rewrites a few rows and reads some of them
+    // back. A channel moves only to an input of its own port, so the lane budget of the pool
+    // still holds, and a fifth mapped channel on one input must be refused. Weights stay within
+    // the magnitude of the loaded ones.
+    function bit config_fan_in_full(int channel, int target);
+      int others = 0;
+      for (int other = 0; other < num_channels(); other++) begin
+        if (other != channel && config_mapped[other] && chan_input[other] == target) others++;
+      end
+      return others >= 4;
+    endfunction
+
+    // Maps the channels of one port onto the input of one of them until the fan-in check
+    // refuses, which it must do at the fifth
+    task config_crowd_input();
+      bit [31:0] words[4] = '{0, 0, 0, 0};
+      int first = int'($urandom_range(num_ports - 1)) * ch_per_port;
+      int target = chan_input[first + int'($urandom_range(ch_per_port - 1))];
+      int order[$];
+      bit err;
+      for (int ch = first; ch < first + ch_per_port; ch++) begin
+        if (!(config_mapped[ch] && chan_input[ch] == target)) order.push_back(ch);
+      end
+      order.shuffle();
+      foreach (order[i]) begin
+        bit refuse = config_fan_in_full(order[i], target);
+        words[0] = channel_word(8, 6, target, 1, chan_enable[order[i]]);
+        apb.table_write(TblChannel, order[i], words, 1, err);
+        check(err == refuse, $sformatf("channel %0d mapped to input %0d: PSLVERR %0d", order[i],
+                                       target, err));
+        if (err) begin
+          config_count("channel writes refused by the fan-in check");
+          break;
+        end
+        chan_input[order[i]] = target;
+        config_mapped[order[i]] = 1;
+      end
+      config_count("inputs crowded");
+    endtask
+
+    task config_table_round();
+      bit [31:0] status;
+      bit [31:0] words[4];
+      bit [31:0] readback[4];
+      bit [31:0] fields[4];
+      int sizes[3] = '{num_cores * core_lanes, num_cores * core_lanes / 2, core_lanes};
+      int refused_start = -1;
+      int polls = 0;
+      bit err;
+
+      // Pause, keeping SCRUB_EN, once no reader write of CTRL can still clear PAUSE
+      config_loading = 1;
+      while (config_ctrl_busy) @(negedge vif.clk);
+      apb.set(RegCtrl, 1 << CtrlPause | 32'(config_scrub) << CtrlScrubEn);
+      do begin
+        wait_cycles(64);
+        apb.get(RegStatus, status);
+        polls++;
+      end while (!status[StatPaused] && polls < 1000 && !apb.aborted);
+      check(status[StatPaused], "engine not paused for a table round");
+
+      // A start with a free tag, refused only by PAUSE
+      if (timing.ws_cycle.size() == 0 && $urandom_range(1)) begin
+        refused_start = vif.next_cycle + config_pick(4, 40);
+        config_refused_start(refused_start, timing.tag);
+        config_count("starts refused while paused");
+      end
+
+      if ($urandom_range(3) == 0) config_crowd_input();
+      repeat (config_pick(1, 6)) begin
+        int table_sel;
+        int index;
+        int count = 1;
+        bit refuse = 0;
+        words = '{0, 0, 0, 0};
+        fields = '{0, 0, 0, 0};
+        case ($urandom_range(9))
+          0, 1, 2: begin
+            int channel = int'($urandom_range(num_channels() - 1));
+            int first = channel / ch_per_port * ch_per_port;
+            int target = chan_input[channel];
+            bit mapped = $urandom_range(3) != 0;
+            bit enable = $urandom_range(5) != 0;
+            case ($urandom_range(3))
+              0: target = first + int'($urandom_range(ch_per_port - 1));
+              1: target = chan_input[first + int'($urandom_range(ch_per_port - 1))];
+              default: ;
+            endcase
+            table_sel = TblChannel;
+            index = channel;
+            refuse = mapped && config_fan_in_full(channel, target);
+            words[0] = channel_word(config_pick(0, 40), config_pick(0, 60), target, mapped,
+                                    enable);
+            fields[0] = 32'h03FF_FFFF;
+            if (refuse) config_count("channel writes refused by the fan-in check");
+          end
+          3, 4, 5: begin
+            int layer = int'($urandom_range(2));
+            table_sel = TblNeuron;
+            index = layer * 256 + int'($urandom_range(sizes[layer] - 1));
+            words[0] = 32'(config_threshold()) | 32'(config_decay()) << 16;
+            fields[0] = 32'h00FF_7FFF;
+          end
+          6, 7, 8: begin
+            int core = int'($urandom_range(num_cores - 1));
+            table_sel = TblWeight;
+            index = core * 512 + int'($urandom_range(syn_rows(core) - 1));
+            count = 4;
+            for (int w = 0; w < 4; w++) begin
+              for (int b = 0; b < 4; b++) words[w][8*b+:8] = 8'(config_pick(0, 128) - 64);
+            end
+            fields = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+          end
+          default: begin
+            int core = int'($urandom_range(num_cores - 1));
+            int layer = int'($urandom_range(3));
+            refuse = 1;
+            case ($urandom_range(2))
+              0: begin
+                table_sel = TblChannel;
+                index = num_channels() + int'($urandom_range(3));
+              end
+              1: begin
+                table_sel = TblNeuron;
+                index = layer * 256 + (layer < 3 ? sizes[layer] : 0);
+              end
+              default: begin
+                table_sel = TblWeight;
+                index = core * 512 + syn_rows(core);
+              end
+            endcase
+            config_count("table writes refused by their index");
+          end
+        endcase
+        apb.table_write(table_sel, index, words, count, err);
+        check(err == refuse, $sformatf("write of table %0d row %0d while paused: PSLVERR %0d",
+                                       table_sel, index, err));
+        if (!err && table_sel == TblChannel) begin
+          chan_input[index] = int'(words[0][23:16]);
+          config_mapped[index] = words[0][24];
+          chan_enable[index] = words[0][25];
+        end
+        if (refuse || $urandom_range(1)) continue;
+
+        // Read back, with the bits outside the row's fields at 0
+        apb.table_read(table_sel, index, readback, err);
+        check(!err, $sformatf("read of table %0d row %0d refused while paused", table_sel, index));
+        for (int w = 0; w < 4; w++) begin
+          check(readback[w] == (words[w] & fields[w]), $sformatf(
+                "table %0d row %0d word %0d read back 0x%08h, written 0x%08h", table_sel, index, w,
+                readback[w], words[w]));
+        end
+        config_count("table rows read back");
+      end
+
+      if (refused_start >= 0) wait_until(refused_start + 2);
+      apb.set(RegCtrl, 32'(config_scrub) << CtrlScrubEn);
+      config_loading = 0;
+      config_count("table rounds while paused");
     endtask
 
     // ========================================================================
@@ -993,6 +1219,7 @@
           check(!err, $sformatf("neuron %0d of layer %0d refused", n, layer));
         end
       end
+      foreach (config_mapped[ch]) config_mapped[ch] = chan_enable[ch];
       random_noise();
       config_globals();
 
@@ -1028,6 +1255,7 @@
           wait_window_started();
           if ($urandom_range(5) == 0) config_globals();
           if ($urandom_range(4) != 0) config_new_set(0);
+          if (w > ConfigDenseWindows + 1 && $urandom_range(7) == 0) config_table_round();
         end
         config_window(w);
       end
