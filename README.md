@@ -288,6 +288,14 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   value the model skips.
 - `random_config` starts every seed at `RELEASE_DELAY = 22 * P` with dense traffic, where the
   model checks in part, and compares the `irq` pin only at IRQ_STATUS reads and on its falls.
+  Its table rounds issue table commands only while paused, it has no reset and no flipped bits,
+  and its plan of hits against the conditioner's seal bound assumes that `hit_ready` stays high.
+- At full size the minimum RELEASE_DELAY of 288 allows at most 10 pending triggers, so
+  `trigger_queue_depth` fills the 14-entry trigger queue only at the small size.
+- Several cover points rest on models in the cover module that are derived from the pins. The
+  stuck clear is taken to apply at the port's first seal update in a later cycle, which holds
+  while the conditioner trails its seals by fewer than four updates, and a full record FIFO is
+  covered only through its drops, because its fill level is not on the pins.
 - Three details of the specification were amended to the design. The window start, record,
   trigger and step budget counters show an event from `t + 2`, not `t + 3`, because they share
   the port register of their status bits. A numeric shadow write is range-checked on the whole word. A neuron
