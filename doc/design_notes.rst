@@ -1115,8 +1115,7 @@ Timing history
 The runs below were made on revisions before 18ece7a and no longer stand for the design. Every
 partition is laid out again on one revision for the release.
 
-The last ``make synth`` ran on RTL older than the pooling lane's registered flush event. An
-earlier synthesis missed setup by 2.51 ns in the neuron cores, from the compare-layer register
+The figures of the current ``make synth`` are in the README. An earlier synthesis missed setup by 2.51 ns in the neuron cores, from the compare-layer register
 through the parameter store read and the reset subtraction into the decay unit, which led to the
 per-lane threshold and decay registers described under Timing. Between syntheses without a change
 to their RTL, the worst setup slack of the core slices moved between +1.38 ns and above +2.17 ns,
