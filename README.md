@@ -93,10 +93,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` passed in 48 minutes on a clean clone of dc80e37, with an empty HOME and `JOBS=4` on
-an 8-core machine beside two layouts. It ran 202 model tests, 161 full-size and 95 small-size
-top-level tests, 15,348 unit checks, 7 proofs and two cover runs, and 61 planted faults. The
-commits after dc80e37 change documents and add the conditioner's antenna repair script, which CI does not run.
+`.ci/run` passed in 41 minutes on a clean clone of 99e8bdf, with an empty HOME and `JOBS=4` on
+an 8-core machine beside two layouts. It ran 202 model tests, 181 full-size and 114 small-size
+top-level tests, 19,594 unit checks, 7 proofs and two cover runs, and 69 planted faults. The
+commits after 99e8bdf change documents only.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -108,9 +108,9 @@ Release 1.0 is not declared. It needs every partition of `syn/units.txt` laid ou
 revision, every connection between partitions timed with `make crossing` and met, and
 `make synth`, `make sta` and `make gls` run on the RTL of that revision.
 
-The layouts below are of 7742fd9 and f9c3583. f9c3583 changed only the synapse memory's write
-encoders, after core slice 0's layout of 7742fd9 missed setup, and the RTL has not changed since.
-The test figures are from the `.ci/run` above.
+The synthesis, netlist and layout figures below are of 1ab3b4e. The RTL, the layout wrappers,
+the flow configurations and the constraints have not changed since 8012567, so they hold for
+the current revision. The test figures are from the `.ci/run` above.
 
 | Target | Required | Measured | Run |
 |---|---|---|---|
@@ -120,14 +120,14 @@ The test figures are from the `.ci/run` above.
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line and branch coverage | 90% each | line 100.0% (1022 of 1022), branch 99.7% (920 of 923) | `make test`, `make coverage` |
-| Test-plan cover points | all | 80 of 80 | `make test`, `make coverage` |
-| Planted faults | 30 rows, at most 2 waived | 60 killed, 1 proved equivalent, 0 waived (61 rows) | `make mutants` |
+| RTL line and branch coverage | 90% each | line 100.0% (1022 of 1022), branch 99.8% (921 of 923) | `make test`, `make coverage` |
+| Test-plan cover points | all | 87 of 87 | `make test`, `make coverage` |
+| Planted faults | 30 rows, at most 2 waived | 68 killed, 1 proved equivalent, 0 waived (69 rows) | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at small size on 1ab3b4e (`reset_mid_traffic` and `random_traffic_reset`, no mismatch). At full size `reset_mid_traffic` passed on an earlier RTL and was not run on 1ab3b4e, because it cannot share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
 | Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | not met. Setup +1.78 ns at the slow corner with TNS 0 and every flip-flop input meets hold, but hold misses by up to 0.08 ns at 36 flop-driven outputs and by 0.35 ns at SRAM inputs, both left to layout (see Synthesis), on 1ab3b4e | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. The sequencer met on 7742fd9, and noise conditioner 0 after an antenna ECO on one net. The registers missed hold at the fast corner by 0.025 ns after their second attempt. Core slice 0 missed setup by 0.027 ns on 7742fd9, which f9c3583 shortens in the RTL. Five partitions have no layout of this RTL (see Layout) | `make pnr`, `make pnr-report` |
-| Boundary timing between partitions | every connection meets setup and hold | not met. 23 of 157 connections timed and met (worst setup +2.21 ns, worst hold +0.58 ns), two with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met for want of layouts. Hit ingest 0, the sequencer, the readout core, core slice 0 and the registers met on 1ab3b4e with 0 DRC violations and 0 antenna nets (worst setup +0.02 ns in the sequencer, worst hold +0.01 ns in hit ingest 0 and the registers). The binner front end stopped in global routing with a router error, and noise conditioner 0, pooling lane 0 and readout and output have no finished layout of this revision (see Layout) | `make pnr`, `make pnr-report` |
+| Boundary timing between partitions | every connection meets setup and hold | not met for want of layouts. 61 of 157 connections timed and met (worst setup +1.65 ns, worst hold +0.95 ns), five with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
 
 Per-unit coverage and the formal table are in `doc/verification.rst`, the fault table in
 `dv/mutants/README.rst`, and the memory choices, timing rework and earlier layout runs in
@@ -173,33 +173,31 @@ crossing time. `make crossing` fails on a connection whose two ends differ in th
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| hit ingest 0 | - | - | - | - | - | - | - | `make pnr-ingest`, not yet run on this RTL |
-| noise conditioner 0 | 86,131 | 2.42 mm² | 56.2% | +0.54 / +1.44 ns | +0.22 / +0.09 ns | 0 | 0 | `make pnr-cond` on 7742fd9, finished with one antenna net, met after `syn/eco_cond_antenna.tcl` |
-| binner front end | - | - | - | - | - | - | - | `make pnr-binner`, not yet run on this RTL |
-| pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not yet run on this RTL |
-| sequencer | 10,808 | 0.25 mm² | 60.6% | +0.24 / +1.25 ns | +0.56 / +0.03 ns | 0 | 0 | `make pnr-seq` on 7742fd9, finished, met |
-| readout core slice (core 4) | - | - | - | - | - | - | - | `make pnr-rocore`, not yet run |
-| core slice 0 | 68,975 | 2.46 mm² | 51.3% | -0.03 / +3.05 ns | +0.58 / +0.10 ns | 0 | 0 | `make pnr-core` on 7742fd9, finished, not met. A layout of f9c3583 has not finished yet |
-| readout and output | - | - | - | - | - | - | - | `make pnr-out`, not yet run on this RTL |
-| registers | 53,865 | 1.85 mm² | 47.5% | +0.58 / +1.36 ns | +0.70 / -0.03 ns | 0 | 0 | `make pnr-regs` on 7742fd9, finished, not met (hold at `ws_pq_full`) |
+| hit ingest 0 | 12,004 | 0.39 mm² | 61.1% | +0.60 / +1.92 ns | +0.47 / +0.01 ns | 0 | 0 | `make pnr-ingest` on 1ab3b4e, met |
+| noise conditioner 0 | - | - | - | - | - | - | - | `make pnr-cond`, not run on this revision |
+| binner front end | - | - | - | - | - | - | - | `make pnr-binner` on 1ab3b4e, stopped in global routing (see below) |
+| pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not run on this revision |
+| sequencer | 11,146 | 0.25 mm² | 62.5% | +0.02 / +1.11 ns | +0.55 / +0.02 ns | 0 | 0 | `make pnr-seq` on 1ab3b4e, met |
+| readout core slice (core 4) | 61,994 | 2.46 mm² | 48.0% | +0.22 / +3.04 ns | +0.65 / +0.02 ns | 0 | 0 | `make pnr-rocore` on 1ab3b4e, met |
+| core slice 0 | 69,332 | 2.46 mm² | 51.7% | +0.09 / +2.93 ns | +0.52 / +0.03 ns | 0 | 0 | `make pnr-core` on 1ab3b4e, met |
+| readout and output | - | - | - | - | - | - | - | `make pnr-out` on 1ab3b4e, started last and not finished when this revision's runs were closed |
+| registers | 54,702 | 1.85 mm² | 48.1% | +0.09 / +0.08 ns | +0.62 / +0.01 ns | 0 | 0 | `make pnr-regs` on 1ab3b4e, met |
 
-The misses:
+Slack is after extraction, DRC and antenna nets are those left after detailed routing
+(`make pnr-report`). The partitions were laid out two at a time on copies of 1ab3b4e. Noise
+conditioner 0 and pooling lane 0 were not started, because they could not finish beside the
+others in the time this revision's runs had.
 
-- Core slice 0 missed setup at the slow corner by 0.027 ns from `tbl_index` through the table
-  request decode and the write select into the SECDED encoder and the check bit macro. The RTL of
-  f9c3583 encodes the table and scrubber data ahead of the select.
-- The registers missed hold at the fast corner by 0.025 ns at the output `ws_pq_full`, a flop
-  and an output buffer with no delay cell, although `syn/repair_outputs.tcl` repairs outputs with
-  0.5 ns more margin. This was their second attempt at output hold. The cause was not analysed.
-- Noise conditioner 0 kept one antenna net after the flow, `net26067`, which drives the select pins of several
-  multiplexers (Metal2 cumulative ratio 228.76 against 200). The flow inserted one diode in each
-  of its five repair passes and the violation stayed, with and without the 30% ratio margin of
-  `syn/antenna_margin.tcl`. Both attempts gave the same figures, so the margin had no effect.
-  `syn/eco_cond_antenna.tcl`, run on the routed database of that layout of 7742fd9, places one
-  diode under the net's Metal2 trunk and routes the net again. It left 0 antenna nets and 0 DRC
-  violations, with setup +0.54 / +1.44 ns and hold +0.22 / +0.09 ns (`make pnr-report` on the
-  repaired layout). The script is not part of `make pnr`, and its net name and diode site hold
-  for that layout only.
+- The binner front end stopped at the repair after global routing with
+  `[ERROR GRT-0183] heap underflow during 3D maze routing` on one net, an error of the installed
+  OpenROAD global router during incremental routing, which later OpenROAD releases recover from
+  instead of stopping. It reached no timing figure. This was its first attempt on this revision,
+  and it was not run again with changed settings.
+- The earlier layout of noise conditioner 0 (7742fd9) kept one antenna net, `net26067`, which
+  drives the select pins of several multiplexers. `syn/eco_cond_antenna.tcl` repairs it on the
+  routed database of that layout of 7742fd9 only: it places one diode under the net's Metal2
+  trunk and routes the net again. The script is not part of `make pnr` or CI, and its net name
+  and diode site hold for that layout only.
 
 ### Boundary timing
 
@@ -210,18 +208,27 @@ and earliest arrival that the receiver's input allows. The check fails while a p
 such a connection has no finished layout, so it cannot pass before every partition is laid
 out.
 
-On the finished layouts of 7742fd9 (`make crossing` with noise conditioner 0 before its ECO, the
-sequencer and the registers) 23 connections fit, none fails, two have no timing path in the sequencer's layout
-(`cfg_glob` and `cfg_init_busy` from the registers) and 132 are not timed for want of a layout.
-Core slice 0's layout of 7742fd9 was left out, because its RTL has changed since. The worst slack
-of each partition pair at either corner:
+On the finished layouts of 1ab3b4e (`make crossing` with hit ingest 0, the sequencer, the
+readout core, core slice 0 and the registers) 61 connections fit, none fails, 5 have no timing
+path and 91 are not timed for want of a layout. The five without a path are `cfg_glob` and
+`cfg_init_busy` from the registers into the sequencer's layout, `fire_phase` into both core
+layouts, which do not read it, and `ev_carry` into the readout core's layout, whose path was not
+analysed. The worst slack of each partition pair at either corner:
 
 | Driver to receiver | Connections timed | Worst setup | Worst hold |
 |---|---|---|---|
-| noise conditioner 0 to registers | 7 of 7 | +3.70 ns (`tbl_ack`) | +0.58 ns (`tbl_rdata`) |
-| registers to noise conditioner 0 | 8 of 8 | +2.21 ns (`tbl_index`) | +0.84 ns (`tbl_wdata`) |
-| registers to sequencer | 2 of 4 | +2.49 ns (`cfg_pq`) | +1.11 ns (`cfg_pq`) |
-| sequencer to registers | 7 of 7 | +4.71 ns (`seq_busy`) | +0.61 ns (`shed_step`) |
+| core slice 0 to registers | 7 of 7 | +1.98 ns (`tbl_ack`) | +0.95 ns (`tbl_rdata`) |
+| core slice 0 to sequencer | 1 of 1 | +1.82 ns (`spk_bits`) | +1.06 ns (`spk_bits`) |
+| hit ingest 0 to registers | 5 of 5 | +6.59 ns (`rej_duplicate`) | +1.12 ns (`rej_range`) |
+| registers to core slice 0 | 9 of 9 | +1.65 ns (`tbl_index`) | +1.00 ns (`tbl_wdata`) |
+| registers to hit ingest 0 | 1 of 1 | +6.65 ns (`cfg_init_busy`) | +1.25 ns (`cfg_init_busy`) |
+| registers to readout core | 9 of 9 | +1.72 ns (`tbl_index`) | +0.98 ns (`tbl_wdata`) |
+| registers to sequencer | 2 of 4 | +2.48 ns (`cfg_pq`) | +1.28 ns (`cfg_pq`) |
+| readout core to registers | 7 of 7 | +2.08 ns (`tbl_ack`) | +1.03 ns (`tbl_rdata`) |
+| readout core to sequencer | 1 of 1 | +1.77 ns (`spk_bits`) | +1.05 ns (`spk_bits`) |
+| sequencer to core slice 0 | 8 of 9 | +2.35 ns (`fire_pq`) | +1.05 ns (`ev_value`) |
+| sequencer to registers | 7 of 7 | +4.01 ns (`seq_busy`) | +1.03 ns (`spikes_dropped`) |
+| sequencer to readout core | 7 of 9 | +3.23 ns (`ev_phase`) | +0.96 ns (`fire_valid`) |
 
 ## Known issues
 
