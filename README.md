@@ -285,9 +285,8 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
 - `skew_latency_drop_below` reads the specification's `n + 3` pass lengths as exact when it
   requires 32 release misses at full size and 8 at small size. The model's RELEASE_MISS range
   there starts at 0.
-- One dense port can fill its lane's pool at `HL_eff` minimums of about 18 P, which the
-  specification's overload text does not anticipate. The review case at RELEASE_DELAY 1308 was
-  run with 48 dense channels and a silent layer 1 for that reason.
+- The review case at RELEASE_DELAY 1308 was run with 48 dense channels and a silent layer 1,
+  because a fully dense port fills its lane's pool there (`doc/interface.rst`, Overload, item 3).
 - The model does not predict a pool stall, a full descriptor queue, a release below the
   `HL_eff` minimum or the scrubber's events. Through the first three it checks only what they
   cannot change, and its COMMIT decisions there are not exact, so no test commits near an
