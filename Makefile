@@ -85,6 +85,7 @@ sta:
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 	python3 syn/flow_report.py layout $(addprefix $(BUILD)/pnr/,$(PNR_DESIGNS))
+	$(MAKE) crossing LAYOUTS="$(foreach d,$(PNR_DESIGNS),$(d)=$(CURDIR)/$(BUILD)/pnr/$(d))"
 
 pnr-%:
 	@mkdir -p $(BUILD)/pnr/$*
