@@ -1003,13 +1003,15 @@ The binner's 14 macros (four 1024x32 for the sample queues, eight 64x32 and two 
 descriptor queue) take 1.56 mm². ``syn/macros_binner.tcl`` places them in two equal columns at the
 left and right core edges. Each column holds, from the bottom, a sample queue at the core edge, a
 back-to-back pair of 64x32, a 64x22, a second pair and a sample queue at the top edge, with channels
-of about 113 um between them. The logic strip between the columns is 614 um wide. The first layout,
-with one column of sample queues and one of descriptor queue macros and a strip of about 230 um,
-failed global routing with 122 overflowing edges, so the die was widened to 2080 by 1640 um and the
-macros balanced. The 1,839 pins are placed on the top and bottom edges between x = 745 and 1335 um,
-at the ends of the strip, on Metal2 and Metal4, because they do not fit on Metal2 alone at two
-tracks apart. A run of the flow to global routing on this floorplan had no overflow at 70%
-utilization, with the earlier SDC and window timer. With the descriptor queue in flip-flops the
+of about 113 um between them. The macros block Metal2 to Metal4, so every vertical route runs in
+the logic strip between the columns, which is 914 um wide. The first layout, with one column of
+sample queues and one of descriptor queue macros and a strip of about 230 um, failed global routing
+with 122 overflowing edges, so the macros were balanced on a die of 2080 by 1640 um with a strip of
+614 um. At 74% utilization after the clock tree, the incremental global routing of the repair after
+global routing on that die found no free path for one net (GRT-0183), and the die is now 2380 by
+1640 um. The 1,839 pins are placed on the top and bottom edges between x = 745 and 1635 um, at the
+ends of the strip, on Metal2 and Metal4, because they do not fit on Metal2 alone at two tracks
+apart. With the descriptor queue in flip-flops the
 binner would have 123,159 cells after synthesis.
 
 Sizing:

@@ -7,10 +7,13 @@ export SYNTH_HIERARCHICAL = 0
 
 # The front end with its fourteen two-port macros (four 1024x32 sample queues, eight 64x32 and
 # two 64x22 for the descriptor queue), 1.56 mm2 in all, and 0.55 mm2 of standard cells. The
-# macros fill two columns 703 um wide, which leaves a strip of 614 um for the logic. The core is
-# 65 % used at floorplan and 70 % after the clock tree.
-export DIE_AREA = 0 0 2080 1640
-export CORE_AREA = 20 20 2060 1620
+# macros fill two columns 703 um wide and block Metal2 to Metal4, so every vertical route runs
+# in the strip between them. On a 2080 um die the strip was 614 um wide and 74 % used after the
+# clock tree, and the global router's incremental routing during the repair after global
+# routing found no free path for one net (GRT-0183, heap underflow during 3D maze routing). The
+# die is 300 um wider, which widens the strip to 914 um.
+export DIE_AREA = 0 0 2380 1640
+export CORE_AREA = 20 20 2360 1620
 export REMOVE_ABC_BUFFERS = 1
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_binner.tcl
 export MACRO_PLACE_HALO = 10 10
@@ -21,7 +24,7 @@ export PLACE_DENSITY = 0.55
 # tracks apart, so Metal4 takes pins as well.
 export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
-  -exclude bottom:1335-2080 -exclude top:0-745 -exclude top:1335-2080
+  -exclude bottom:1635-2380 -exclude top:0-745 -exclude top:1635-2380
 
 # The first finished run missed hold at the fast corner by 0.085 ns at macro data pins and by
 # 0.04 ns at outputs such as lane_data, after the routed tree and wires took about 0.28 ns from
@@ -30,12 +33,6 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 
 export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
-
-# The incremental global route after the repair that follows global routing stopped with an
-# internal error of the router (GRT-0183, heap underflow during 3D maze routing), as in the
-# lane, so the binner keeps the repair of placement and clock tree, whose 0.45 ns hold margin
-# covers what the routed tree and wires take.
-export SKIP_INCREMENTAL_REPAIR = 1
 
 # The second run met hold at both corners but missed setup at the slow corner by 0.22 ns, from
 # eos through four hold delay cells (2.9 ns) to the window timer's t_last_q. As in the lane, the
