@@ -207,6 +207,103 @@ def drc_count(path):
         return sum(1 for line in handle if line.strip().startswith("violation type"))
 
 
+def log_errors(path):
+    """The flow stops on an unrouted or open net with an error in the stage log."""
+    if not os.path.isfile(path):
+        raise ReportError(f"no {os.path.basename(path)}")
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    errors = [line for line in text.splitlines() if line.startswith(("[ERROR", "Error"))]
+    if errors:
+        raise ReportError(f"{os.path.basename(path)}: {errors[0].strip()}")
+    return text
+
+
+# PORT DELAYS
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(-?\d+):(-?\d+)\]\s*)?(\\?\S+?)\s*;$")
+COMMANDS = {"input": ("set_input_delay",), "output": ("set_output_delay",),
+            "inout": ("set_input_delay", "set_output_delay")}
+
+
+def netlist_ports(path, design):
+    """Port bits and their direction from the header of the top module."""
+    if not os.path.isfile(path):
+        raise ReportError(f"no {os.path.basename(path)}")
+    ports = {}
+    found = False
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not found:
+                found = re.match(rf"^module {re.escape(design)}\s*\(", line) is not None
+                continue
+            match = DECLARATION.match(line)
+            if match:
+                direction, left, right, name = match.groups()
+                name = name.lstrip("\\")
+                if left is None:
+                    ports[name] = direction
+                    continue
+                low, high = sorted((int(left), int(right)))
+                ports.update({f"{name}[{bit}]": direction for bit in range(low, high + 1)})
+            elif re.match(r"^\s*(input|output|inout)\b", line):
+                raise ReportError(f"{os.path.basename(path)}: cannot parse '{line.strip()}'")
+            elif ports or line.startswith("endmodule"):
+                break
+    if not ports:
+        raise ReportError(f"{os.path.basename(path)} declares no port of {design}")
+    return ports
+
+
+def port_delays(results, period):
+    """Every port but the clock needs its own -min and -max delay in the layout's SDC."""
+    path = os.path.join(results, "6_final.sdc")
+    if not os.path.isfile(path):
+        raise ReportError("no 6_final.sdc")
+    with open(path) as handle:
+        lines = handle.read().replace("\\\n", " ").splitlines()
+    design = None
+    clocks = set()
+    delays = {}
+    for line in lines:
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        ports = [name for group in re.findall(r"get_ports \{([^}]*)\}", line)
+                 for name in group.split()]
+        if fields[0] == "current_design" and len(fields) == 2:
+            design = fields[1]
+        elif fields[0] == "create_clock":
+            match = re.search(r" -period ([0-9.]+)(\s|$)", line)
+            if not match:
+                raise ReportError(f"6_final.sdc: cannot parse '{line.strip()}'")
+            if abs(float(match.group(1)) - period) > 1e-6:
+                raise ReportError(f"6_final.sdc: clock period {match.group(1)} ns, "
+                                  f"expected {period} ns")
+            clocks.update(ports)
+        elif fields[0] in ("set_input_delay", "set_output_delay"):
+            if not ports:
+                raise ReportError(f"6_final.sdc: cannot parse '{line.strip()}'")
+            for port in ports:
+                delays.setdefault((fields[0], port), set()).update(
+                    bound for bound in ("min", "max") if f"-{bound}" in fields)
+    if design is None:
+        raise ReportError("6_final.sdc has no current_design")
+    if not clocks:
+        raise ReportError("6_final.sdc has no clock on a port")
+
+    missing = []
+    for port, direction in netlist_ports(os.path.join(results, "6_final.v"), design).items():
+        if port in clocks:
+            continue
+        for command in COMMANDS[direction]:
+            for bound in ("min", "max"):
+                if bound not in delays.get((command, port), set()):
+                    missing.append(f"{port} ({command} -{bound})")
+    if missing:
+        raise ReportError(f"6_final.sdc lacks {len(missing)} port delays, "
+                          f"{' '.join(missing[:5])}{' ...' if len(missing) > 5 else ''}")
+
+
 def last_stage(work):
     logs = sorted(glob.glob(os.path.join(work, "logs", "*", "*", "base", "[0-9]_*.log")))
     if not logs:
@@ -225,12 +322,15 @@ def design(work, period):
     reports = os.path.join(work, "reports", platform, name, "base")
     results = os.path.join(work, "results", platform, name, "base")
 
-    # Detailed routing stops on an unrouted net, so a final report means every net is routed
-    with open(os.path.join(logs, "6_report.log")) as handle:
-        if "Falling back to global route-based estimates" in handle.read():
-            raise ReportError("final timing used global-route estimates, not extraction")
+    log_errors(os.path.join(logs, "5_2_route.log"))
+    if "Falling back to global route-based estimates" in log_errors(
+            os.path.join(logs, "6_report.log")):
+        raise ReportError("final timing used global-route estimates, not extraction")
     if not os.path.isfile(os.path.join(results, "6_final.spef")):
         raise ReportError("no 6_final.spef, so the final timing has no extracted parasitics")
+    if not os.path.isfile(os.path.join(results, "6_final.gds")):
+        raise ReportError("no 6_final.gds, so the run stopped after the final report")
+    port_delays(results, period)
 
     final = read_json(finals[0])
     route = read_json(os.path.join(logs, "5_2_route.json"))
@@ -249,6 +349,15 @@ def design(work, period):
                               "detailedroute__antenna__violating__nets")),
     }
     row.update(corner_slack(os.path.join(reports, "6_corner_slack.rpt"), period))
+
+    # The corner report takes the first path group's worst path, so it is checked against the
+    # worst slack of all groups
+    for check in CHECKS:
+        worst = float(metric(final, "6_report.json", f"finish__timing__{check}__ws"))
+        corners = min(row[(check, corner)] for corner in CORNERS)
+        if worst < corners - 0.001:
+            raise ReportError(f"worst {check} slack {worst:.3f} ns in 6_report.json, "
+                              f"{corners:.3f} ns in 6_corner_slack.rpt")
     return row
 
 

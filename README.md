@@ -88,8 +88,8 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make synth` | OpenROAD flow synthesis of the full design with the SRAM macros, hierarchy kept |
 | `make sta` | post-synthesis timing at the slow and fast corners |
 | `make area` | standard cells, flip-flops and macros per unit from the synthesis statistic |
-| `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-rocore`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` |
-| `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish, a report it cannot read and a layout with a DRC violation, an antenna net or a negative slack |
+| `make pnr` | layout of every partition listed in `syn/units.txt`, each on its own (`make pnr-ingest`, `pnr-cond`, `pnr-binner`, `pnr-lane`, `pnr-seq`, `pnr-rocore`, `pnr-core`, `pnr-out`, `pnr-regs`), then `make pnr-report` and `make crossing` on the nine layouts |
+| `make pnr-report` | final layout figures read from the flow's reports. It fails on a run that did not finish or logged an error in detailed routing or the final report, a report it cannot read, a layout with a DRC violation, an antenna net or a negative slack at either corner, a clock period other than the SDC's, and a port without its own minimum and maximum delay in the final SDC |
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
