@@ -222,15 +222,22 @@ The ports on such a path are given the time at which the signal crosses them, as
 the period after the edge, and the driving partition's output delay and the receiving
 partition's input delay are both derived from it, so the partitions on the path fit in one
 period together. A fourth field gives the earliest change where it is not ``port_min``. An
-output driven straight from a flip-flop with a crossing time of 0.2 cannot be held to
-``port_min`` at the fast corner, where the partition's own tree is about 0.4 ns shorter than the
-tree latency: the delay cells it would need take more of its setup budget than the hold repair
-allows. Those ports (``ing_gsn``, ``done_valid``, ``ws_pause``, ``ws_pq_full``) change from
-0.4 ns before the edge, and so does ``cfg_ws_accept``, which follows the last two through the
-binner in the same cycle. The receiver repairs hold on them. The binner's status outputs, which
-the registers take into flip-flops at the port, change no earlier than 0.4 ns after the edge,
-so that their hold is repaired in the binner, where the crossing time of 0.9 leaves room for
-delay cells.
+output driven straight from a flip-flop with a crossing time of 0.2 cannot be held to ``port_min``
+at the fast corner, where the partition's own tree is about 0.4 ns shorter than the tree latency:
+the delay cells it would need take more of its setup budget than the hold repair allows. Those
+ports (``ing_gsn``, ``done_valid``, ``ws_pause``, ``ws_pq_full``) change from 0.4 ns before the
+edge, and so does ``cfg_ws_accept``, which follows the last two through the binner in the same
+cycle. The receiver repairs hold on them. Such an input can reach an output of the receiver in the
+same cycle only where that output changes early as well, as ``cfg_ws_accept`` does. A path from it
+to an output held to ``port_min`` needs 0.6 ns at the fast corner and can take no more than its
+crossing window at the slow corner, which the conditioner's path from ``ing_gsn`` to ``ing_ready``
+could not meet in layout (hold -0.27 ns at the fast corner after global routing). The conditioner
+therefore drives its first unsealed step to the ingest as ``ing_take_gsn``, from a flip-flop, and
+both sides compare the head's step with it, so ``ing_ready`` follows the seal state alone and a hit
+moves when valid and ready are high and its step is ``ing_take_gsn``. The binner's status outputs,
+which the registers take into flip-flops at the port, change no earlier than 0.4 ns after the edge,
+so that their hold is repaired in the binner, where the crossing time of 0.9 leaves room for delay
+cells.
 The crossing times are listed per design name, so the core slice, readout and output and the
 full block read only the common budget.
 
@@ -308,12 +315,6 @@ with the earlier budgets, in which an output kept 60% of the period and changed 
      - Setup before
      - Setup after
      - Hold
-   * - cond
-     - ``ing_gsn``
-     - ``ing_ready``
-     - +0.693 ns
-     - +1.213 ns
-     - +0.735 ns
    * - binner
      - ``window_tag``
      - ``cfg_ws_accept``

@@ -41,7 +41,8 @@ module cb_hit_ingest_flat
     output logic [    GsnW-1:0] ing_gsn,
     output logic [ChLocalW-1:0] ing_channel,
     output logic [    AmpW-1:0] ing_amp,
-    output logic [    GsnW-1:0] ing_open_gsn
+    output logic [    GsnW-1:0] ing_open_gsn,
+    input  logic [    GsnW-1:0] ing_take_gsn
 );
   cb_hit_if hit ();
   cb_timer_if timer ();
@@ -83,6 +84,7 @@ module cb_hit_ingest_flat
   assign ing_channel         = ing.channel;
   assign ing_amp             = ing.amp;
   assign ing_open_gsn        = ing.open_gsn;
+  assign ing.take_gsn        = ing_take_gsn;
 
   cb_hit_ingest #(
       .Port     (Port),

@@ -20,6 +20,7 @@ module cb_noise_conditioner_flat
     input  logic [ChLocalW-1:0] ing_channel,
     input  logic [    AmpW-1:0] ing_amp,
     input  logic [    GsnW-1:0] ing_open_gsn,
+    output logic [    GsnW-1:0] ing_take_gsn,
 
     // CONFIGURATION
     input logic                      cfg_init_busy,
@@ -64,6 +65,7 @@ module cb_noise_conditioner_flat
   assign ing.channel     = ing_channel;
   assign ing.amp         = ing_amp;
   assign ing.open_gsn    = ing_open_gsn;
+  assign ing_take_gsn    = ing.take_gsn;
 
   assign cfg.init_busy   = cfg_init_busy;
   assign cfg.paused      = 1'b0;

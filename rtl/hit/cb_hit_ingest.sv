@@ -300,7 +300,7 @@ module cb_hit_ingest
   entry_t                tail;
 
   assign tail = '{gsn: s2_gsn, channel: s2_channel, amp: s2_amp};
-  assign pop = ing.valid & ing.ready;
+  assign pop = ing.valid & ing.ready & (ing.gsn == ing.take_gsn);
   assign rd_after = rd_ptr + 1'b1;
 
   cb_ram_ff #(
@@ -315,8 +315,8 @@ module cb_hit_ingest
       .rd_data(after_head)
   );
 
-  // The head entry is kept in a register, so the conditioner's step compare and pop start at a
-  // flip-flop. It follows the entry at rd_ptr, including a write into that entry.
+  // The head entry is kept in a register, so the step compares on both sides and the pop start
+  // at a flip-flop. It follows the entry at rd_ptr, including a write into that entry.
   always_comb begin
     if (pass && (wr_ptr == (pop ? rd_after : rd_ptr))) head_next = tail;
     else if (pop) head_next = after_head;

@@ -176,9 +176,12 @@ module cb_noise_conditioner
   assign seal_start = (seal_state == SealIdle) & seal_due & drained & !flush_active &
       !pick_valid & !cfg.init_busy;
 
-  // Pops stop for the whole seal so the next step's hits see the updated masks.
-  assign ing.ready = (seal_state == SealIdle) & (ing.gsn == cond_open);
-  assign pop = ing.valid & ing.ready;
+  // Pops stop for the whole seal so the next step's hits see the updated masks. The ingest
+  // compares the head's step with take_gsn itself, so ready does not depend on ing.gsn, whose
+  // early change at the fast corner leaves no room for the compare between the two ports.
+  assign ing.ready = seal_state == SealIdle;
+  assign ing.take_gsn = cond_open;
+  assign pop = ing.valid & ing.ready & (ing.gsn == cond_open);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

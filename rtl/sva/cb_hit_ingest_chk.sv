@@ -14,7 +14,6 @@ module cb_hit_ingest_chk
     input logic [    GsnW-1:0] open_gsn,
     input logic [    GsnW-1:0] open_next,
     input logic                ing_valid,
-    input logic                ing_ready,
     input logic [    GsnW-1:0] ing_gsn,
     input logic [ChLocalW-1:0] ing_channel,
     input logic [    AmpW-1:0] ing_amp,
@@ -66,7 +65,7 @@ module cb_hit_ingest_chk
 
   a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_valid && !ing_ready |=> ing_valid && $stable(
+      ing_valid && !pop |=> ing_valid && $stable(
       {ing_gsn, ing_channel, ing_amp}
   ))
   else begin
@@ -89,7 +88,6 @@ bind cb_hit_ingest cb_hit_ingest_chk #(
     .open_gsn   (open_gsn),
     .open_next  (open_next),
     .ing_valid  (ing.valid),
-    .ing_ready  (ing.ready),
     .ing_gsn    (ing.gsn),
     .ing_channel(ing.channel),
     .ing_amp    (ing.amp),
