@@ -103,7 +103,9 @@ module cb_sample_queue
   logic                    head_write;
   queue_entry_t            head_in;
   queue_entry_t            head_out;
-  logic         [GsnW-1:0] step_q;  // GSN of the entry at the head
+  logic         [GsnW-1:0] step_q;  // GSN of the head before the last cycle's seal
+  logic         [GsnW-1:0] step_next_q;  // step_q + 1
+  logic                    step_event_q;  // a seal left in the last cycle
 
   assign head_write = bypass | read_pending_q;
   assign head_in = read_pending_q ? row_data : in_entry;
@@ -122,18 +124,24 @@ module cb_sample_queue
       head_wr_q    <= '0;
       head_rd_q    <= '0;
       step_q       <= '0;
+      step_next_q  <= GsnW'(1);
+      step_event_q <= 1'b0;
     end else begin
       if (head_write) head_wr_q <= head_wr_q + 1'b1;
       if (pop) head_rd_q <= head_rd_q + 1'b1;
       head_count_q <= head_count_q + (HeadAw + 1)'(head_write) - (HeadAw + 1)'(pop);
-      if (pop && head_out.kind == SmpSeal) step_q <= step_q + 1'b1;
+      step_event_q <= pop && head_out.kind == SmpSeal;
+      if (step_event_q) step_q <= step_next_q;
+      if (step_event_q) step_next_q <= step_next_q + 1'b1;
     end
   end
 
   // GSN REBUILD
-  // Every port seals each GSN once and in order, so the head's own seal count is the GSN.
+  // Every port seals each GSN once and in order, so the head's own seal count is the GSN. The
+  // count advances a cycle after the seal leaves, so the pop, which follows the lanes' ready
+  // late in the cycle, only sets a flag and the increment starts at flip-flops.
   assign out_data.kind = head_out.kind;
-  assign out_data.gsn = step_q;
+  assign out_data.gsn = step_event_q ? step_next_q : step_q;
   assign out_data.input_idx = head_out.input_idx;
   assign out_data.value = head_out.value;
   assign out_data.hits = HitsW'(head_out.hits);

@@ -21,9 +21,8 @@ module cb_bin_queue_chk
     input logic         [              $clog2(HeadDepth):0] head_count_q,
     // verilator lint_off UNUSEDSIGNAL
     // Only the stored GSN bits of the head entry are compared.
-    input queue_entry_t                                     head_out,
+    input queue_entry_t                                     head_out
     // verilator lint_on UNUSEDSIGNAL
-    input logic         [                         GsnW-1:0] step_q
 );
 
   localparam int Capacity = queue_rows(ChPerPort) + HeadDepth;
@@ -92,8 +91,8 @@ module cb_bin_queue_chk
 
   a_gsn_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> head_out.gsn_low == step_q[QueueGsnW-1:0])
-  else $error("head entry of GSN bits %0d at step %0d", head_out.gsn_low, step_q);
+      out_valid |-> head_out.gsn_low == out_data.gsn[QueueGsnW-1:0])
+  else $error("head entry of GSN bits %0d at step %0d", head_out.gsn_low, out_data.gsn);
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,6 +132,5 @@ bind cb_sample_queue cb_bin_queue_chk #(
     .rd_ptr_q      (rd_ptr_q),
     .read_pending_q(read_pending_q),
     .head_count_q  (head_count_q),
-    .head_out      (head_out),
-    .step_q        (step_q)
+    .head_out      (head_out)
 );
