@@ -54,6 +54,7 @@ module cb_window_timer
   logic       [NumTags-1:0]            tag_live_q;
   logic       [NumTags-1:0]            tag_closed_q;
   logic       [NumTags-1:0][ GsnW-1:0] tag_last_gsn_q;
+  logic       [NumTags-1:0]            tag_ended_q;  // closed and sealed
 
   // ==========================================================================
   // TIMING-SYSTEM INPUTS
@@ -80,7 +81,6 @@ module cb_window_timer
   // WINDOW START
   // ==========================================================================
   fe_params_t                          fe_new;
-  logic       [NumTags-1:0]            tag_ended;
   logic                                tag_live;
   logic                                accept;
   logic       [  StepW-1:0]            last_programmed;
@@ -103,15 +103,10 @@ module cb_window_timer
   // The first window after reset always takes the shadows, even if no commit is flagged.
   assign fe_new = (cfg.ws_commit_pending | ~fe_loaded_q) ? cfg.ws_fe : fe_q;
 
-  // A closed window stays live until the timer has sealed its last step. Every tag is compared
-  // ahead of the lookup, so that the registered tag only selects a bit on its way to the accept.
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      tag_ended[t] = tag_closed_q[t] & gsn_reached(seal_ptr_q, tag_last_gsn_q[t]);
-    end
-  end
-
-  assign tag_live = tag_live_q[tag_in_q] & ~tag_ended[tag_in_q];
+  // A closed window stays live until the timer has sealed its last step. The end flags are
+  // compared on the next seal pointer and tag table and registered, so the GSN subtraction
+  // stays off the path to the accept and the registered tag only selects a bit.
+  assign tag_live = tag_live_q[tag_in_q] & ~tag_ended_q[tag_in_q];
 
   assign accept = start_in_q & ~open_q & ~cfg.ws_pause & ~init_q & ~tag_live & ~cfg.ws_pq_full;
 
@@ -186,6 +181,7 @@ module cb_window_timer
   logic        [SealCntW-1:0] seal_tail_count_q;
   logic                       seal_empty;
   logic                       seal_pop;
+  logic        [    GsnW-1:0] seal_ptr_next;
   logic                       seal_wr_en;
   logic        [  SealAw-1:0] seal_wr_addr;
   seal_group_t                seal_wr_data;
@@ -201,6 +197,7 @@ module cb_window_timer
 
   assign seal_empty = (seal_wr_q == seal_rd_q);
   assign seal_pop = ~seal_empty & time_reached(now_q, seal_head.due);
+  assign seal_ptr_next = seal_pop ? seal_ptr_q + GsnW'(seal_head.count) : seal_ptr_q;
 
   assign seal_wr_en = seal_push_q;
   assign seal_wr_addr = seal_merge ? SealAw'(seal_wr_q - 1'b1) : seal_wr_q[SealAw-1:0];
@@ -240,16 +237,14 @@ module cb_window_timer
     end else begin
       seal_add_q  <= step_start;
       seal_push_q <= seal_add_q;
+      seal_ptr_q  <= seal_ptr_next;
       if (seal_push_q) begin
         if (!seal_merge) seal_wr_q <= seal_wr_q + 1'b1;
         seal_tail_count_q <= seal_wr_data.count;
         seal_last_q       <= seal_new;
         seal_any_q        <= 1'b1;
       end
-      if (seal_pop) begin
-        seal_rd_q  <= seal_rd_q + 1'b1;
-        seal_ptr_q <= seal_ptr_q + GsnW'(seal_head.count);
-      end
+      if (seal_pop) seal_rd_q <= seal_rd_q + 1'b1;
     end
   end
 
@@ -322,6 +317,21 @@ module cb_window_timer
   // ==========================================================================
   // TAG TABLE
   // ==========================================================================
+  logic [NumTags-1:0]           tag_closed_next;
+  logic [NumTags-1:0][GsnW-1:0] tag_last_gsn_next;
+
+  // Next closed flags and last GSNs
+  always_comb begin
+    tag_closed_next   = tag_closed_q;
+    tag_last_gsn_next = tag_last_gsn_q;
+    if (accept) begin
+      tag_closed_next[tag_in_q] = 1'b0;
+    end else if (boundary && last_step) begin
+      tag_closed_next[tag_q]   = 1'b1;
+      tag_last_gsn_next[tag_q] = gsn_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid_q     <= '0;
@@ -330,19 +340,22 @@ module cb_window_timer
       tag_live_q      <= '0;
       tag_closed_q    <= '0;
       tag_last_gsn_q  <= '0;
+      tag_ended_q     <= '0;
     end else begin
-      tag_live_q <= tag_live_q & ~tag_ended;
+      tag_live_q     <= tag_live_q & ~tag_ended_q;
+      tag_closed_q   <= tag_closed_next;
+      tag_last_gsn_q <= tag_last_gsn_next;
+      for (int t = 0; t < NumTags; t++) begin
+        tag_ended_q[t] <= tag_closed_next[t] & gsn_reached(seal_ptr_next, tag_last_gsn_next[t]);
+      end
 
       if (accept) begin
         tag_valid_q[tag_in_q]     <= 1'b1;
         tag_base_q[tag_in_q]      <= gsn_next_q;
         tag_last_step_q[tag_in_q] <= StepW'(fe_new.length - 1'b1);
         tag_live_q[tag_in_q]      <= 1'b1;
-        tag_closed_q[tag_in_q]    <= 1'b0;
       end else if (boundary && last_step) begin
         tag_last_step_q[tag_q] <= step_q;
-        tag_closed_q[tag_q]    <= 1'b1;
-        tag_last_gsn_q[tag_q]  <= gsn_q;
       end
     end
   end
