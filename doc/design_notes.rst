@@ -368,6 +368,9 @@ accept, which the layout flow removes and rebuilds. The parameter queue takes 2.
 from ``ws_accept`` in the registers' netlist, 0.33 ns more than the 2.4 ns that the crossing leaves
 it, and ``make crossing`` on the layouts found the pair 1.23 ns too long (the binner brought
 ``cfg_ws_accept`` out at 7.99 ns, and the registers needed 3.64 ns behind their port).
+In the binner's layout the subtraction from the seal pointer behind that vector still left
+``cfg_ws_accept`` 0.84 ns short after the repair that follows global routing, so the end flags are
+now computed one cycle ahead from the next seal pointer and tag table and registered.
 
 The window timer therefore registers ``window_start``, ``window_tag`` and ``eos`` and acts on
 them one cycle later. The decision now starts at those registers and the tag lookup's vector, the
@@ -660,7 +663,9 @@ An entry is 32 bits:
 
 The head rebuilds the 16-bit GSN from its own step count, which starts at 0 after reset and
 steps on every seal token it hands over, because every port seals each GSN exactly once and in
-order. Eleven bits of hits are enough, because hits of step ``g`` are accepted only from
+order. The pop follows the lanes' ready late in the cycle, so it only sets a flag, and the count
+steps in the next cycle from a second register that holds the count plus one. In that cycle the
+head takes its GSN from the second register. Eleven bits of hits are enough, because hits of step ``g`` are accepted only from
 ``T_start(g)`` to ``Tseal(g) - 1``, which spans at most 2046 cycles (``Tseal(g)`` is shown
 below to be at most ``T_end(g) + 1023``).
 
