@@ -21,12 +21,19 @@ export PLACE_DENSITY = 0.65
 # Pins on the bottom and top edges between the macro columns, where the logic sits
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 \
   -exclude bottom:1410-1980 -exclude top:0-745 -exclude top:1410-1980
-export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
 
 # The lane repairs hold to 0.45 ns, because the routed tree and wires took up to 0.28 ns of the
 # clock tree stage's hold slack by the final report.
 export HOLD_SLACK_MARGIN = 0.45
+
+# With the repair after global routing, done_data, in_ready and pool_stall still lost about
+# 0.25 ns of hold slack from that repair's estimate to the final extraction and missed by up to
+# 0.06 ns at the fast corner, so outputs are repaired with 0.3 ns more, except done_valid, whose
+# earliest change in the SDC leaves it no setup room (see syn/repair_output_hold.tcl).
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export OUTPUT_HOLD_EXTRA = 0.3
+export OUTPUT_HOLD_EARLY = done_valid
 
 # With the registered flush event, the third run still had its clock tree stage's hold repair
 # stop at a setup slack of +0.02 ns, and global routing then took the path from remaining_q to
