@@ -31,8 +31,14 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-745 
 # the 0.2 ns margin of the clock tree stage. Hold is repaired to 0.45 ns, as in the lane, with
 # the buffer limit raised for the delay cells of the short flop to flop paths.
 export HOLD_SLACK_MARGIN = 0.45
-export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_limit.tcl
+
+# Outputs are repaired for hold with 0.3 ns more than the SDC asks, because flop to output paths
+# lose about 0.25 ns of hold slack from the repair after global routing to the final extraction
+# (see syn/repair_output_hold.tcl). The outputs with an earliest change of their own keep it.
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export OUTPUT_HOLD_EXTRA = 0.3
+export OUTPUT_HOLD_KEEP = cfg_ws_accept win_opened win_refused release_miss pool_stall
 
 # The second run met hold at both corners but missed setup at the slow corner by 0.22 ns, from
 # eos through four hold delay cells (2.9 ns) to the window timer's t_last_q. As in the lane, the

@@ -33,7 +33,7 @@ export HOLD_SLACK_MARGIN = 0.45
 export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
 export OUTPUT_HOLD_EXTRA = 0.3
-export OUTPUT_HOLD_EARLY = done_valid
+export OUTPUT_HOLD_KEEP = done_valid
 
 # With the registered flush event, the third run still had its clock tree stage's hold repair
 # stop at a setup slack of +0.02 ns, and global routing then took the path from remaining_q to
