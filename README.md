@@ -93,10 +93,10 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 | `make crossing LAYOUTS="<partition>=<flow directory> ..."` | times every connection between two partitions, derived from the RTL, at both corners from the finished layouts given, with paths through a partition followed into the next. It fails on a negative slack and while a partition on a connection has no finished layout or a driver is in no layout |
 | `make gls` | gate-level runs of a synthesized netlist |
 
-`.ci/run` passed in 41 minutes on a clean clone of 99e8bdf, with an empty HOME and `JOBS=4` on
+`.ci/run` passed in 60 minutes on a clean clone of dfc7330, with an empty HOME and `JOBS=8` on
 an 8-core machine beside two layouts. It ran 202 model tests, 181 full-size and 114 small-size
 top-level tests, 19,594 unit checks, 7 proofs and two cover runs, and 69 planted faults. The
-commits after 99e8bdf change documents only.
+commits after dfc7330 change documents only.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang, Verible, Yosys with
 `read_slang`, SymbiYosys, Icarus Verilog, the OpenROAD flow scripts and the IHP SG13G2 PDK.
@@ -108,9 +108,11 @@ Release 1.0 is not declared. It needs every partition of `syn/units.txt` laid ou
 revision, every connection between partitions timed with `make crossing` and met, and
 `make synth`, `make sta` and `make gls` run on the RTL of that revision.
 
-The synthesis, netlist and layout figures below are of 1ab3b4e. The RTL, the layout wrappers,
-the flow configurations and the constraints have not changed since 8012567, so they hold for
-the current revision. The test figures are from the `.ci/run` above.
+The synthesis and netlist figures below are of 1ab3b4e. Since then the hit ingest, the noise
+conditioner, the sample queue and the window timer were restructured for layout timing with the
+same behaviour at every port, and `make synth`, `make sta` and `make gls` were not run again on
+that RTL. Each layout figure names the revision it was run on. The test figures are from the
+`.ci/run` above.
 
 | Target | Required | Measured | Run |
 |---|---|---|---|
@@ -120,14 +122,14 @@ the current revision. The test figures are from the `.ci/run` above.
 | Eight channels stuck firing every step | masked within 64 steps | 32 steps, 49 across 16-step windows with stuck detection off | `make test` (`stuck_eight_masked`, `occupancy_short_windows`) |
 | First-to-threshold decision to trigger pin | 12 cycles after its step | 3 cycles | `make test` (`trig_latency_zero`) |
 | Fixed-point against float64 decisions | 97% of windows | 99.33% (298 of 300) | `make quant` |
-| RTL line and branch coverage | 90% each | line 100.0% (1022 of 1022), branch 99.8% (921 of 923) | `make test`, `make coverage` |
+| RTL line and branch coverage | 90% each | line 100.0% (1025 of 1025), branch 99.8% (930 of 932) | `make test`, `make coverage` |
 | Test-plan cover points | all | 87 of 87 | `make test`, `make coverage` |
 | Planted faults | 30 rows, at most 2 waived | 68 killed, 1 proved equivalent, 0 waived (69 rows) | `make mutants` |
 | Synthesized netlist: one top-level test, and reset from X with every control output known | pass | pass at small size on 1ab3b4e (`reset_mid_traffic` and `random_traffic_reset`, no mismatch). At full size `reset_mid_traffic` passed on an earlier RTL and was not run on 1ab3b4e, because it cannot share the machine with the layouts | `make gls`, `make gls GLS_SIZE=full GLS_TEST=reset_mid_traffic` |
 | SymbiYosys proofs at two ports, eight channels, two cores of four lanes | pass | 7 of 7 and two cover runs | `make formal` |
 | Clock of 96 MHz (10.4 ns) after synthesis | no negative slack at either corner | not met. Setup +1.78 ns at the slow corner with TNS 0 and every flip-flop input meets hold, but hold misses by up to 0.08 ns at 36 flop-driven outputs and by 0.35 ns at SRAM inputs, both left to layout (see Synthesis), on 1ab3b4e | `make synth`, `make sta` |
-| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met for want of layouts. Hit ingest 0, the sequencer, the readout core, core slice 0 and the registers met on 1ab3b4e with 0 DRC violations and 0 antenna nets (worst setup +0.02 ns in the sequencer, worst hold +0.01 ns in hit ingest 0 and the registers). The binner front end stopped in global routing with a router error, and noise conditioner 0, pooling lane 0 and readout and output have no finished layout of this revision (see Layout) | `make pnr`, `make pnr-report` |
-| Boundary timing between partitions | every connection meets setup and hold | not met for want of layouts. 61 of 157 connections timed and met (worst setup +1.65 ns, worst hold +0.95 ns), five with no timing path, the rest lack a layout (see Boundary timing) | `make crossing` |
+| Clock of 96 MHz after layout, every partition | no negative slack at either corner, no DRC violation | not met. Hit ingest 0 met on 9459034, and the sequencer, the readout core, core slice 0 and the registers met on 1ab3b4e, whose RTL and settings they still have. Pooling lane 0 misses hold at the fast corner by 0.09 ns. The noise conditioner, the binner front end and readout and output have no finished layout of their current revision (see Layout) | `make pnr`, `make pnr-report` |
+| Boundary timing between partitions | every connection meets setup and hold | not met for want of layouts. On the layouts of 1ab3b4e, 61 of 157 connections were timed and met (worst setup +1.65 ns, worst hold +0.95 ns), five had no timing path and the rest lacked a layout. It was not run on the later layouts, whose partitions share no connection (see Boundary timing) | `make crossing` |
 
 Per-unit coverage and the formal table are in `doc/verification.rst`, the fault table in
 `dv/mutants/README.rst`, and the memory choices, timing rework and earlier layout runs in
@@ -137,8 +139,8 @@ Per-unit coverage and the formal table are in `doc/verification.rst`, the fault 
 
 `make synth` runs the stock OpenROAD flow synthesis (slang front end, `-noabc`, hierarchy kept)
 on the full design with the SRAM macros, and `make area` splits its statistic by partition. The
-figures are from 1ab3b4e, whose RTL is that of every layout below. Standard-cell area is the
-Liberty cell area before placement.
+figures are from 1ab3b4e, whose RTL is that of the layouts of 1ab3b4e below. Standard-cell
+area is the Liberty cell area before placement.
 
 | Partition | Cells | Buffers | Flip-flops | Standard-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
@@ -164,44 +166,62 @@ met as written.
 ### Layout
 
 The whole design has about a million cells, far more than one flow run handles, so `make pnr`
-lays it out in the nine partitions of `syn/units.txt`. Each partition has a flat-port wrapper
-and a `config_<key>.mk` in `syn/`, and all share `syn/common.mk` and `syn/constraint.sdc`. Both
-sides of a boundary are timed against the same port times: the driver delivers by 40% of the
-period after the clock edge at the flops (0.9 ns tree latency) and changes no earlier than
-0.1 ns after it, except on a path that crosses a partition in one cycle, where the port has a
-crossing time. `make crossing` fails on a connection whose two ends differ in the SDC.
+lays it out unit by unit in the nine partitions of `syn/units.txt`, one flow run each, and then
+runs `make pnr-report` and `make crossing` on the nine layouts. A unit that the block repeats
+(hit ingest, noise conditioner, pooling lane, core slice) is laid out once, at index 0, and the
+readout core (core 4) has its own partition. Each partition has a flat-port wrapper and a
+`config_<key>.mk` in `syn/`, and all share `syn/common.mk` and `syn/constraint.sdc`. Both sides
+of a boundary are timed against the same port times: the driver delivers by 40% of the period
+after the clock edge at the flops (0.9 ns tree latency) and changes no earlier than 0.1 ns after
+it, except on a path that crosses a partition in one cycle, where the port has a crossing time.
+`make crossing` fails on a connection whose two ends differ in the SDC. The runs take from about
+15 minutes (hit ingest) to more than three hours (noise conditioner) each at `FLOW_JOBS=4`, and
+`make pnr` fails when a run stops or a layout misses.
 
 | Partition | Cells | Core | Utilization | Setup slow / fast | Hold slow / fast | DRC | Antenna nets | Run |
 |---|---|---|---|---|---|---|---|---|
-| hit ingest 0 | 12,004 | 0.39 mm² | 61.1% | +0.60 / +1.92 ns | +0.47 / +0.01 ns | 0 | 0 | `make pnr-ingest` on 1ab3b4e, met |
-| noise conditioner 0 | - | - | - | - | - | - | - | `make pnr-cond`, not run on this revision |
-| binner front end | - | - | - | - | - | - | - | `make pnr-binner` on 1ab3b4e, stopped in global routing (see below) |
-| pooling lane 0 | - | - | - | - | - | - | - | `make pnr-lane`, not run on this revision |
+| hit ingest 0 | 12,076 | 0.39 mm² | 61.2% | +0.68 / +1.81 ns | +0.48 / +0.01 ns | 0 | 0 | `make pnr-ingest` on 9459034, met |
+| noise conditioner 0 | - | - | - | - | - | - | - | `make pnr-cond` on 9459034, stopped in detailed routing for time (see below) |
+| binner front end | - | - | - | - | - | - | - | `make pnr-binner` on dcf5f9d, stopped in detailed routing for time (see below) |
+| pooling lane 0 | 30,426 | 2.09 mm² | 61.9% | +0.20 / +1.01 ns | +0.49 / -0.09 ns | 0 | 0 | `make pnr-lane` on dcf5f9d, not met |
 | sequencer | 11,146 | 0.25 mm² | 62.5% | +0.02 / +1.11 ns | +0.55 / +0.02 ns | 0 | 0 | `make pnr-seq` on 1ab3b4e, met |
 | readout core slice (core 4) | 61,994 | 2.46 mm² | 48.0% | +0.22 / +3.04 ns | +0.65 / +0.02 ns | 0 | 0 | `make pnr-rocore` on 1ab3b4e, met |
 | core slice 0 | 69,332 | 2.46 mm² | 51.7% | +0.09 / +2.93 ns | +0.52 / +0.03 ns | 0 | 0 | `make pnr-core` on 1ab3b4e, met |
-| readout and output | - | - | - | - | - | - | - | `make pnr-out` on 1ab3b4e, started last and not finished when this revision's runs were closed |
+| readout and output | - | - | - | - | - | - | - | `make pnr-out` on 58e37b7, stopped in detailed routing for time (see below) |
 | registers | 54,702 | 1.85 mm² | 48.1% | +0.09 / +0.08 ns | +0.62 / +0.01 ns | 0 | 0 | `make pnr-regs` on 1ab3b4e, met |
 
 Slack is after extraction, DRC and antenna nets are those left after detailed routing
-(`make pnr-report`). The partitions were laid out two at a time on copies of 1ab3b4e. Noise
-conditioner 0 and pooling lane 0 were not started, because they could not finish beside the
-others in the time this revision's runs had.
+(`make pnr-report`). The partitions were laid out two at a time on copies of the revision named.
+The RTL, wrapper, configuration and constraints of the sequencer, the readout core, core
+slice 0 and the registers have not changed since 1ab3b4e, and their layouts were not run again.
+Those of hit ingest 0, the noise conditioner, the binner, the pooling lane and readout and output
+changed after 1ab3b4e and were laid out again as far as the table shows.
 
-- The binner front end stopped at the repair after global routing with
-  `[ERROR GRT-0183] heap underflow during 3D maze routing` on one net, an error of the installed
-  OpenROAD global router during incremental routing, which later OpenROAD releases recover from
-  instead of stopping. It reached no timing figure. This was its first attempt on this revision,
-  and it was not run again with changed settings.
-- The earlier layout of noise conditioner 0 (7742fd9) kept one antenna net, `net26067`, which
-  drives the select pins of several multiplexers. `syn/eco_cond_antenna.tcl` repairs it on the
-  routed database of that layout of 7742fd9 only: it places one diode under the net's Metal2
-  trunk and routes the net again. The script is not part of `make pnr` or CI, and its net name
-  and diode site hold for that layout only.
+- The noise conditioner's run on 9459034 ended global routing with setup -0.01 ns and hold
+  +0.45 ns (flow estimate) and no antenna violation, but detailed routing took about
+  30 minutes per iteration and still had 15,254 violations after its second optimization
+  iteration, so the run was stopped. Its last finished layout, of 7742fd9, met timing and kept
+  one antenna net. `syn/eco_cond_antenna.tcl` repairs that net on that layout only and is not
+  part of `make pnr`.
+- The binner front end's run on dcf5f9d ended global routing at -0.37 ns of setup at the slow
+  corner (flow estimate, hold met) and was stopped in detailed routing to leave the machine to
+  readout and output. The misses are flip-flop to output paths (`timer_win_base_gsn`,
+  `lane_data`, `desc_backlog`), because the clock tree of the 2380 um die reaches the flops
+  1.84 ns after the edge at the slow corner, 0.94 ns later than the tree latency that the port
+  budget assumes. It has no finished layout.
+- Pooling lane 0 misses hold at the fast corner at `done_data`, by 0.09 ns on dcf5f9d and by
+  0.06 ns on e353f5e, the same floorplan without the extra output repair. The short path runs from
+  the done queue's read pointer through the select of its output multiplexer, where the hold
+  repair inserts no delay cell, and the repair of outputs with 0.3 ns more did not change that.
+- Readout and output has no finished layout. Its run on 58e37b7 ended global routing with
+  `m_axis_tdata` at -0.07 ns of setup at the slow corner and +0.17 ns of hold at the fast corner
+  (flow estimate), both on the path from the record FIFO's read pointer through its output
+  multiplexer, and was stopped in detailed routing with 8,387 violations, because it could not
+  finish in the time left. An earlier run on 12b9ae3 was stopped in detailed routing as well.
 
 ### Boundary timing
 
-`make crossing` derives every connection between two partitions from the RTL (157 at full size)
+`make crossing` derives every connection between two partitions from the RTL (158 at full size)
 and times each from the finished layouts of both sides, setup and hold at both corners. A
 connection is met when the driver's latest and earliest arrival at its output fit the latest
 and earliest arrival that the receiver's input allows. The check fails while a partition of
@@ -209,7 +229,8 @@ such a connection has no finished layout, so it cannot pass before every partiti
 out.
 
 On the finished layouts of 1ab3b4e (`make crossing` with hit ingest 0, the sequencer, the
-readout core, core slice 0 and the registers) 61 connections fit, none fails, 5 have no timing
+readout core, core slice 0 and the registers, when the RTL had 157 connections) 61 connections
+fit, none fails, 5 have no timing
 path and 91 are not timed for want of a layout. The five without a path are `cfg_glob` and
 `cfg_init_busy` from the registers into the sequencer's layout, `fire_phase` into both core
 layouts, which do not read it, and `ev_carry` into the readout core's layout, whose path was not
@@ -230,25 +251,49 @@ analysed. The worst slack of each partition pair at either corner:
 | sequencer to registers | 7 of 7 | +4.01 ns (`seq_busy`) | +1.03 ns (`spikes_dropped`) |
 | sequencer to readout core | 7 of 9 | +3.23 ns (`ev_phase`) | +0.96 ns (`fire_valid`) |
 
+
+These figures are of the layouts of 1ab3b4e. Hit ingest 0 of 9459034 and pooling lane 0 of
+dcf5f9d were not run through `make crossing`, because no layout of a partition they connect to
+was at hand beside them.
+
 ## Known issues
 
 Each item is a missed target or a weakness of the block or its checks. No test is listed as
 failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
 
-- The full-size netlist run (`make gls GLS_SIZE=full`) was not run on 1ab3b4e, because it
-  cannot share the machine with the layouts. Post-synthesis hold at flop-driven outputs misses
-  under the common port budget and is left to the layouts.
-- Hold after routing falls about 0.28 ns below the margin that the clock tree stage and the
-  repair after global routing leave, at flop-to-output paths and SRAM data pins. The cause was
-  not analysed. The conditioner, binner, lane, core and registers repair hold to 0.45 ns with a
-  buffer limit of 40%, and the binner, lane and registers keep 0.6 ns of setup slack in that repair.
+- Pooling lane 0 misses hold at the fast corner by 0.09 ns at `done_data` (best 0.06 ns on
+  e353f5e), on a short path through the select of the done queue's output multiplexer that the
+  hold repair does not delay (see Layout). Driving `done_data` from a register would remove it.
+- The binner front end has no finished layout. Its best run ended global routing at -0.37 ns of
+  setup at the slow corner on flip-flop to output paths, because its clock tree takes 1.84 ns
+  there, 0.94 ns more than the port budget assumes. The registered seal count and window end
+  flags took it from -0.60 to +0.41 ns at the clock tree stage, and the wider die removed the
+  router error of the repair after global routing. A shorter tree or output registers on
+  `timer_win_base_gsn`, `lane_data` and `desc_backlog` are still needed.
+- The noise conditioner has no finished layout of 9459034, because its detailed routing took
+  about 30 minutes per iteration and had 15,254 violations after the second optimization
+  iteration. After global routing it had setup -0.01 ns and hold +0.45 ns (flow estimate).
+- Readout and output has no finished layout. After global routing `m_axis_tdata` had -0.07 ns
+  of setup and +0.17 ns of hold (flow estimate), with no room between them for delay cells on
+  the path through the record FIFO's output multiplexer.
+- `make synth`, `make sta` and `make gls` were not run on the RTL after 1ab3b4e, because
+  synthesis cannot share the machine with the layouts, and the full-size netlist run was not run
+  on 1ab3b4e either. Post-synthesis hold at flop-driven outputs misses under the common port
+  budget and is left to the layouts.
+- Hold after routing falls about 0.25 ns below the estimate of the repair after global routing
+  at flop-to-output paths, because at the fast corner the extracted clock tree reaches the
+  launching flops earlier than estimated. The conditioner, binner, lane, core and registers
+  repair hold to 0.45 ns with a buffer limit of 40%, and the binner, lane and registers keep
+  0.6 ns of setup slack in that repair. The registers (`syn/repair_outputs.tcl`) and the lane,
+  the binner and readout and output (`syn/repair_output_hold.tcl`) repair their outputs with
+  0.3 ns more than the SDC asks. The two scripts do the same repair, and the registers keep their
+  own until their next layout, so that their layout of 1ab3b4e stays valid.
 - The port constraints carry one tree latency (0.9 ns) at both corners, but a unit's own tree is
-  shorter at the fast corner (0.51 ns in readout and output), so an output driven from a
-  flip-flop needs delay cells to change no earlier than 0.1 ns after the edge at that corner, and
-  four flip-flop outputs with a crossing time of 0.2 change from 0.4 ns before the edge instead
-  (`syn/constraint.sdc`). The registers repair their outputs for hold with 0.3 ns more than their
-  flop paths (`syn/repair_outputs.tcl`), because their `cfg_pq` outputs lost 0.5 ns from global
-  routing to extraction.
+  shorter at the fast corner (0.51 ns in readout and output) and can be longer at the slow corner
+  (1.84 ns in the binner), so an output driven from a flip-flop needs delay cells to change no
+  earlier than 0.1 ns after the edge at the fast corner and loses the difference from its setup
+  budget at the slow corner. Four flip-flop outputs with a crossing time of 0.2 change from
+  0.4 ns before the edge instead (`syn/constraint.sdc`).
 - The readout core's layout wrapper (`syn/cb_core_ro_flat.sv`) repeats the core wrapper with the
   readout row added. One wrapper would tie the readout row off in the other cores, and
   `make crossing` requires every wrapper port to be on a connection, so merging them needs the
