@@ -5,13 +5,15 @@ export DESIGN_NICKNAME = cb_noise_conditioner
 export VERILOG_FILES += $(PROJ_DIR)/syn/cb_noise_conditioner_flat.sv
 export SYNTH_HIERARCHICAL = 0
 
-# Sized for about 44 % utilization at floorplan. On a 1460 um die the 0.45 ns hold repair
+# Sized for about 35 % utilization at floorplan. On a 1460 um die the 0.45 ns hold repair
 # (17,960 delay cells) left global routing with 106 overflowed edges on Metal3 and Metal5 in the
-# upper left quarter, so the die is larger and placement spreads the cells further.
-export DIE_AREA = 0 0 1600 1600
-export CORE_AREA = 20 20 1580 1580
+# upper left quarter. On a 1600 um die at a placement density of 0.55 detailed routing took
+# about 30 minutes per iteration and still had 15,254 violations after its second optimization
+# iteration, so the die is larger again and placement spreads the cells to 0.45.
+export DIE_AREA = 0 0 1800 1800
+export CORE_AREA = 20 20 1780 1780
 export REMOVE_ABC_BUFFERS = 1
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(PROJ_DIR)/syn/macros_cond.tcl
 

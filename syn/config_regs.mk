@@ -24,8 +24,11 @@ export HOLD_SLACK_MARGIN = 0.45
 
 # Outputs such as cfg_pq lost 0.5 ns of hold slack from the repair after global routing to the
 # final extraction and missed by 0.05 ns at the fast corner, so outputs are repaired with 0.3 ns
-# more, except ws_pause and ws_pq_full (see syn/repair_outputs.tcl). Hold repair keeps 0.6 ns
-# of setup slack, as in the binner and the lane.
-export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_outputs.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_outputs.tcl
+# more, except ws_pause and ws_pq_full, whose 0.2 crossing time leaves no setup room for more
+# delay cells (see syn/repair_output_hold.tcl). Hold repair keeps 0.6 ns of setup slack, as in the
+# binner and the lane.
+export PRE_CTS_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJ_DIR)/syn/repair_output_hold.tcl
+export OUTPUT_HOLD_EXTRA = 0.3
+export OUTPUT_HOLD_KEEP = ws_pause ws_pq_full
 export SETUP_SLACK_MARGIN = 0.6
