@@ -284,10 +284,8 @@ failing (`KNOWN_ISSUES` in `dv/run_top.py` is empty).
   at flop-to-output paths, because at the fast corner the extracted clock tree reaches the
   launching flops earlier than estimated. The conditioner, binner, lane, core and registers
   repair hold to 0.45 ns with a buffer limit of 40%, and the binner, lane and registers keep
-  0.6 ns of setup slack in that repair. The registers (`syn/repair_outputs.tcl`) and the lane,
-  the binner and readout and output (`syn/repair_output_hold.tcl`) repair their outputs with
-  0.3 ns more than the SDC asks. The two scripts do the same repair, and the registers keep their
-  own until their next layout, so that their layout of 1ab3b4e stays valid.
+  0.6 ns of setup slack in that repair. The registers, the lane, the binner and readout and
+  output repair their outputs with 0.3 ns more than the SDC asks (`syn/repair_output_hold.tcl`).
 - The port constraints carry one tree latency (0.9 ns) at both corners, but a unit's own tree is
   shorter at the fast corner (0.51 ns in readout and output) and can be longer at the slow corner
   (1.84 ns in the binner), so an output driven from a flip-flop needs delay cells to change no
