@@ -2679,7 +2679,8 @@ state, so it holds for steps of any length and density and for every step after 
   cycle it writes, through either forwarding path.
 - The flush owns a sealed buffer, reads each entry once and finds its list slot free.
 - The low pass owns a full list slot and an empty sorted slot, the high pass a full sorted slot and
-  a free place in the done queue, and a done queue holds at most four entries.
+  a free place in the done queue, and a done queue holds at most four entries, its valid flag is
+  set exactly when it holds one, and its head register equals the slot at the read pointer.
 - In each sample queue the row count matches the distance from the read to the write pointer
   and is at most 128, the full flag is set exactly at 128 rows, the head count matches its
   pointers, and the head entries plus a read in flight are at most four.

@@ -524,12 +524,41 @@ module cb_pool_lane
   // ==========================================================================
   // DONE QUEUE
   // ==========================================================================
-  logic done_push;
-  logic done_pop;
+  // done_valid and done_data are driven from flip-flops. With a combinational queue read at the
+  // port, the hold repair left the short path from the read pointer without delay cells.
+  logic                    done_push;
+  logic                    done_pop;
+  logic       [  DoneAw:0] done_wr_next;
+  logic       [  DoneAw:0] done_rd_next;
+  logic                    done_valid_q;
+  lane_done_t              done_head_q;  // entry at done_rd_q
+  logic                    head_load;
+  logic       [DoneAw-1:0] head_load_addr;
+  lane_done_t              head_load_data;
+  lane_done_t              head_ahead;
+  lane_done_t              head_same;
 
   assign done_push  = high_done;
-  assign done_pop   = done_valid & done_ready;
-  assign done_valid = (done_wr_q != done_rd_q);
+  assign done_pop   = done_valid_q & done_ready;
+  assign done_valid = done_valid_q;
+  assign done_data  = done_head_q;
+
+  // Pointers after this edge
+  always_comb begin
+    if (!rst_n) begin
+      done_wr_next = '0;
+      done_rd_next = '0;
+    end else begin
+      done_wr_next = done_wr_q + (DoneAw + 1)'(done_push);
+      done_rd_next = done_rd_q + (DoneAw + 1)'(done_pop);
+    end
+  end
+
+  // The read port is addressed at the slot that the read pointer moves to on a pop, or slot 0 in
+  // reset, so the head matches the queue slot in every cycle. A push into the slot that the head
+  // will show is taken from high_rec_q, because the queue is written at the same edge.
+  assign head_load      = done_pop | ~rst_n;
+  assign head_load_addr = rst_n ? done_rd_q[DoneAw-1:0] + 1'b1 : '0;
 
   cb_ram_ff #(
       .Depth(DoneDepth),
@@ -539,18 +568,21 @@ module cb_pool_lane
       .wr_en  (done_push),
       .wr_addr(done_wr_q[DoneAw-1:0]),
       .wr_data(high_rec_q),
-      .rd_addr(done_rd_q[DoneAw-1:0]),
-      .rd_data(done_data)
+      .rd_addr(head_load_addr),
+      .rd_data(head_load_data)
   );
 
+  // done_ready arrives late in the cycle, so it only picks between two settled candidates.
+  assign head_ahead = (done_push && done_wr_q[DoneAw-1:0] == head_load_addr) ? high_rec_q
+      : head_load_data;
+  assign head_same = (done_push && done_wr_q[DoneAw-1:0] == done_rd_q[DoneAw-1:0]) ? high_rec_q
+      : done_head_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_wr_q <= '0;
-      done_rd_q <= '0;
-    end else begin
-      if (done_push) done_wr_q <= done_wr_q + 1'b1;
-      if (done_pop) done_rd_q <= done_rd_q + 1'b1;
-    end
+    done_wr_q    <= done_wr_next;
+    done_rd_q    <= done_rd_next;
+    done_valid_q <= done_wr_next != done_rd_next;
+    done_head_q  <= head_load ? head_ahead : head_same;
   end
 
 endmodule

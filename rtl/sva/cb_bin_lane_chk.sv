@@ -33,7 +33,9 @@ module cb_bin_lane_chk
     input logic                        free_valid,
     input logic        [ PoolCntW-1:0] free_count,
     input logic                        done_valid,
-    input logic                        done_ready
+    input logic                        done_ready,
+    input lane_done_t                  done_data,
+    input lane_done_t                  done_slot
 );
 
   // ==========================================================================
@@ -182,6 +184,11 @@ module cb_bin_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=> done_valid)
   else $error("finished step withdrawn");
 
+  // done_data shows the queue slot at the read pointer whether the queue is empty or not
+  a_done_head :
+  assert property (@(posedge clk) disable iff (!rst_n) done_data == done_slot)
+  else $error("done head %h, queue slot holds %h", done_data, done_slot);
+
 endmodule
 
 bind cb_pool_lane cb_bin_lane_chk #(
@@ -212,5 +219,7 @@ bind cb_pool_lane cb_bin_lane_chk #(
     .free_valid   (free_valid),
     .free_count   (free_count),
     .done_valid   (done_valid),
-    .done_ready   (done_ready)
+    .done_ready   (done_ready),
+    .done_data    (done_data),
+    .done_slot    (u_done_fifo.mem[done_rd_q[DoneAw-1:0]])
 );

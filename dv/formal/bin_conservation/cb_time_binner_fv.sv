@@ -425,6 +425,8 @@ module cb_time_binner_fv
     logic done_full;
     logic [DoneAw:0] done_rd;
     logic [DoneAw:0] done_used;
+    logic done_valid;
+    cb_bin_pkg::lane_done_t done_head;
     logic [1:0][HitsW-1:0] list_hits;
     logic [1:0][HitsW-1:0] list_masked;
     logic [1:0][HitsW-1:0] sorted_hits;
@@ -481,6 +483,8 @@ module cb_time_binner_fv
     assign done_rd = u_binner.g_lane[k].u_lane.done_rd_q;
     assign done_used = u_binner.g_lane[k].u_lane.done_wr_q - done_rd;
     assign high_rec = u_binner.g_lane[k].u_lane.high_rec_q;
+    assign done_valid = u_binner.g_lane[k].u_lane.done_valid_q;
+    assign done_head = u_binner.g_lane[k].u_lane.done_head_q;
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_slot
       assign list_hits[slot] = u_binner.g_lane[k].u_lane.list_slot_q[slot].hits;
@@ -594,6 +598,8 @@ module cb_time_binner_fv
       end
 
       slot_ok[k] &= done_used <= (DoneAw + 1)'(DoneDepth);
+      slot_ok[k] &= done_valid == (done_used != '0);
+      slot_ok[k] &= done_head == done_entry[done_rd[DoneAw-1:0]];
       for (int j = 0; j < DoneDepth; j++) begin
         if ({1'b0, DoneAw'(j) - done_rd[DoneAw-1:0]} < done_used) begin
           held_slots += HeldW'(done_entry[j].hits);
