@@ -882,7 +882,8 @@ reads all tables of one step. Per port the intake runs as follows:
    * - ``c + 1``
      - A bypassed sample is at the crossbar. A macro read returns its data (about 7.5 ns clock
        to output at the slow corner), which is written into the reserved head entry with no
-       logic in between.
+       logic in between, and into the output copy of the head through one multiplexer when the
+       head was empty.
    * - ``c + 2``
      - The read entry is at the crossbar. The crossbar routes a sample to its lane and a seal
        token to all lanes as before, and the lane starts its three-cycle pile-up.

@@ -2683,7 +2683,8 @@ state, so it holds for steps of any length and density and for every step after 
   set exactly when it holds one, and its head register equals the slot at the read pointer.
 - In each sample queue the row count matches the distance from the read to the write pointer
   and is at most 128, the full flag is set exactly at 128 rows, the head count matches its
-  pointers, and the head entries plus a read in flight are at most four.
+  pointers, the head entries plus a read in flight are at most four, and the output copy of the
+  head equals the head entry at the read pointer.
 - The harness follows the counted hit through its sample queue, into a macro row, the row read
   in flight or a head entry. That row lies between the read and the write pointer and holds one
   hit, that head entry is valid and holds one hit, and every other row between the pointers,

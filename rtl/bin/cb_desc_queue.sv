@@ -208,6 +208,10 @@ module cb_desc_queue
   logic [ DescAw:0]            tail_size_q;
   logic [TimeW-1:0]            last_release_q;  // release time of the newest entry
   logic [ DescAw:0]            released;
+  logic [ DescAw:0]            release_count;  // entries released in this cycle
+  logic [ DescAw:0]            released_stay;  // released after this cycle without a pop
+  logic [ DescAw:0]            released_pop;
+  logic [      5:0]            backlog_q;
   logic                        pending;
   logic                        pend_hit;
   logic                        pend_all;  // the pending entries all go this cycle
@@ -229,6 +233,7 @@ module cb_desc_queue
   assign push_release = push & pend_all & time_reached(now_next, info_head.t_release);
   assign push_join = push & ~push_release & ~pend_all & (info_head.t_release == last_release_q);
   assign push_group = push & ~push_release & ~push_join;
+  assign release_count = (pend_hit ? pend_size : '0) + (DescAw + 1)'(push_release);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,7 +257,7 @@ module cb_desc_queue
         last_release_q <= info_head.t_release;
       end
       if (pop) rd_q <= rd_q + 1'b1;
-      pend_q <= pend_q + (pend_hit ? pend_size : '0) + (DescAw + 1)'(push_release);
+      pend_q <= pend_q + release_count;
       if (push_join) tail_size_q <= tail_size_q + 1'b1;
       if (push_group) begin
         tail_q      <= wr_q;
@@ -270,9 +275,24 @@ module cb_desc_queue
   // ==========================================================================
   // SEQUENCER SIDE
   // ==========================================================================
-  assign released     = pend_q - rd_q;
+  function automatic logic [5:0] backlog_of(input logic [DescAw:0] count);
+    return 6'(count) - 6'(count != '0);
+  endfunction
+
+  // The backlog is registered from the next pointers so that the port leaves from flip-flops.
+  // The pop only selects between the counts with and without it, to keep the sequencer's ready
+  // off the adders.
+  assign released = pend_q - rd_q;
+  assign released_stay = released + release_count;
+  assign released_pop = released_stay - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) backlog_q <= '0;
+    else backlog_q <= pop ? backlog_of(released_pop) : backlog_of(released_stay);
+  end
+
   assign desc.valid   = (pend_q != rd_q);
-  assign desc.backlog = 6'(released) - 6'(desc.valid);
+  assign desc.backlog = backlog_q;
 
   always_comb begin
     desc.head = '0;

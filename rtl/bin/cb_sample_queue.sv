@@ -99,17 +99,20 @@ module cb_sample_queue
   // ==========================================================================
   // The macro output goes straight into a head entry, so its clock to output time meets no
   // logic before the flip-flops.
-  queue_entry_t            head_q                                  [HeadDepth];
-  logic                    head_write;
-  queue_entry_t            head_in;
-  queue_entry_t            head_out;
-  logic         [GsnW-1:0] step_q;  // GSN of the head before the last cycle's seal
-  logic         [GsnW-1:0] step_next_q;  // step_q + 1
-  logic                    step_event_q;  // a seal left in the last cycle
+  queue_entry_t              head_q       [HeadDepth];
+  logic                      head_write;
+  queue_entry_t              head_in;
+  logic         [HeadAw-1:0] head_rd_step;
+  queue_entry_t              head_held;  // entry under the next read pointer, if not written now
+  logic                      head_take;  // the next read pointer names the entry written now
+  queue_entry_t              head_out_q;  // entry at head_rd_q
+  logic         [  GsnW-1:0] gsn_q;  // GSN of the head
+  logic         [  GsnW-1:0] step_next_q;  // gsn_q + 1 before the last cycle's seal is counted
+  logic                      step_event_q;  // a seal left in the last cycle
+  logic         [  GsnW-1:0] gsn_after_seal;
 
   assign head_write = bypass | read_pending_q;
   assign head_in = read_pending_q ? row_data : in_entry;
-  assign head_out = head_q[head_rd_q];
 
   always_ff @(posedge clk) begin
     if (head_write) head_q[head_wr_q] <= head_in;
@@ -123,27 +126,53 @@ module cb_sample_queue
       head_count_q <= '0;
       head_wr_q    <= '0;
       head_rd_q    <= '0;
-      step_q       <= '0;
+      gsn_q        <= '0;
       step_next_q  <= GsnW'(1);
       step_event_q <= 1'b0;
     end else begin
       if (head_write) head_wr_q <= head_wr_q + 1'b1;
       if (pop) head_rd_q <= head_rd_q + 1'b1;
       head_count_q <= head_count_q + (HeadAw + 1)'(head_write) - (HeadAw + 1)'(pop);
-      step_event_q <= pop && head_out.kind == SmpSeal;
-      if (step_event_q) step_q <= step_next_q;
+      step_event_q <= pop && head_out_q.kind == SmpSeal;
+      if (pop && head_out_q.kind == SmpSeal) gsn_q <= gsn_after_seal;
       if (step_event_q) step_next_q <= step_next_q + 1'b1;
     end
   end
 
+  // OUTPUT COPY
+  // head_out_q repeats head_q[head_rd_q] so that the outputs leave from flip-flops. A write
+  // lands under the next read pointer only into an empty head or behind a last entry that
+  // leaves, and the macro data is then given the last multiplexer to keep its late arrival
+  // short. In reset the copy follows entry 0, which a read returning in that cycle can write.
+  assign head_rd_step = head_rd_q + 1'b1;
+
+  always_comb begin
+    if (!rst_n) begin
+      head_held = head_q[0];
+      head_take = head_write && head_wr_q == '0;
+    end else begin
+      head_held = pop ? head_q[head_rd_step] : head_q[head_rd_q];
+      head_take = head_write &&
+          (head_count_q == '0 || (pop && head_count_q == (HeadAw + 1)'(1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take && read_pending_q) head_out_q <= row_data;
+    else if (head_take) head_out_q <= in_entry;
+    else head_out_q <= head_held;
+  end
+
   // GSN REBUILD
   // Every port seals each GSN once and in order, so the head's own seal count is the GSN. The
-  // count advances a cycle after the seal leaves, so the pop, which follows the lanes' ready
-  // late in the cycle, only sets a flag and the increment starts at flip-flops.
-  assign out_data.kind = head_out.kind;
-  assign out_data.gsn = step_event_q ? step_next_q : step_q;
-  assign out_data.input_idx = head_out.input_idx;
-  assign out_data.value = head_out.value;
-  assign out_data.hits = HitsW'(head_out.hits);
+  // pop follows the lanes' ready late in the cycle, so it only selects the next gsn_q, and the
+  // increment starts at flip-flops because step_next_q catches up a cycle after the seal.
+  assign gsn_after_seal = step_event_q ? step_next_q + 1'b1 : step_next_q;
+
+  assign out_data.kind = head_out_q.kind;
+  assign out_data.gsn = gsn_q;
+  assign out_data.input_idx = head_out_q.input_idx;
+  assign out_data.value = head_out_q.value;
+  assign out_data.hits = HitsW'(head_out_q.hits);
 
 endmodule

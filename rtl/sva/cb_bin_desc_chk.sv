@@ -1,4 +1,4 @@
-// Assertions on the descriptor queue: FIFO bounds, GSN order and release schedule.
+// Assertions on the descriptor queue: FIFO bounds, GSN order, release schedule and backlog.
 module cb_bin_desc_chk
   import cb_pkg::*;
   import cb_bin_pkg::*;
@@ -28,7 +28,9 @@ module cb_bin_desc_chk
     input logic       [          TimeW-1:0] pend_release,
     input lane_done_t [       NumLanes-1:0] done_data,
     input logic       [         EntryW-1:0] push_entry,
-    input logic       [         EntryW-1:0] head_entry
+    input logic       [         EntryW-1:0] head_entry,
+    input logic       [    $clog2(Depth):0] pend_q,
+    input logic       [                5:0] backlog
 );
 
   localparam int InfoAw = $clog2(InfoDepth);
@@ -128,6 +130,13 @@ module cb_bin_desc_chk
       pending |-> (pend_release - now - 1'b1) < 32'h8000_0000)
   else $error("pending release %0d already due at %0d", pend_release, now);
 
+  // The backlog is a register loaded from the next pointers and must match the pointers it
+  // stands for in every cycle.
+  a_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      backlog == 6'(pend_q - rd_q) - 6'(pend_q != rd_q))
+  else $error("backlog %0d with %0d entries released", backlog, pend_q - rd_q);
+
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
     a_lane_step :
     assert property (@(posedge clk) disable iff (!rst_n) push |-> done_data[k].gsn == info_head.gsn)
@@ -162,5 +171,7 @@ bind cb_desc_queue cb_bin_desc_chk #(
     .pend_release(release_q[pend_q[$clog2(Depth)-1:0]]),
     .done_data   (done_data),
     .push_entry  (push_entry),
-    .head_entry  (head_entry)
+    .head_entry  (head_entry),
+    .pend_q      (pend_q),
+    .backlog     (backlog_q)
 );

@@ -1,4 +1,4 @@
-// Assertions on one sample queue: capacity, macro port conflicts, order, GSN rebuild and reset.
+// Assertions on one sample queue: capacity, macro ports, order, GSN rebuild, output copy and reset.
 module cb_bin_queue_chk
   import cb_pkg::*;
   import cb_bin_pkg::*;
@@ -19,10 +19,8 @@ module cb_bin_queue_chk
     input logic         [$clog2(queue_rows(ChPerPort))-1:0] rd_ptr_q,
     input logic                                             read_pending_q,
     input logic         [              $clog2(HeadDepth):0] head_count_q,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the stored GSN bits of the head entry are compared.
-    input queue_entry_t                                     head_out
-    // verilator lint_on UNUSEDSIGNAL
+    input queue_entry_t                                     head_out_q,
+    input queue_entry_t                                     head_at_rd
 );
 
   localparam int Capacity = queue_rows(ChPerPort) + HeadDepth;
@@ -91,8 +89,8 @@ module cb_bin_queue_chk
 
   a_gsn_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> head_out.gsn_low == out_data.gsn[QueueGsnW-1:0])
-  else $error("head entry of GSN bits %0d at step %0d", head_out.gsn_low, out_data.gsn);
+      out_valid |-> head_out_q.gsn_low == out_data.gsn[QueueGsnW-1:0])
+  else $error("head entry of GSN bits %0d at step %0d", head_out_q.gsn_low, out_data.gsn);
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,6 +98,26 @@ module cb_bin_queue_chk
       out_data
   ))
   else $error("queue head withdrawn before it was taken");
+
+  // ==========================================================================
+  // OUTPUT REGISTERS
+  // ==========================================================================
+  // The outputs leave from copies of the head entry and the seal count. They are compared in
+  // every cycle, also while nothing is offered.
+  logic [GsnW-1:0] seals_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seals_q <= '0;
+    else if (pop && out_data.kind == SmpSeal) seals_q <= seals_q + 1'b1;
+  end
+
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_out_q == head_at_rd)
+  else $error("head copy differs from the entry at the read pointer");
+
+  a_gsn_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_data.gsn == seals_q)
+  else $error("queue offers step %0d after %0d seals", out_data.gsn, seals_q);
 
   // ==========================================================================
   // RESET
@@ -132,5 +150,6 @@ bind cb_sample_queue cb_bin_queue_chk #(
     .rd_ptr_q      (rd_ptr_q),
     .read_pending_q(read_pending_q),
     .head_count_q  (head_count_q),
-    .head_out      (head_out)
+    .head_out_q    (head_out_q),
+    .head_at_rd    (head_q[head_rd_q])
 );

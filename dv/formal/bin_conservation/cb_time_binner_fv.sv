@@ -293,6 +293,7 @@ module cb_time_binner_fv
     logic                                     row_read;
     logic                                     pop;
     cb_bin_pkg::queue_entry_t                 row_data;
+    cb_bin_pkg::queue_entry_t                 head_out;
     cb_bin_pkg::queue_entry_t [HeadDepth-1:0] head;
     cb_bin_pkg::queue_entry_t [     Rows-1:0] row;
 
@@ -309,6 +310,7 @@ module cb_time_binner_fv
     assign row_read = u_binner.u_front.g_queue[p].u_queue.row_read;
     assign pop = u_binner.u_front.g_queue[p].u_queue.pop;
     assign row_data = u_binner.u_front.g_queue[p].u_queue.row_data;
+    assign head_out = u_binner.u_front.g_queue[p].u_queue.head_out_q;
 
     for (genvar j = 0; j < HeadDepth; j++) begin : g_head
       assign head[j] = u_binner.u_front.g_queue[p].u_queue.head_q[j];
@@ -361,6 +363,7 @@ module cb_time_binner_fv
           full == (rows == (RowAw + 1)'(Rows)) &&
           (HeadAw + 2)'(head_count) + (HeadAw + 2)'(pending) <= (HeadAw + 2)'(HeadDepth) &&
           HeadAw'(head_wr - head_rd) == HeadAw'(head_count);
+      queue_ok[p] &= head_out == head[head_rd];
 
       if (in_row_q) queue_ok[p] &= {1'b0, row_q - rd_ptr} < rows;
       if (in_read_q) queue_ok[p] &= pending;
