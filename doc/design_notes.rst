@@ -238,6 +238,16 @@ moves when valid and ready are high and its step is ``ing_take_gsn``. The binner
 which the registers take into flip-flops at the port, change no earlier than 0.4 ns after the edge,
 so that their hold is repaired in the binner, where the crossing time of 0.9 leaves room for delay
 cells.
+Queues whose head leaves a partition drive it from flip-flops: the record FIFO's ``m_axis_tdata``
+and ``m_axis_tvalid``, the lanes' ``done_data`` and ``done_valid``, the sample queues'
+``lane_data`` and the descriptor queue's ``desc_backlog``. A head register is loaded at every
+edge with the slot that the read pointer will name after the edge, or with the entry written
+into that slot at the same edge, so the ports show the same values in every cycle as a
+combinational read. With the read multiplexer at the port, its select path from the read
+pointer got no hold delay cells (``done_data`` missed hold by 0.09 ns at the fast corner) and
+its depth took setup budget (``m_axis_tdata`` -0.07 ns at the slow corner after global routing).
+The late ready of each queue only selects between two settled candidates in front of the head
+register.
 The crossing times are listed per design name, so the core slice, readout and output and the
 full block read only the common budget.
 
